@@ -1,0 +1,1185 @@
+Purlin-RSP interface specification
+==================================
+
+Purlin-RSP takes the sample stream of a cascaded front end with 16 receive and
+12 transmit channels, writes a range-FFT cube into SoC memory, runs Doppler
+FFTs, CFAR detection and per-detection beamforming on it, and writes detection
+records into a ring in SoC memory. The host programs profiles into four slots
+and commits them while frames run. This document specifies everything seen at
+the ports, in memory and in the registers. It is the reference for the RTL,
+the bit-exact reference model and the tests.
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Domain
+     - Clock
+     - Reset
+     - Ports
+   * - ingress
+     - ``ing_clk``, 160 MHz
+     - ``ing_rst_n``
+     - AXI4-Stream slave
+   * - core
+     - ``core_clk``, 575 MHz
+     - ``core_rst_n``
+     - AXI4 master, APB4 slave, interrupts, error pair
+
+Both resets are active low, asserted asynchronously and released
+synchronously inside the block. The two clocks are unrelated.
+
+The only data crossing is an asynchronous FIFO in ``prs_ingress``. A reset of
+either domain clears both FIFO pointers. Each side holds its FIFO port closed
+until it has seen, through a synchronizer, that the other side is out of
+reset. ``s_axis_tready`` is low while either domain is in reset and until this
+handshake has completed, so no beat is accepted while the logic behind the
+port is in reset, and no beat written before a reset is read after it.
+
+Reset of the ingress domain alone
+   The core side closes the frame that was open with status aborted and
+   reason ``INGRESS_RESET``. Processing of earlier frames continues. After the
+   handshake, beats are accepted again and discarded up to the next frame
+   start.
+
+Reset of the core domain alone
+   Every core register, slot and queue returns to its reset value. No slot is
+   armed and ``CTRL.ENABLE`` is 0, so every frame start is ignored until the
+   host configures the block again. The ingress side discards beats until the
+   next frame start after the handshake. The AXI4 protocol requires the
+   memory side to be reset together with the core domain whenever bursts are
+   in flight; the block does not wait for outstanding responses.
+
+APB accesses are accepted from the first ``core_clk`` edge after
+``core_rst_n`` is released. A beat offered in the first ``ing_clk`` cycle
+after ``ing_rst_n`` is released is not accepted, because the handshake takes
+a few cycles of both clocks; ``s_axis_tready`` shows when it has completed.
+
+Ports
+-----
+
+AXI4-Stream slave (``ing_clk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Meaning
+   * - ``s_axis_tvalid``
+     - 1
+     - beat valid
+   * - ``s_axis_tready``
+     - 1
+     - beat accepted; high whenever both domains are out of reset and the
+       handshake has completed
+   * - ``s_axis_tdata``
+     - 256
+     - eight complex samples, sample *k* in bits ``32k+31:32k``, I in the low
+       16 bits and Q in the high 16 bits, both two's complement
+   * - ``s_axis_tuser``
+     - 4
+     - bit 0 frame start, bit 1 chirp start, bit 2 chirp end, bit 3 channel
+       group
+
+One sample instant of the 16 receivers is carried by two consecutive beats.
+The beat of group 0 comes first and carries receivers 0 to 7 (receiver *k* in
+sample position *k*). The beat of group 1 follows and carries receivers 8 to
+15 (receiver 8 + *k* in position *k*). Chirp start is set on the group-0 beat
+of the first sample instant of a chirp, and chirp end on the group-1 beat of
+its last instant. Frame start is set together with chirp start on the first
+beat of the first chirp of a frame. At 80 MS/s per receiver the stream is
+fully loaded, and the block never lowers ``s_axis_tready`` outside reset.
+
+AXI4 master (``core_clk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+All five channels of AXI4 with 40-bit addresses, 256-bit data and 4-bit IDs.
+Bursts are INCR (``AxBURST`` = 1) of 32-byte beats (``AxSIZE`` = 5) with
+``AxLEN`` from 0 to 15, ``AxCACHE`` = 0011 and ``AxPROT`` = 000. No burst
+crosses a 4 KB boundary. ``AxQOS`` comes from the requester's register.
+``AxUSER`` (18 bits) carries the tag of the burst: bits 15:0 the frame number
+and bits 17:16 the profile slot. At most 16 read and 16 write bursts are
+outstanding, each with its own ID, so IDs are never reused before their
+response. Read data may be returned in any order across IDs and interleaved.
+``BRESP`` or ``RRESP`` of SLVERR or DECERR aborts the frame that owns the
+burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset.
+
+APB4 slave (``core_clk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+16-bit byte address ``apb_paddr``, 32-bit data. Byte strobes ``apb_pstrb``
+other than 1111 on a register write are treated as 1111. ``apb_pprot`` is
+ignored. Registers answer with no wait state. The shadow window may insert
+wait states. ``apb_pslverr`` is set for the cases listed in the register
+map and for an address that maps to nothing (reads then return 0).
+
+Interrupts and error pair (``core_clk``)
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Meaning
+   * - ``irq_frame``
+     - ``IRQ_STATUS.FRAME`` and its enable: a frame record was published
+   * - ``irq_ring``
+     - unread ring records are at least ``RING_THRESH`` (not 0), and enabled
+   * - ``irq_profile``
+     - ``IRQ_STATUS.PROFILE`` and its enable: a commit was armed, took
+       effect or was rejected
+   * - ``irq_error``
+     - ``IRQ_STATUS.ERROR`` and its enable: an error was logged
+   * - ``err_minor``
+     - an error of severity minor was logged since the last
+       ``ERR_CLEAR.MINOR``
+   * - ``err_major``
+     - an error of severity major was logged since the last
+       ``ERR_CLEAR.MAJOR``
+
+All six are registered levels.
+
+Framing
+-------
+
+The core side of ``prs_ingress`` checks the stream against the profile of the
+open frame. Let *R* be the range size, *D* the decimation factor and *Nc* the
+chirps per frame. A chirp holds exactly *R* x *D* sample instants (2 *R* *D*
+beats). A frame is open from its frame-start beat until the chirp-end beat of
+chirp *Nc* - 1, when it closes with status good.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Reason
+   * - the group bit differs from the expected group (beats alternate 0, 1
+       starting at group 0 after chirp start)
+     - ``GROUP_ORDER``
+   * - chirp start on a beat other than the first beat of a chirp, or a beat
+       without chirp start where a chirp must begin
+     - ``CHIRP_START``
+   * - chirp end missing on the last beat of a chirp, or chirp end on a
+       group-0 beat
+     - ``CHIRP_END``
+   * - chirp end on a group-1 beat before instant *R* *D* - 1
+     - ``SAMPLE_COUNT``
+   * - frame start while the open frame is between chirps and has fewer than
+       *Nc* chirps
+     - ``CHIRP_COUNT``
+   * - frame start while a chirp of the open frame is in progress
+     - ``FRAME_START``
+
+A failed check aborts the open frame: its end marker carries status aborted
+and the reason, the error is logged as minor, and the following beats are
+discarded up to the next frame start. A frame-start beat that reveals an error
+opens the next frame. Beats outside an open frame without frame start are
+discarded, and when they follow a good frame the first one logs
+``CHIRP_COUNT`` as minor without changing that frame.
+
+Chirp timeout
+   With ``chirp_timeout`` not 0, ``prs_seq`` counts core cycles from each chirp
+   start to its chirp end, and from each chirp end to the next chirp start of
+   the same frame. A count above ``chirp_timeout`` aborts the frame with
+   ``CHIRP_TIMEOUT``, and the ingress discards to the next frame start.
+
+Frames and tags
+---------------
+
+With ``CTRL.ENABLE`` set, every accepted frame-start beat is given the next
+frame number (16 bits, from 0 after core reset, wrapping). Each frame number
+produces exactly one frame record in the ring, or is counted in a later
+record as unrecorded.
+
+The frame takes its profile slot in the cycle its frame-start beat leaves the
+FIFO on the core side. If a slot is armed and its start condition holds (see
+Commit), that slot becomes the running slot and the frame uses it. Otherwise
+the frame uses the running slot. With no running slot the frame is dropped
+with reason ``NO_SLOT``. The frame is also given a cube half: the half that
+is free, half 0 first when both are. With no free half it is dropped with
+reason ``NO_HALF``. A dropped frame's beats are discarded, and it produces a
+frame record with status dropped and no detections.
+
+Every sample, transfer and memory request carries the tag (slot, frame). A
+unit loads its parameters when the tag changes at its own input, so frame *N*
+is processed entirely with the profile it took at its start while frame *N*
++ 1 enters on another.
+
+Frame status values: 0 good, 1 aborted, 2 truncated (detections were
+dropped), 3 dropped.
+
+Frame timing rule
+~~~~~~~~~~~~~~~~~
+
+Two cube halves mean frame *N* + 2 can start capture only after frame *N*
+has released its half. A frame releases its half when ``prs_post`` has
+closed it (with or without a record) and no burst of the frame is in flight.
+An aborted frame releases its half once no burst of it is in flight. The
+processing time of a frame, from the last sample of its last chirp to its
+release, is at most
+
+   *T* = *T*\ :sub:`drain` + *T*\ :sub:`dop` + *T*\ :sub:`cfar` + *T*\ :sub:`beam`
+
+.. list-table::
+   :header-rows: 1
+
+   * - Term
+     - Cycles
+   * - *T*\ :sub:`drain`, capture pipeline and last write responses
+     - 2 *R* x 4 + 2,000
+   * - *T*\ :sub:`dop`, Doppler FFTs
+     - max(*R* x *C* x *N*\ :sub:`d` / 4 + 200 x *R* / 4,
+       *R* x *C* x *N*\ :sub:`d` / 8 / *B*\ :sub:`w`)
+   * - *T*\ :sub:`cfar`
+     - (*g*\ :sub:`r` + *t*\ :sub:`r` + 2) x *N*\ :sub:`d` x max(4, *C* / 4)
+   * - *T*\ :sub:`beam`
+     - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *C* + 300)
+
+*C* is the number of virtual channels, *N*\ :sub:`d` the Doppler size and
+*B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
+running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
+captured at the 300 ns memory latency of the reference system. The host keeps
+the start of frame *N* + 2 later than the release of frame *N*, which is the
+end of capture of frame *N* plus *T* when frame *N* + 1 is captured during
+the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
+never silently.
+
+Commit
+------
+
+The shadow RAM holds four slot images of 2,048 32-bit words. The host writes
+an image through the shadow window, then writes ``COMMIT_CRC``, optionally
+``COMMIT_FRAME``, and finally ``COMMIT`` with the slot number.
+
+A commit is accepted only for a slot in state IDLE while no other slot is in
+CHECKING, LOADING or ARMED. Otherwise it is rejected with ``COMMIT_BUSY``
+when the named slot is not IDLE, else with ``COMMIT_PENDING``. With
+``COMMIT_FRAME.AT_FRAME`` set, a frame number earlier than the next frame
+number (modulo 2\ :sup:`16`, by the sign of the 16-bit difference) is rejected
+with ``COMMIT_FRAME``.
+
+An accepted commit moves the slot to CHECKING. ``prs_seq`` reads the whole
+image, one word per cycle, computes its CRC and checks every parameter range
+and the cube footprint. It then reads the steering matrix from SoC memory and
+checks its CRC against word ``STEER_CRC``. The commit is rejected on the
+first failed check, in this order: ``COMMIT_ECC`` (a double-bit error in the
+image), ``COMMIT_CRC``, ``COMMIT_RANGE``, ``COMMIT_FOOT``, ``COMMIT_STEER``.
+A passed commit moves the slot to LOADING, copies its tables into the units'
+working RAMs over the configuration bus, and moves it to ARMED.
+
+An armed slot becomes ACTIVE, the running slot, at the first frame start
+after arming, or with ``AT_FRAME`` at the frame start whose number equals
+``COMMIT_FRAME``. The slot that was running is then superseded and returns
+to IDLE when its count of frames in flight reaches zero. A frame is in flight
+from its start until ``prs_post`` closes it.
+
+A rejected commit changes no slot, neither the running one, the armed one,
+nor the one named. It sets ``COMMIT_STATUS`` to rejected with the reason,
+raises ``IRQ_STATUS.PROFILE`` and ``IRQ_STATUS.ERROR``, and logs the reason as
+minor. Arming and taking effect also raise ``IRQ_STATUS.PROFILE``.
+
+``COMMIT_STATUS`` describes the last accepted or rejected commit: busy while
+CHECKING or LOADING, armed, active with the number of the first frame that
+used it, or rejected. A commit request in the same cycle as a frame start is
+ordered after it: the frame takes the slot that was armed or running before
+the request.
+
+CRC
+~~~
+
+The seal is CRC-32 with polynomial 0x04C11DB7, reflected input and output,
+initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF (the CRC of zlib). It runs
+over the 2,048 image words in address order, each word as four bytes, least
+significant byte first. The steering-matrix CRC is the same function over its
+*beams* x *C* words in address order.
+
+Slot image
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Words
+     - Content
+   * - 0 to 10
+     - scalar parameters, below
+   * - 11 to 63
+     - reserved, write 0, not checked
+   * - 64 to 575
+     - range window, 1,024 coefficients, entry *n* in word 64 + *n* / 2,
+       even *n* in the low half
+   * - 576 to 831
+     - Doppler window, 512 coefficients packed the same way
+   * - 832 to 1,023
+     - calibration gains, one complex gain per virtual channel *v* in word
+       832 + *v*, I in the low half and Q in the high half
+   * - 1,024 to 1,039
+     - I/Q correction of receiver *k* in word 1,024 + *k*: *a* in the low
+       half, *b* in the high half
+   * - 1,040 to 1,055
+     - DDM band table (not used in this release)
+   * - 1,056 to 2,047
+     - reserved, write 0, not checked
+
+.. list-table:: Scalar words
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Legal values
+   * - 0 CAPTURE
+     - 3:0
+     - ``range_log2``, *R* = 2\ :sup:`range_log2`
+     - 7 to 10
+   * -
+     - 5:4
+     - ``dec``, *D* = 1, 2, 4 for 0, 1, 2
+     - 0 to 2
+   * -
+     - 8
+     - ``mimo``, 0 TDM, 1 DDM
+     - 0 (DDM is rejected in this release)
+   * -
+     - 15:12
+     - ``n_tx``
+     - 1 to 12
+   * -
+     - 25:16
+     - ``loops`` *L*
+     - *N*\ :sub:`d` / 2 < *L* <= *N*\ :sub:`d`
+   * - 1 DFE
+     - 3:0
+     - ``dc_shift``, 0 bypasses the notch
+     - any
+   * -
+     - 7:4
+     - ``blank_len``
+     - 0 to 7
+   * -
+     - 31:16
+     - ``blank_thresh``, 0 disables blanking
+     - any
+   * - 2 TIMING
+     - 23:0
+     - ``chirp_timeout`` in core cycles, 0 disables
+     - any
+   * - 3 WATCHDOG
+     - 31:0
+     - ``frame_watchdog`` in core cycles, 0 disables
+     - any
+   * - 4 DOPPLER
+     - 3:0
+     - ``dop_log2``, *N*\ :sub:`d` = 2\ :sup:`dop_log2`
+     - 5 to 9
+   * -
+     - 7:4
+     - ``dop_shift``
+     - any
+   * -
+     - 10:8
+     - ``bands_log2`` (DDM)
+     - any (ignored in TDM)
+   * - 5 CFAR0
+     - 1:0
+     - ``cfar_mode``: 0 CA, 1 GO, 2 SO, 3 OS
+     - any
+   * -
+     - 3:2
+     - ``cfar_comb``: 0 max, 1 min, 2 mean, 3 range arm only
+     - any
+   * -
+     - 6:4
+     - ``rg_guard`` *g*\ :sub:`r`
+     - 0 to 4
+   * -
+     - 9:8
+     - ``rg_train_log2``, *t*\ :sub:`r` = 2\ :sup:`rg_train_log2`
+     - 1 to 3
+   * -
+     - 14:12
+     - ``dp_guard`` *g*\ :sub:`d`
+     - 0 to 4
+   * -
+     - 18:16
+     - ``dp_train_log2``, *t*\ :sub:`d` = 2\ :sup:`dp_train_log2`
+     - 1 to 4
+   * -
+     - 23:20
+     - ``os_k_range``
+     - 1 to 2 *t*\ :sub:`r` (OS only)
+   * -
+     - 28:24
+     - ``os_k_dop``
+     - 1 to 2 *t*\ :sub:`d` (OS only)
+   * -
+     - 31
+     - ``policy``, 0 STALL, 1 DROP
+     - any
+   * - 6 CFAR1
+     - 15:0
+     - ``alpha``, threshold factor, unsigned 8.8
+     - any
+   * -
+     - 19:16
+     - ``int_shift``
+     - 0 to 8
+   * -
+     - 30:20
+     - ``max_dets``
+     - 1 to 1,024
+   * - 7 ANGLE
+     - 8:0
+     - ``n_az``
+     - 1 to 256
+   * -
+     - 24:16
+     - ``n_el``
+     - 1 to 256, ``n_az`` x ``n_el`` <= 256
+   * -
+     - 31:28
+     - ``beam_shift``
+     - any
+   * - 8 STEER_LO
+     - 31:0
+     - steering matrix base, bits 31:0
+     - bits 11:0 zero
+   * - 9 STEER_HI
+     - 7:0
+     - steering matrix base, bits 39:32
+     - any
+   * - 10 STEER_CRC
+     - 31:0
+     - CRC of the steering matrix
+     - any
+
+Derived values: *N*\ :sub:`c` = ``n_tx`` x *L* chirps per frame, *C* = 16 x
+``n_tx`` virtual channels, *beams* = ``n_az`` x ``n_el``. Further range
+checks: *R* x *N*\ :sub:`c` <= 262,144; *C* x *N*\ :sub:`d` <= 8,192; the
+Doppler arm must not reach round the line, 2 (*g*\ :sub:`d` + *t*\ :sub:`d`)
++ 1 <= *N*\ :sub:`d`.
+
+Footprint check: the half must hold the range cube, the exponent table and
+the range-Doppler cube, *F* = *R* *N*\ :sub:`c` x 64 + ceil4K(*N*\ :sub:`c`) +
+*R* *N*\ :sub:`d` *C* x 4 <= ``HALF_SIZE``.
+
+Memory layouts
+--------------
+
+Within a cube half at base *H* (4 KB aligned):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Offset from *H*
+     - Layout
+   * - range cube
+     - 0
+     - sample (*r*, *c*, *rx*) at ((*r* div 4) *N*\ :sub:`c` + *c*) x 256 +
+       (*r* mod 4) x 64 + *rx* x 4. A tile is one 8-beat burst.
+   * - chirp exponents
+     - *E* = *R* *N*\ :sub:`c` x 64
+     - byte *c* holds the exponent of chirp *c*, bits 7:4 zero
+   * - range-Doppler cube
+     - *E* + ceil4K(*N*\ :sub:`c`)
+     - sample (*r*, *d*, *v*) at (*r* *N*\ :sub:`d` + *d*) *C* x 4 + *v* x 4
+
+Samples are 32 bits, I in bits 15:0 and Q in bits 31:16. Chirp *c* of a TDM
+frame is loop *c* div ``n_tx`` of transmitter *t* = *c* mod ``n_tx``, and
+virtual channel *v* = 16 *t* + *rx*. Doppler bin *d* is stored in natural
+order 0 to *N*\ :sub:`d` - 1; its signed value is *d* - *N*\ :sub:`d` for *d*
+>= *N*\ :sub:`d` / 2.
+
+The steering matrix at its slot's base holds row *b* = *el* x ``n_az`` + *az*
+for each beam, with *C* words per row: coefficient (*b*, *v*) at word *b* *C*
++ *v*, I in bits 15:0 and Q in bits 31:16.
+
+Detection ring
+~~~~~~~~~~~~~~
+
+The ring is ``RING_SIZE`` records of 32 bytes at ``RING_BASE``. ``RING_HEAD``
+and ``RING_TAIL`` each hold a record index and a wrap bit that toggles at
+every pass. The ring is empty when both are equal and full when the indices
+are equal and the wrap bits differ. The block owns the head and the host the
+tail. Unread records are head minus tail.
+
+For each frame in frame-number order, ``prs_post`` reserves one record for the
+frame record, writes the detection records after it as they come, writes the
+frame record last, and publishes the new head only after every write of the
+frame has its response. Space is checked when each record is reserved,
+against the tail of that cycle. A detection that does not fit is dropped and
+counted, and the frame record carries the ring-overflow flag. When even the
+frame record does not fit, the frame is closed without a record and counted.
+The next frame record written carries that count and the first frame number
+that got no record. ``prs_post`` never waits for ring space.
+
+A frame aborted after some of its detection records were written gets a
+frame record with status aborted and a detection count of zero, and the head
+moves to just past that frame record.
+
+.. list-table:: Frame record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type 0xF1
+   * -
+     - 9:8
+     - frame status
+   * -
+     - 31:16
+     - frame number
+   * - 1
+     - 1:0
+     - slot
+   * -
+     - 12:8
+     - reason (abort or drop, or ``NONE``)
+   * -
+     - 26:16
+     - detection records that follow
+   * - 2
+     - 15:0
+     - detections dropped
+   * -
+     - 16
+     - ring overflow
+   * -
+     - 17
+     - detection FIFO overflow (policy DROP)
+   * -
+     - 18
+     - over ``max_dets``
+   * - 3
+     - 15:0
+     - frames without a record since the last frame record
+   * -
+     - 31:16
+     - first frame number without a record (0 when none)
+   * - 4
+     - 23:0
+     - samples at full scale in the frame (I or Q at -32,768 or 32,767)
+   * - 5
+     - 23:0
+     - samples attenuated by blanking in the frame
+   * - 6
+     - 3:0
+     - largest chirp exponent of the frame
+   * - 7
+     - 31:0
+     - 0
+
+.. list-table:: Detection record
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 7:0
+     - type 0xD1
+   * -
+     - 31:16
+     - frame number
+   * - 1
+     - 9:0
+     - range bin *r*
+   * -
+     - 24:16
+     - Doppler bin *d* (natural index)
+   * - 2
+     - 15:0
+     - range offset, signed, 1/256 bin
+   * -
+     - 31:16
+     - Doppler offset, signed, 1/256 bin
+   * - 3
+     - 7:0
+     - azimuth index
+   * -
+     - 15:8
+     - elevation index
+   * -
+     - 19:16
+     - band shift (DDM, else 0)
+   * - 4
+     - 15:0
+     - azimuth offset, signed, 1/256 beam
+   * -
+     - 31:16
+     - elevation offset, signed, 1/256 beam
+   * - 5
+     - 31:0
+     - cell power *M*
+   * - 6
+     - 31:0
+     - noise estimate *Z*
+   * - 7
+     - 15:0
+     - magnitude of the peak beam
+   * -
+     - 31:16
+     - phase of the peak beam, 2\ :sup:`16` = one turn
+
+Unused bits of both records are 0. Word 0 is the least significant 32 bits of
+the beat.
+
+Signal processing
+-----------------
+
+Notation: sat16(*x*) clamps to -32,768 to 32,767. rnd(*x*, *s*) is
+(*x* + 2\ :sup:`s-1`) >> *s* with an arithmetic shift for *s* > 0, and *x*
+for *s* = 0. Complex operations apply to I and Q alike unless written out.
+Every step is exact integer arithmetic as written. No saturation happens
+where none is written, and the widths in the RTL are chosen so that none is
+needed.
+
+Digital front end
+~~~~~~~~~~~~~~~~~
+
+Each receiver channel is processed on its own, in this order. Filter state
+is per channel.
+
+Blanking
+   A sample is hit when ``blank_thresh`` is not 0 and \|I\| or \|Q\| is at
+   least ``blank_thresh``. For sample *n* of a chirp, *k* is the distance to
+   the nearest hit of the same chirp and channel. With *k* <= ``blank_len``
+   the sample is scaled by *G* = 4,096 *k*, giving rnd(*x* *G*, 15); otherwise
+   it passes unchanged. Blanking never reaches across a chirp boundary.
+   Samples scaled this way are counted per frame (frame record word 5). A
+   sample with I or Q at -32,768 or 32,767 is counted before blanking (word
+   4).
+
+DC notch
+   With ``dc_shift`` *s* = 0 the sample passes. Otherwise, with the 32-bit
+   signed state *m* (per channel and per I and Q, cleared at frame start), the
+   output is sat16(*x* - rnd(*m*, 16)), then
+   *m* <- *m* + ((*x* x 2\ :sup:`16` - *m*) >> *s*), arithmetic shift. The
+   state is carried across the chirps of a frame.
+
+I/Q correction
+   With *a* and *b* of the receiver from the I/Q table (signed, 2.14),
+   I' = I and Q' = sat16(rnd(*a* Q + *b* I, 14)). *a* = 16,384, *b* = 0 is the
+   identity.
+
+Decimation
+   *D* = 1 passes. *D* = 2 applies the polyphase filter *h*\ :sub:`p`, *D* =
+   4 applies the half-band filter *h*\ :sub:`h` and then *h*\ :sub:`p`. A
+   decimating filter *h* of *N* taps makes, from input *x* of one chirp,
+   *y*\ [*m*] = sat16(rnd(sum over *k* of *h*\ [*k*] *x*\ [2\ *m* + 1 -
+   *k*], 15)) with *x*\ [*n*] = 0 for *n* < 0, so a chirp of 2\ *M* inputs
+   gives *M* outputs. The coefficients are in :ref:`dfe-coefficients`.
+
+Range FFT
+~~~~~~~~~
+
+The *R* samples of each chirp and channel are windowed, *x*\ :sub:`w`\ [*n*]
+= sat16(rnd(*x*\ [*n*] *w*\ [*n*], 15)) with *w* the range window entry *n*
+(signed 1.15), and transformed by the radix-2\ :sup:`2` FFT below. The
+result has components of at most 27 bits.
+
+The block-floating-point exponent of a chirp is the smallest *e* >= 0 with
+\|component\| < 2\ :sup:`15+e` for every component of every bin of all 16
+channels of the chirp. Each bin is written to the cube as
+sat16(rnd(*X*, *e*)) and the exponent goes to the exponent table.
+
+FFT arithmetic
+~~~~~~~~~~~~~~
+
+Both FFTs use this decimation-in-frequency radix-2\ :sup:`2` algorithm on an
+array *x* of *N* = 2\ :sup:`n` complex integers. Starting with *M* = *N*, and
+while *M* >= 4, each block of *M* consecutive elements is processed for
+*j* = 0 to *M*/4 - 1, with *a*\ :sub:`q` = *x*\ [*j* + *q* *M*/4]:
+
+.. code-block:: text
+
+   b0 = a0 + a2      b2 = a0 - a2
+   b1 = a1 + a3      b3 = a1 - a3
+   x[j]          = b0 + b1
+   x[j +   M/4]  = tw(b0 - b1,        2j, M)
+   x[j +   M/2]  = tw(b2 - j*b3,       j, M)
+   x[j + 3*M/4]  = tw(b2 + j*b3,      3j, M)
+
+and then *M* becomes *M*/4. Here -*j* *b* means (b.Q, -b.I) and *j* *b*
+means (-b.Q, b.I). When *n* is odd a last radix-2 stage follows on each pair,
+*x*\ [2\ *i*] <- *x*\ [2\ *i*] + *x*\ [2\ *i* + 1] and *x*\ [2\ *i* + 1] <-
+*x*\ [2\ *i*] - *x*\ [2\ *i* + 1] (both from the old values). The array then
+holds *X*\ [*k*] at index bitrev\ :sub:`n`\ (*k*), and the output is put in
+natural order.
+
+The twiddle multiply tw(*y*, *p*, *M*) with *p* = 0 returns *y* unchanged.
+Otherwise let *i* = *p* x 1,024 / *M* (an integer below 1,024 x 3/4), *c* =
+round(32,768 cos(2 pi *i* / 1,024)) and *s* = round(32,768 sin(2 pi *i* /
+1,024)), each clamped to 32,767, where round is to the nearest with halves
+away from zero. Then
+
+   tw.I = rnd(*y*.I *c* + *y*.Q *s*, 15),   tw.Q = rnd(*y*.Q *c* - *y*.I *s*, 15)
+
+which multiplies by exp(-*j* 2 pi *p* / *M*). The same table serves both FFTs
+because every *M* divides 1,024.
+
+Doppler FFT
+~~~~~~~~~~~
+
+For range bin *r* and virtual channel *v* = 16 *t* + *rx*, the Doppler input
+is the cube sample of chirp *c* = *l* ``n_tx`` + *t* for loop *l* = 0 to *L*
+- 1. Each sample is aligned to the largest chirp exponent *e*\ :sub:`max` of
+the frame, *y* = rnd(*x*, *e*\ :sub:`max` - *e*\ :sub:`c`), windowed with the
+Doppler window, sat16(rnd(*y* *w*\ [*l*], 15)), and zero-padded from *L* to
+*N*\ :sub:`d`. The FFT above gives *X*, and the range-Doppler cube holds
+sat16(rnd(*X*, ``dop_shift``)).
+
+CFAR
+~~~~
+
+The map cell of (*r*, *d*) is *M* = min(2\ :sup:`32` - 1, (sum over *v* of
+I\ :sub:`v`\ :sup:`2` + Q\ :sub:`v`\ :sup:`2`) >> ``int_shift``) over the *C*
+range-Doppler samples.
+
+Each cell under test has two arms. The range arm has the leading side cells
+*r* - *g*\ :sub:`r` - 1 down to *r* - *g*\ :sub:`r` - *t*\ :sub:`r` and the
+trailing side *r* + *g*\ :sub:`r` + 1 up to *r* + *g*\ :sub:`r` +
+*t*\ :sub:`r`, in the same Doppler bin. A side that would leave 0 to *R* - 1
+is unavailable. The Doppler arm has the sides *d* -/+ (*g*\ :sub:`d` + 1) to
+*d* -/+ (*g*\ :sub:`d` + *t*\ :sub:`d`), modulo *N*\ :sub:`d`, always
+available. With side sums *S*\ :sub:`1` and *S*\ :sub:`2` over *t* cells, an
+arm's estimate is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode
+     - Both sides
+     - One side *S*
+   * - CA
+     - (*S*\ :sub:`1` + *S*\ :sub:`2`) >> (log2 *t* + 1)
+     - *S* >> log2 *t*
+   * - GO
+     - max(*S*\ :sub:`1`, *S*\ :sub:`2`) >> log2 *t*
+     - *S* >> log2 *t*
+   * - SO
+     - min(*S*\ :sub:`1`, *S*\ :sub:`2`) >> log2 *t*
+     - *S* >> log2 *t*
+   * - OS
+     - the *k*-th smallest of the 2 *t* cells
+     - the ((*k* + 1) >> 1)-th smallest of the *t* cells
+
+with *k* = ``os_k_range`` or ``os_k_dop``. The noise estimate *Z* combines the
+range estimate *Z*\ :sub:`r` and the Doppler estimate *Z*\ :sub:`d`: max, min,
+(*Z*\ :sub:`r` + *Z*\ :sub:`d`) >> 1, or *Z*\ :sub:`r` alone.
+
+A cell is a detection when *M* x 256 > ``alpha`` x *Z* and *M* is at least
+every neighbour of its 3 x 3 neighbourhood (Doppler neighbours modulo
+*N*\ :sub:`d`, range neighbours only inside the frame). Detections are
+reported in order of increasing *r*, then increasing *d*. Each carries *M*,
+*Z*, and the four neighbour cells *M*\ (*r* - 1, *d*), *M*\ (*r* + 1, *d*),
+*M*\ (*r*, *d* - 1), *M*\ (*r*, *d* + 1), with 0 for a range neighbour
+outside the frame.
+
+Only the first ``max_dets`` detections of a frame are kept; later ones are
+dropped, counted and flagged (word 2 bit 18), and the frame status becomes
+truncated. With policy DROP, a detection that finds the 64-entry detection
+FIFO full is dropped, counted and flagged (bit 17), and the status becomes
+truncated. With policy STALL the FIFO holds back the Doppler FFT and nothing
+is lost.
+
+Beamforming
+~~~~~~~~~~~
+
+For each detection the *C* samples *x*\ :sub:`v` of (*r*, *d*) are read from
+the range-Doppler cube and calibrated with the gain *g*\ :sub:`v` (signed
+2.14): *x'* = sat16(rnd(*x* *g*, 14)) as a complex product, I part *x*.I
+*g*.I - *x*.Q *g*.Q and Q part *x*.I *g*.Q + *x*.Q *g*.I, each rounded and
+saturated. TDM phase compensation for ``n_tx`` > 1 is not in this release,
+and a commit with ``n_tx`` > 1 is processed without it.
+
+Each beam *b* forms *y*\ :sub:`b` = sum over *v* of *a*\ :sub:`b,v`
+*x'*\ :sub:`v` (complex products, exact sum), then
+*y'*\ :sub:`b` = sat16(rnd(*y*\ :sub:`b`, 15 + ``beam_shift``)) per component
+and *P*\ :sub:`b` = *y'*.I\ :sup:`2` + *y'*.Q\ :sup:`2`. The peak beam is the
+lowest *b* with the largest *P*\ :sub:`b`. Its azimuth index is *b* mod
+``n_az`` and its elevation index *b* div ``n_az``. The neighbour powers are
+those of the beams at azimuth -/+ 1 and elevation -/+ 1 of the same grid,
+0 where the grid ends.
+
+Post-processing
+~~~~~~~~~~~~~~~
+
+Magnitude and phase of *y'* of the peak beam come from a vectoring CORDIC on
+20-bit signed values. Start with *X* = 4 *y'*.I, *Y* = 4 *y'*.Q, *Z* = 0; if
+*X* < 0, set *X* = -*X*, *Y* = -*Y*, *Z* = 32,768. For *i* = 0 to 15: if *Y*
+>= 0 then *X* <- *X* + (*Y* >> *i*), *Y* <- *Y* - (*X* >> *i*), *Z* <- *Z* +
+*A*\ :sub:`i`, else *X* <- *X* - (*Y* >> *i*), *Y* <- *Y* + (*X* >> *i*), *Z*
+<- *Z* - *A*\ :sub:`i`, all from the old values with arithmetic shifts, and
+*Z* modulo 2\ :sup:`16`. *A*\ :sub:`i` = round(65,536 atan(2\ :sup:`-i`) / (2
+pi)). The magnitude is *X* >> 3 and the phase is *Z*.
+
+Each sub-bin offset comes from a parabola through three powers *P*\ :sub:`-`,
+*P*\ :sub:`0`, *P*\ :sub:`+` (range: *M*\ (*r* -/+ 1, *d*); Doppler:
+*M*\ (*r*, *d* -/+ 1); azimuth and elevation: the beam neighbours). With
+*n* = *P*\ :sub:`-` - *P*\ :sub:`+` and *q* = 2 (2 *P*\ :sub:`0` -
+*P*\ :sub:`-` - *P*\ :sub:`+`), the offset is 0 when *q* <= 0 and otherwise
+sign(*n*) x min(128, floor(\|*n*\| x 256 / *q*)), in units of 1/256 bin.
+Positive means towards the higher index.
+
+Processing order
+~~~~~~~~~~~~~~~~
+
+Frames are processed and recorded in frame-number order. A frame is aborted
+by a framing error, a chirp timeout, a capture overrun, an uncorrectable ECC
+error in its data, an AXI error response on one of its bursts, a
+steering-matrix CRC mismatch, or the frame watchdog. An aborted frame stops
+issuing, its outstanding bursts complete and their data is discarded, its
+frame record has status aborted, the reason and no detections, and the next
+frame is processed normally.
+
+Frame watchdog
+   With ``frame_watchdog`` not 0, a frame that has not been closed that many
+   core cycles after its capture ended is aborted with ``WATCHDOG`` (major).
+
+Gather ordering
+   ``prs_dfft`` publishes a watermark (frame, range bin) that moves to a new
+   frame only after every write of the previous frame has its response.
+   ``prs_angle`` reads (*f*, *r*) only when the watermark frame is later than
+   *f* (modulo 2\ :sup:`16`) or equals *f* with a bin of at least *r*.
+
+Overlap of capture and processing
+   When the next frame starts while an aborted frame still has write bursts
+   in flight in its half, the new frame takes that half at once, and its
+   first cube write waits until no burst of the aborted frame is in flight.
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x000
+     - ID
+     - RO
+     - 0x50525331
+     - block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - interface version
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - bit 0 ENABLE: frame starts are numbered and processed
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - bit 0 enabled, 1 capture busy, 2 processing busy, 4 a slot is
+       running, 6:5 running slot, 31:16 next frame number
+   * - 0x010, 0x014
+     - CUBE0_LO, CUBE0_HI
+     - RW
+     - 0
+     - base of half 0, bits 31:12 and 7:0 (bits 39:32)
+   * - 0x018, 0x01C
+     - CUBE1_LO, CUBE1_HI
+     - RW
+     - 0
+     - base of half 1
+   * - 0x020
+     - HALF_SIZE
+     - RW
+     - 0
+     - bytes per half, bits 31:12
+   * - 0x024, 0x028
+     - RING_LO, RING_HI
+     - RW
+     - 0
+     - ring base, bits 31:5 and 7:0 (bits 39:32)
+   * - 0x02C
+     - RING_SIZE
+     - RW
+     - 64
+     - records, a power of two from 64 to 2\ :sup:`20`
+   * - 0x030
+     - RING_HEAD
+     - RO
+     - 0
+     - bits 19:0 index, bit 31 wrap
+   * - 0x034
+     - RING_TAIL
+     - RW
+     - 0
+     - bits 19:0 index, bit 31 wrap
+   * - 0x038
+     - RING_THRESH
+     - RW
+     - 0
+     - bits 20:0 unread records that raise ``irq_ring``, 0 disables
+   * - 0x040
+     - COMMIT_CRC
+     - RW
+     - 0
+     - seal of the next commit
+   * - 0x044
+     - COMMIT_FRAME
+     - RW
+     - 0
+     - bits 15:0 frame number, bit 16 AT_FRAME
+   * - 0x048
+     - COMMIT
+     - WO
+     -
+     - bits 1:0 slot; a write requests a commit
+   * - 0x04C
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - bits 2:0 result (0 none, 1 busy, 2 armed, 3 active, 4 rejected), 8:4
+       reason, 11:10 slot, 12 frame valid, 31:16 first frame
+   * - 0x050
+     - SLOT_STATE
+     - RO
+     - 0
+     - bits 4\ *s* + 2:4\ *s* state of slot *s* (0 IDLE, 1 CHECKING, 2 LOADING,
+       3 ARMED, 4 ACTIVE)
+   * - 0x054
+     - FRAME_COUNT
+     - RO
+     - 0
+     - frames numbered since reset
+   * - 0x060
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - bit 0 FRAME, 1 RING (level, not cleared by writing), 2 PROFILE,
+       3 ERROR
+   * - 0x064
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - enables of the four interrupts
+   * - 0x070
+     - ERR_MINOR_COUNT
+     - RO
+     - 0
+     - minor errors logged (saturating)
+   * - 0x074
+     - ERR_MAJOR_COUNT
+     - RO
+     - 0
+     - major errors logged (saturating)
+   * - 0x078
+     - ERR_LAST_MINOR
+     - RO
+     - 0
+     - bits 4:0 reason, 31:16 frame number of the last minor error
+   * - 0x07C
+     - ERR_LAST_MAJOR
+     - RO
+     - 0
+     - the same for major errors
+   * - 0x080
+     - ERR_CLEAR
+     - WO
+     -
+     - bit 0 clears ``err_minor`` and its count, bit 1 ``err_major`` and its
+       count
+   * - 0x090 to 0x09C
+     - AXI_RD_CFG0 to 3
+     - RW
+     - see text
+     - read port *n*: bits 1:0 priority, 8:4 outstanding limit, 15:12 QoS
+   * - 0x0A0 to 0x0A8
+     - AXI_WR_CFG0 to 2
+     - RW
+     - see text
+     - write port *n*, same fields
+   * - 0x0AC
+     - AXI_CAPTURE
+     - RW
+     - 0x0608
+     - bits 4:0 write IDs kept for capture, 12:8 ``dfft_capture_limit``
+   * - 0x0B0
+     - ECC_INJECT
+     - RW
+     - 0
+     - bits 4:0 RAM, bit 8 two bits, bit 31 armed (cleared when the write
+       has happened)
+   * - 0x0B4
+     - ECC_CORR_COUNT
+     - RO
+     - 0
+     - corrected errors (saturating, a write clears)
+   * - 0x0B8
+     - ECC_UNCORR_COUNT
+     - RO
+     - 0
+     - uncorrectable errors (saturating, a write clears)
+   * - 0x0BC
+     - ECC_LAST
+     - RO
+     - 0
+     - bits 4:0 RAM, bit 8 uncorrectable, 31:16 address of the last event
+   * - 0x0C0
+     - FRAMES_DONE
+     - RO
+     - 0
+     - frames closed with status good or truncated
+   * - 0x0C4
+     - FRAMES_ABORTED
+     - RO
+     - 0
+     - frames closed with status aborted
+   * - 0x0C8
+     - FRAMES_DROPPED
+     - RO
+     - 0
+     - frames closed with status dropped
+   * - 0x0CC
+     - DET_DROPPED
+     - RO
+     - 0
+     - detections dropped
+   * - 0x0D0
+     - AXI_ERRORS
+     - RO
+     - 0
+     - SLVERR and DECERR responses
+   * - 0x8000 to 0xFFFF
+     - SHADOW
+     - RW
+     - unknown
+     - word *w* of slot *s* at 0x8000 + 8,192 *s* + 4 *w*
+
+Read ports: 0 Doppler reads, 1 gathers, 2 steering matrix, 3 commit check.
+Write ports: 0 capture, 1 Doppler write-back, 2 ring. Reset values: read
+ports priority 1 and limit 16, write port 0 priority 3 and limit 16, write
+port 1 priority 1 and limit 16, write port 2 priority 2 and limit 4, QoS 0.
+The arbiter grants the highest priority among requesters below their limit,
+round robin within a priority. While a frame is being captured, write port 1
+holds at most ``dfft_capture_limit`` IDs, and write IDs beyond those held by
+port 0 are only granted to other ports while at least the reserve remains
+free for port 0.
+
+Register writes with ``CTRL.ENABLE`` set to CUBE*, HALF_SIZE, RING_LO,
+RING_HI and RING_SIZE get ``PSLVERR`` and no change. A RING_SIZE write that is
+not a power of two from 64 to 2\ :sup:`20` gets ``PSLVERR`` and no change.
+Writing RING_SIZE, RING_LO or RING_HI also resets head and tail to 0. A write
+to a shadow word of a slot that is not IDLE gets ``PSLVERR``, no change, and
+logs ``APB_BUSY_SLOT`` as minor. Shadow reads are allowed at any time and may
+wait for the slot's RAM.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Reason
+     - Severity
+     - Action
+   * - 1 to 6
+     - framing
+     - minor
+     - abort the frame
+   * - 7
+     - ``CHIRP_TIMEOUT``
+     - minor
+     - abort the frame
+   * - 8
+     - ``CAPTURE_OVR``
+     - minor
+     - abort the frame
+   * - 9, 10
+     - ``NO_HALF``, ``NO_SLOT``
+     - minor
+     - drop the frame
+   * - 11
+     - ``ECC_DATA``
+     - major
+     - abort the frame
+   * - 12
+     - ``ECC_TABLE``
+     - major
+     - abort the frame, rewrite the word from the shadow image within 64
+       cycles
+   * - 13
+     - ``AXI_RESP``
+     - major
+     - abort the frame
+   * - 14
+     - ``STEER_CRC``
+     - major
+     - abort the frame
+   * - 15
+     - ``WATCHDOG``
+     - major
+     - abort the frame
+   * - 16
+     - ``INGRESS_RESET``
+     - minor
+     - abort the open frame
+   * - 17 to 24
+     - commit rejections
+     - minor
+     - reject the commit
+   * - 25 to 28
+     - detection and ring overflow
+     - minor
+     - count, flag the frame record
+   * - 29
+     - ``APB_BUSY_SLOT``
+     - minor
+     - ``PSLVERR``, no change
+   * - 30
+     - ``ECC_CORR``
+     - minor
+     - count
+
+Every logged error also sets ``IRQ_STATUS.ERROR``.
+
+Where requests meet
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - two commit writes
+     - the second is rejected with ``COMMIT_PENDING`` or ``COMMIT_BUSY``
+   * - commit and frame start in one cycle
+     - the frame start is handled first
+   * - APB write to a slot that is not IDLE
+     - ``PSLVERR``, no change
+   * - APB read of a slot being checked or loaded
+     - wait states until the slot's RAM is free
+   * - ring full
+     - records dropped and counted, never a wait
+   * - two requesters on the AXI port
+     - priority, then round robin; the order of their bursts is free
+   * - two errors of one frame
+     - the first reason is recorded, every error is logged
+   * - ECC repair and a table load to other slots
+     - the repair goes first, the load waits
+
+.. _dfe-coefficients:
+
+DFE coefficients
+~~~~~~~~~~~~~~~~
+
+.. include:: dfe_coefficients.rst
