@@ -268,6 +268,8 @@ package prs_pkg;
     logic [DOP_W-1:0]           dop_bin;
     logic [VCH_W-3:0]           vch_group;
     logic                       cell_last;
+    logic [EXP_W-1:0]           max_exp;
+    prs_cap_stats_t             stats;
     prs_cplx_t [3:0]            smp;
   } prs_rd_t;
 
@@ -288,6 +290,10 @@ package prs_pkg;
     logic [31:0]        dop_hi;
     logic [DET_W-1:0]   det_count;
     logic [15:0]        drop_count;
+    logic               drop_fifo;
+    logic               drop_max;
+    logic [EXP_W-1:0]   max_exp;
+    prs_cap_stats_t     stats;
   } prs_det_t;
 
   // beamformed detection from prs_angle

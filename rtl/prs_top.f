@@ -1,5 +1,6 @@
 -f rtl/prim/prs_prim.f
 rtl/prs_pkg.sv
+rtl/prs_twiddle_pkg.sv
 -f rtl/units/ingress/prs_ingress.f
 -f rtl/units/dfe/prs_dfe.f
 -f rtl/units/rfft/prs_rfft.f
