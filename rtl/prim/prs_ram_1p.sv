@@ -23,12 +23,20 @@ module prs_ram_1p #(
   localparam int CODE_W = DATA_W + CHECK_W;
   localparam int FLOP_LIMIT_BITS = 4096;
 
-  // fakeram7 macros and their outline area in 0.001 um2
+  // fakeram7 macros and their area in 0.001 um2 with the 2 um placement halo
   localparam int MACRO_COUNT = 9;
   localparam int MACRO_DEPTHS[MACRO_COUNT] = '{2048, 256, 256, 256, 128, 64, 64, 64, 64};
   localparam int MACRO_WIDTHS[MACRO_COUNT] = '{39, 256, 32, 34, 64, 256, 21, 25, 28};
   localparam longint MACRO_AREAS[MACRO_COUNT] = '{
-      3386978, 2793000, 351120, 375060, 361152, 1556100, 61712, 78660, 87780
+      4150698,
+      3278000,
+      568560,
+      594780,
+      530432,
+      1892300,
+      144552,
+      171100,
+      186300
   };
 
   // tiling: the macro whose depth by width tiles take the least total area, first on a tie
@@ -36,9 +44,9 @@ module prs_ram_1p #(
     int best = 0;
     longint best_area = 0;
     for (int index = 0; index < MACRO_COUNT; index++) begin
-      longint rows = longint'((DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index]);
-      longint columns = longint'((CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index]);
-      longint area = rows * columns * MACRO_AREAS[index];
+      int rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
+      int columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
+      longint area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
       if (index == 0 || area < best_area) begin
         best = index;
         best_area = area;
@@ -234,7 +242,8 @@ module prs_ram_1p #(
                 .ce_in  (row_enable)
             );
           end
-          default: begin : g_64x28
+          default:
+          begin : g_64x28
             fakeram7_64x28 u_macro (
                 .rd_out (tile_rdata),
                 .addr_in(macro_addr),

@@ -24,20 +24,20 @@ module prs_ram_1r1w #(
   localparam int CODE_W = DATA_W + CHECK_W;
   localparam int FLOP_LIMIT_BITS = 4096;
 
-  // fakeregfile macros and their outline area in 0.001 um2
+  // fakeregfile macros and their area in 0.001 um2 with the 2 um placement halo
   localparam int MACRO_COUNT = 3;
   localparam int MACRO_DEPTHS[MACRO_COUNT] = '{128, 64, 32};
   localparam int MACRO_WIDTHS[MACRO_COUNT] = '{64, 64, 46};
-  localparam longint MACRO_AREAS[MACRO_COUNT] = '{280896, 234080, 102144};
+  localparam longint MACRO_AREAS[MACRO_COUNT] = '{464736, 395520, 209664};
 
   // tiling: the macro whose depth by width tiles take the least total area, first on a tie
   function automatic int pick_macro();
     int best = 0;
     longint best_area = 0;
     for (int index = 0; index < MACRO_COUNT; index++) begin
-      longint rows = longint'((DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index]);
-      longint columns = longint'((CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index]);
-      longint area = rows * columns * MACRO_AREAS[index];
+      int rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
+      int columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
+      longint area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
       if (index == 0 || area < best_area) begin
         best = index;
         best_area = area;
@@ -181,7 +181,8 @@ module prs_ram_1r1w #(
                 .wclk     (clk)
             );
           end
-          default: begin : g_32x46
+          default:
+          begin : g_32x46
             fakeregfile_32x46 u_macro (
                 .rdata_out(tile_rdata),
                 .raddr_in (macro_raddr),

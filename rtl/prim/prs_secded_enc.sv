@@ -38,9 +38,9 @@ module prs_secded_enc #(
   localparam row_table_t ROWS = row_table(column_table());
 
   // CHECK_W is the least r with 2^(r-1) - r >= DATA_W
-  if (DATA_W < 8 || DATA_W > 256 || 2 ** (CHECK_W - 1) - CHECK_W < DATA_W ||
-      2 ** (CHECK_W - 2) - (CHECK_W - 1) >= DATA_W) begin : g_width_check
-    $error("prs_secded_enc: unsupported DATA_W %0d", DATA_W);
+  if (2 ** (CHECK_W - 1) - CHECK_W < DATA_W || 2 ** (CHECK_W - 2) - (CHECK_W - 1) >= DATA_W)
+  begin : g_width_check
+    $fatal(1, "prs_secded_enc: unsupported DATA_W %0d", DATA_W);
   end
 
   logic [CHECK_W-1:0] check;

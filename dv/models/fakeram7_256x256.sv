@@ -1,0 +1,29 @@
+module fakeram7_256x256 #(
+    parameter int BITS       = 256,
+    parameter int WORD_DEPTH = 256,
+    parameter int ADDR_WIDTH = 8
+) (
+    output logic [      BITS-1:0] rd_out,
+    input  logic [ADDR_WIDTH-1:0] addr_in,
+    input  logic                  we_in,
+    input  logic [      BITS-1:0] wd_in,
+    input  logic                  clk,
+    input  logic                  ce_in
+);
+
+  logic [BITS-1:0] memory[WORD_DEPTH];
+
+  // a read returns the word held before a write in the same cycle
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        memory[addr_in] <= wd_in;
+      end
+      rd_out <= memory[addr_in];
+    end else begin
+      // the output is unknown without ce_in, so it is made random
+      rd_out <= BITS'({8{$urandom()}});
+    end
+  end
+
+endmodule

@@ -1,0 +1,35 @@
+module fakeregfile_64x64 #(
+    parameter int BITS       = 64,
+    parameter int WORD_DEPTH = 64,
+    parameter int ADDR_WIDTH = 6
+) (
+    output logic [      BITS-1:0] rdata_out,
+    input  logic [ADDR_WIDTH-1:0] raddr_in,
+    input  logic                  ren_in,
+    input  logic [      BITS-1:0] wdata_in,
+    input  logic [ADDR_WIDTH-1:0] waddr_in,
+    input  logic                  wen_in,
+    input  logic [      BITS-1:0] wmask_in,
+    input  logic                  rclk,
+    input  logic                  wclk
+);
+
+  logic [BITS-1:0] memory[WORD_DEPTH];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      memory[waddr_in] <= (wdata_in & wmask_in) | (memory[waddr_in] & ~wmask_in);
+    end
+  end
+
+  // a read on a shared clock returns the word held before a write in the same cycle
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      rdata_out <= memory[raddr_in];
+    end else begin
+      // the output is unknown without ren_in, so it is made random
+      rdata_out <= BITS'({8{$urandom()}});
+    end
+  end
+
+endmodule
