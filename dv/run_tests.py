@@ -1,0 +1,78 @@
+#!/usr/bin/env python3
+"""Run make test targets in parallel and print one result line per target."""
+import argparse
+import concurrent.futures
+import os
+import subprocess
+import sys
+import time
+
+
+def load_known(path):
+    known = {}
+    if not os.path.exists(path):
+        return known
+    with open(path) as fh:
+        for line in fh:
+            line = line.strip()
+            if not line or line.startswith("#"):
+                continue
+            target, _, reason = line.partition(" ")
+            known[target] = reason.strip()
+    return known
+
+
+def run(target, build, jobs):
+    log = os.path.join(build, "logs", target + ".log")
+    start = time.time()
+    with open(log, "w") as fh:
+        rc = subprocess.call(["make", "--no-print-directory", target, "JOBS=%d" % jobs],
+                             stdout=fh, stderr=subprocess.STDOUT)
+    return target, rc, time.time() - start, log
+
+
+def tail(path, lines=25):
+    with open(path, errors="replace") as fh:
+        return "".join(fh.readlines()[-lines:])
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("targets", nargs="*")
+    parser.add_argument("--build", default="build")
+    parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("--known", default="dv/tests/known_failures.txt")
+    args = parser.parse_args()
+
+    if not args.targets:
+        print("test: no test target defined")
+        return 1
+    os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
+    known = load_known(args.known)
+    jobs = max(1, (os.cpu_count() or 2) // args.parallel)
+
+    passed = failed = expected = 0
+    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+        futures = [pool.submit(run, t, args.build, jobs) for t in args.targets]
+        for fut in concurrent.futures.as_completed(futures):
+            target, rc, secs, log = fut.result()
+            if rc == 0:
+                passed += 1
+                note = " (listed as a known issue, now passing)" if target in known else ""
+                print("PASS %-32s %6.1f s%s" % (target, secs, note))
+            elif target in known:
+                expected += 1
+                print("KNOWN-FAIL %-26s %6.1f s  %s" % (target, secs, known[target]))
+            else:
+                failed += 1
+                print("FAIL %-32s %6.1f s  log: %s" % (target, secs, log))
+                sys.stdout.write(tail(log))
+            sys.stdout.flush()
+
+    print("known issues failing: %d" % expected)
+    print("%d passed, %d failed" % (passed, failed))
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
