@@ -52,10 +52,12 @@ Reset of the core domain alone
    memory side to be reset together with the core domain whenever bursts are
    in flight; the block does not wait for outstanding responses.
 
-APB accesses are accepted from the first ``core_clk`` edge after
-``core_rst_n`` is released. A beat offered in the first ``ing_clk`` cycle
-after ``ing_rst_n`` is released is not accepted, because the handshake takes
-a few cycles of both clocks; ``s_axis_tready`` shows when it has completed.
+The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
+released. An APB access that starts earlier, including one in the first
+cycle after the release, is held with ``apb_pready`` low until then and
+completes normally. A beat offered in the first ``ing_clk`` cycle after
+``ing_rst_n`` is released is not accepted, because the handshake takes a few
+cycles of both clocks; ``s_axis_tready`` shows when it has completed.
 
 Ports
 -----

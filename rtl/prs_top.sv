@@ -72,6 +72,12 @@ module prs_top
   output logic                      err_major
 );
 
+  // resets, released synchronously
+  logic                             core_rst_sync_n;
+  logic                             ing_rst_sync_n;
+  logic                             regs_apb_psel;
+  logic                             regs_apb_pready;
+
   // settings, profiles and table loads
   prs_regs_cfg_t                    regs_all_cfg;
   prs_prof_t [NUM_SLOTS-1:0]        seq_all_prof;
@@ -159,11 +165,27 @@ module prs_top
   prs_shadow_rsp_t                  seq_regs_shadow_rsp;
   prs_seq_stat_t                    seq_regs_stat;
 
+  prs_rst_sync u_core_rst_sync (
+    .clk       (core_clk),
+    .rst_in_n  (core_rst_n),
+    .rst_out_n (core_rst_sync_n)
+  );
+
+  prs_rst_sync u_ing_rst_sync (
+    .clk       (ing_clk),
+    .rst_in_n  (ing_rst_n),
+    .rst_out_n (ing_rst_sync_n)
+  );
+
+  // an access in the cycles before the register file leaves reset waits
+  assign regs_apb_psel = apb_psel & core_rst_sync_n;
+  assign apb_pready = regs_apb_pready & core_rst_sync_n;
+
   prs_ingress u_ingress (
     .ing_clk                (ing_clk),
-    .ing_rst_n              (ing_rst_n),
+    .ing_rst_n              (ing_rst_sync_n),
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .s_axis_tvalid          (s_axis_tvalid),
     .s_axis_tready          (s_axis_tready),
     .s_axis_tdata           (s_axis_tdata),
@@ -184,7 +206,7 @@ module prs_top
 
   prs_dfe u_dfe (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .ing_dfe_valid          (ing_dfe_valid),
     .ing_dfe_data           (ing_dfe_data),
     .seq_dfe_prof           (seq_all_prof),
@@ -202,7 +224,7 @@ module prs_top
 
   prs_rfft u_rfft (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .dfe_rfft_valid         (dfe_rfft_valid),
     .dfe_rfft_data          (dfe_rfft_data),
     .seq_rfft_prof          (seq_all_prof),
@@ -217,7 +239,7 @@ module prs_top
 
   prs_cube_wr u_cube_wr (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .rfft_cube_valid        (rfft_cube_valid),
     .rfft_cube_data         (rfft_cube_data),
     .seq_cube_prof          (seq_all_prof),
@@ -242,7 +264,7 @@ module prs_top
 
   prs_dfft u_dfft (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .seq_dfft_job_valid     (seq_dfft_job_valid),
     .dfft_seq_job_ready     (dfft_seq_job_ready),
     .seq_dfft_job           (seq_dfft_job),
@@ -275,7 +297,7 @@ module prs_top
 
   prs_cfar u_cfar (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .dfft_cfar_valid        (dfft_cfar_valid),
     .cfar_dfft_ready        (cfar_dfft_ready),
     .dfft_cfar_data         (dfft_cfar_data),
@@ -294,7 +316,7 @@ module prs_top
 
   prs_angle u_angle (
     .core_clk                (core_clk),
-    .core_rst_n              (core_rst_n),
+    .core_rst_n              (core_rst_sync_n),
     .cfar_angle_valid        (cfar_angle_valid),
     .angle_cfar_ready        (angle_cfar_ready),
     .cfar_angle_data         (cfar_angle_data),
@@ -327,7 +349,7 @@ module prs_top
 
   prs_post u_post (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .angle_post_valid       (angle_post_valid),
     .post_angle_ready       (post_angle_ready),
     .angle_post_data        (angle_post_data),
@@ -352,7 +374,7 @@ module prs_top
 
   prs_axi u_axi (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .req_axi_rd_valid       (req_axi_rd_valid),
     .axi_req_rd_ready       (axi_req_rd_ready),
     .req_axi_rd             (req_axi_rd),
@@ -416,7 +438,7 @@ module prs_top
 
   prs_seq u_seq (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
+    .core_rst_n             (core_rst_sync_n),
     .regs_seq_cfg           (regs_all_cfg),
     .regs_seq_commit_valid  (regs_seq_commit_valid),
     .regs_seq_commit        (regs_seq_commit),
@@ -468,8 +490,8 @@ module prs_top
 
   prs_safe_regs u_safe_regs (
     .core_clk               (core_clk),
-    .core_rst_n             (core_rst_n),
-    .apb_psel               (apb_psel),
+    .core_rst_n             (core_rst_sync_n),
+    .apb_psel               (regs_apb_psel),
     .apb_penable            (apb_penable),
     .apb_pwrite             (apb_pwrite),
     .apb_paddr              (apb_paddr),
@@ -477,7 +499,7 @@ module prs_top
     .apb_pstrb              (apb_pstrb),
     .apb_pprot              (apb_pprot),
     .apb_prdata             (apb_prdata),
-    .apb_pready             (apb_pready),
+    .apb_pready             (regs_apb_pready),
     .apb_pslverr            (apb_pslverr),
     .regs_all_cfg           (regs_all_cfg),
     .regs_seq_commit_valid  (regs_seq_commit_valid),
