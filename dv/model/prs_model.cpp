@@ -124,6 +124,8 @@ FrameOutput run_frame(const Profile &p, const std::vector<uint32_t> &steer, cons
 
   // processing
   out.rd = dfft_frame(p, out.range, &out.largest_doppler);
+  write_range_cube(p, out.range, out.half);
+  write_rd_cube(p, out.rd, out.half);
   out.cfar = cfar_frame(p, out.rd);
   for (const Detection &det : out.cfar.detections) {
     out.beams.push_back(beamform_cell(p, out.rd, det.r, det.d, steer));

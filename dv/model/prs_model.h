@@ -239,6 +239,7 @@ struct FrameSummary {
   unsigned max_exponent = 0;
 };
 Record frame_record(const FrameSummary &summary);
+FrameSummary closed_frame(uint16_t frame, unsigned slot, unsigned status, unsigned reason);   // aborted or dropped, no detections
 
 // detection ring: pointers run over 2 x size, so bit log2(size) is the wrap bit
 class Ring {
@@ -283,6 +284,7 @@ struct FrameOutput {
   FrameSummary summary;                  // before the ring adds its fields
   DfeStats stats;
   int64_t largest_range = 0, largest_doppler = 0;   // largest FFT components seen
+  std::vector<uint8_t> half;             // cube half image: range cube, exponents, range-Doppler cube
 };
 
 // chirps[c][rx] holds R x D input samples of chirp c and receiver rx

@@ -94,6 +94,15 @@ Record frame_record(const FrameSummary &s) {
   return w;
 }
 
+FrameSummary closed_frame(uint16_t frame, unsigned slot, unsigned status, unsigned reason) {
+  FrameSummary s;
+  s.frame = frame;
+  s.slot = slot;
+  s.status = status;
+  s.reason = reason;
+  return s;
+}
+
 // ring
 
 Ring::Ring(uint32_t size) : size_(size) {

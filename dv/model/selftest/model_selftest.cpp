@@ -496,6 +496,14 @@ void sqnr_case(const char *name, unsigned range_log2, unsigned n_tx, unsigned lo
                      out.dfe_first_chirp[rx][n].q == chirps[0][rx][n].q;
   check(dfe_identity, std::string(name) + ": DFE with notch, blanking and I/Q correction off passes samples");
   check(fits27(out.largest_range) && fits27(out.largest_doppler), std::string(name) + ": FFT components within 27 bits");
+  const RdCube rd_back = read_rd_cube(p, out.half);
+  const RangeCube range_back = read_range_cube(p, out.half);
+  bool half_ok = out.half.size() == p.footprint && range_back.exponent == out.range.exponent;
+  for (size_t n = 0; n < rd_back.data.size() && half_ok; ++n)
+    half_ok = rd_back.data[n].i == out.rd.data[n].i && rd_back.data[n].q == out.rd.data[n].q;
+  for (size_t n = 0; n < range_back.data.size() && half_ok; ++n)
+    half_ok = range_back.data[n].i == out.range.data[n].i && range_back.data[n].q == out.range.data[n].q;
+  check(half_ok, std::string(name) + ": cube half image holds the frame's cubes and exponents");
 
   std::vector<int16_t> rd;
   for (const Sample &s : out.rd.data) {
@@ -541,6 +549,7 @@ int main(int argc, char **argv) {
   sqnr_case("r512_d128", 9, 1, 128, 7);
   sqnr_case("r1024_tx2_d64", 10, 2, 40, 6);
   sqnr_case("r128_tx4_d32", 7, 4, 20, 5);
+  sqnr_case("r1024_tx8_d32", 10, 8, 32, 5);
   std::printf("model self-test, C++ part: %d failure%s\n", failures, failures == 1 ? "" : "s");
   return failures ? 1 : 0;
 }
