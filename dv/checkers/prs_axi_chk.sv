@@ -6,71 +6,71 @@ module prs_axi_chk
     localparam int USER_W  = SLOT_W + FRAME_W,
     localparam int COUNT_W = 6
 ) (
-    input logic                                      core_clk,
-    input logic                                      core_rst_n,
+    input logic                                              core_clk,
+    input logic                                              core_rst_n,
     // requesters
-    input logic              [RD_PORTS-1:0]          req_axi_rd_valid,
-    input logic              [RD_PORTS-1:0]          axi_req_rd_ready,
-    input prs_rd_req_t       [RD_PORTS-1:0]          req_axi_rd,
-    input logic              [RD_PORTS-1:0]          axi_req_rdat_valid,
-    input logic              [WR_PORTS-1:0]          req_axi_wr_valid,
-    input logic              [WR_PORTS-1:0]          axi_req_wr_ready,
-    input prs_wr_req_t       [WR_PORTS-1:0]          req_axi_wr,
-    input logic              [WR_PORTS-1:0]          req_axi_wdat_valid,
-    input logic              [WR_PORTS-1:0]          axi_req_wdat_ready,
-    input prs_wr_dat_t       [WR_PORTS-1:0]          req_axi_wdat,
-    input logic              [WR_PORTS-1:0]          axi_req_wrsp_valid,
+    input logic          [        RD_PORTS-1:0]              req_axi_rd_valid,
+    input logic          [        RD_PORTS-1:0]              axi_req_rd_ready,
+    input prs_rd_req_t   [        RD_PORTS-1:0]              req_axi_rd,
+    input logic          [        RD_PORTS-1:0]              axi_req_rdat_valid,
+    input logic          [        WR_PORTS-1:0]              req_axi_wr_valid,
+    input logic          [        WR_PORTS-1:0]              axi_req_wr_ready,
+    input prs_wr_req_t   [        WR_PORTS-1:0]              req_axi_wr,
+    input logic          [        WR_PORTS-1:0]              req_axi_wdat_valid,
+    input logic          [        WR_PORTS-1:0]              axi_req_wdat_ready,
+    input prs_wr_dat_t   [        WR_PORTS-1:0]              req_axi_wdat,
+    input logic          [        WR_PORTS-1:0]              axi_req_wrsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
-    input prs_regs_cfg_t                             regs_axi_cfg,
-    input logic                                      seq_axi_capture,
-    input logic                                      axi_seq_err_valid,
-    input prs_err_evt_t                              axi_regs_err,
+    input prs_regs_cfg_t                                     regs_axi_cfg,
+    input logic                                              seq_axi_capture,
+    input logic                                              axi_seq_err_valid,
+    input prs_err_evt_t                                      axi_regs_err,
     /* verilator lint_on UNUSEDSIGNAL */
     // axi4 master
-    input logic                                      m_axi_awvalid,
-    input logic                                      m_axi_awready,
-    input logic              [AXI_ID_W-1:0]          m_axi_awid,
-    input logic              [AXI_ADDR_W-1:0]        m_axi_awaddr,
-    input logic              [7:0]                   m_axi_awlen,
-    input logic              [2:0]                   m_axi_awsize,
-    input logic              [1:0]                   m_axi_awburst,
-    input logic              [3:0]                   m_axi_awqos,
-    input logic              [USER_W-1:0]            m_axi_awuser,
-    input logic                                      m_axi_wvalid,
-    input logic                                      m_axi_wready,
-    input logic              [AXI_DATA_W-1:0]        m_axi_wdata,
-    input logic              [AXI_STRB_W-1:0]        m_axi_wstrb,
-    input logic                                      m_axi_wlast,
-    input logic                                      m_axi_bvalid,
-    input logic                                      m_axi_bready,
-    input logic              [AXI_ID_W-1:0]          m_axi_bid,
-    input logic                                      m_axi_arvalid,
-    input logic                                      m_axi_arready,
-    input logic              [AXI_ID_W-1:0]          m_axi_arid,
-    input logic              [AXI_ADDR_W-1:0]        m_axi_araddr,
-    input logic              [7:0]                   m_axi_arlen,
-    input logic              [2:0]                   m_axi_arsize,
-    input logic              [1:0]                   m_axi_arburst,
-    input logic              [3:0]                   m_axi_arqos,
-    input logic              [USER_W-1:0]            m_axi_aruser,
-    input logic                                      m_axi_rvalid,
-    input logic                                      m_axi_rready,
-    input logic              [AXI_ID_W-1:0]          m_axi_rid,
-    input logic                                      m_axi_rlast,
+    input logic                                              m_axi_awvalid,
+    input logic                                              m_axi_awready,
+    input logic          [        AXI_ID_W-1:0]              m_axi_awid,
+    input logic          [      AXI_ADDR_W-1:0]              m_axi_awaddr,
+    input logic          [                 7:0]              m_axi_awlen,
+    input logic          [                 2:0]              m_axi_awsize,
+    input logic          [                 1:0]              m_axi_awburst,
+    input logic          [                 3:0]              m_axi_awqos,
+    input logic          [          USER_W-1:0]              m_axi_awuser,
+    input logic                                              m_axi_wvalid,
+    input logic                                              m_axi_wready,
+    input logic          [      AXI_DATA_W-1:0]              m_axi_wdata,
+    input logic          [      AXI_STRB_W-1:0]              m_axi_wstrb,
+    input logic                                              m_axi_wlast,
+    input logic                                              m_axi_bvalid,
+    input logic                                              m_axi_bready,
+    input logic          [        AXI_ID_W-1:0]              m_axi_bid,
+    input logic                                              m_axi_arvalid,
+    input logic                                              m_axi_arready,
+    input logic          [        AXI_ID_W-1:0]              m_axi_arid,
+    input logic          [      AXI_ADDR_W-1:0]              m_axi_araddr,
+    input logic          [                 7:0]              m_axi_arlen,
+    input logic          [                 2:0]              m_axi_arsize,
+    input logic          [                 1:0]              m_axi_arburst,
+    input logic          [                 3:0]              m_axi_arqos,
+    input logic          [          USER_W-1:0]              m_axi_aruser,
+    input logic                                              m_axi_rvalid,
+    input logic                                              m_axi_rready,
+    input logic          [        AXI_ID_W-1:0]              m_axi_rid,
+    input logic                                              m_axi_rlast,
     // grants inside the unit
-    input logic                                      rd_grant_valid,
-    input logic              [1:0]                   rd_grant_port,
-    input logic              [AXI_ID_W-1:0]          rd_grant_id,
-    input logic                                      wr_grant_valid,
-    input logic              [1:0]                   wr_grant_port,
-    input logic              [AXI_ID_W-1:0]          wr_grant_id,
-    input logic              [AXI_LEN_W-1:0]         wr_grant_len,
+    input logic                                              rd_grant_valid,
+    input logic          [                 1:0]              rd_grant_port,
+    input logic          [        AXI_ID_W-1:0]              rd_grant_id,
+    input logic                                              wr_grant_valid,
+    input logic          [                 1:0]              wr_grant_port,
+    input logic          [        AXI_ID_W-1:0]              wr_grant_id,
+    input logic          [       AXI_LEN_W-1:0]              wr_grant_len,
     // in-flight table inside the unit
-    input logic              [INFLIGHT_ENTRIES-1:0]              inflight_valid,
-    input logic              [INFLIGHT_ENTRIES-1:0][FRAME_W-1:0] inflight_frame,
-    input logic              [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_count,
-    input logic              [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_inc,
-    input logic              [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_dec
+    input logic          [INFLIGHT_ENTRIES-1:0]              inflight_valid,
+    input logic          [INFLIGHT_ENTRIES-1:0][FRAME_W-1:0] inflight_frame,
+    input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_count,
+    input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_inc,
+    input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_dec
 );
 
   localparam int HELD_W = AXI_ID_W + 2;
@@ -173,12 +173,14 @@ module prs_axi_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) b_fire |-> wr_out_q[m_axi_bid]);
 
   a_rd_outstanding_max :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      $countones(rd_owned_q) <= AXI_NUM_IDS);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $countones(
+      rd_owned_q
+  ) <= AXI_NUM_IDS);
 
   a_wr_outstanding_max :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      $countones(wr_owned_q) <= AXI_NUM_IDS);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $countones(
+      wr_owned_q
+  ) <= AXI_NUM_IDS);
 
   // burst shape
   a_ar_shape :
@@ -206,12 +208,16 @@ module prs_axi_chk
     a_req_stable :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         req_axi_rd_valid[port] && !axi_req_rd_ready[port] |=>
-        req_axi_rd_valid[port] && $stable(req_axi_rd[port]));
+        req_axi_rd_valid[port] && $stable(
+        req_axi_rd[port]
+    ));
 
     a_limit :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         rd_grant_valid && rd_grant_port == 2'(port) |->
-        rd_held[port] < limit_of(regs_axi_cfg.rd_port[port].limit));
+        rd_held[port] < limit_of(
+        regs_axi_cfg.rd_port[port].limit
+    ));
   end
 
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_wr_port
@@ -223,17 +229,23 @@ module prs_axi_chk
     a_req_stable :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         req_axi_wr_valid[port] && !axi_req_wr_ready[port] |=>
-        req_axi_wr_valid[port] && $stable(req_axi_wr[port]));
+        req_axi_wr_valid[port] && $stable(
+        req_axi_wr[port]
+    ));
 
     a_wdat_stable :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         req_axi_wdat_valid[port] && !axi_req_wdat_ready[port] |=>
-        req_axi_wdat_valid[port] && $stable(req_axi_wdat[port]));
+        req_axi_wdat_valid[port] && $stable(
+        req_axi_wdat[port]
+    ));
 
     a_limit :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         wr_grant_valid && wr_grant_port == 2'(port) |->
-        wr_held[port] < limit_of(regs_axi_cfg.wr_port[port].limit));
+        wr_held[port] < limit_of(
+        regs_axi_cfg.wr_port[port].limit
+    ));
   end
 
   // capture reserve and the doppler write-back limit
@@ -318,24 +330,29 @@ module prs_axi_chk
       len_match |-> aw_len_q[aw_rd_q[LEN_PTR_W-1:0]] == w_len_q[w_rd_q[LEN_PTR_W-1:0]]);
 
   a_w_beats_max :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      w_fire |-> w_beats_q < 8'd16);
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) w_fire |-> w_beats_q < 8'd16);
 
   // valid and ready on the five channels
   a_aw_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid &&
-      $stable({m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awqos, m_axi_awuser}));
+      $stable(
+      {m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awqos, m_axi_awuser}
+  ));
 
   a_w_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid &&
-      $stable({m_axi_wdata, m_axi_wstrb, m_axi_wlast}));
+      $stable(
+      {m_axi_wdata, m_axi_wstrb, m_axi_wlast}
+  ));
 
   a_ar_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid &&
-      $stable({m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arqos, m_axi_aruser}));
+      $stable(
+      {m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arqos, m_axi_aruser}
+  ));
 
   logic out_of_reset_q;
 
@@ -354,10 +371,21 @@ module prs_axi_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) out_of_reset_q |-> m_axi_bready);
 
   a_known :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !$isunknown({m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_rready, m_axi_bready,
-                   axi_req_rd_ready, axi_req_rdat_valid, axi_req_wr_ready, axi_req_wdat_ready,
-                   axi_req_wrsp_valid, axi_seq_err_valid}));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+      {
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_arvalid,
+        m_axi_rready,
+        m_axi_bready,
+        axi_req_rd_ready,
+        axi_req_rdat_valid,
+        axi_req_wr_ready,
+        axi_req_wdat_ready,
+        axi_req_wrsp_valid,
+        axi_seq_err_valid
+      }
+  ));
 
   // checked at once because the reset is asynchronous
   always_comb begin

@@ -1,0 +1,20 @@
+AXI_BUILD := $(BUILD)/axi
+AXI_SEED ?= 1
+AXI_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/axi/prs_axi.f) \
+  dv/checkers/prs_axi_chk.sv dv/checkers/prs_axi_bind.sv dv/tests/axi/prs_axi_tb.sv
+
+.PHONY: test-axi
+
+$(AXI_BUILD)/Vprs_axi_tb: $(AXI_SOURCES) dv/tests/axi/axi_main.cpp
+	mkdir -p $(AXI_BUILD)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module prs_axi_tb -Mdir $(AXI_BUILD) -o Vprs_axi_tb \
+	  -CFLAGS "-O2 -std=c++17" $(AXI_SOURCES) dv/tests/axi/axi_main.cpp > $(AXI_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(AXI_BUILD)/build.log; exit 1)
+
+test-axi: $(AXI_BUILD)/Vprs_axi_tb
+	timeout 120 $(AXI_BUILD)/Vprs_axi_tb +verilator+rand+reset+2 +verilator+seed+$(AXI_SEED) +seed=$(AXI_SEED)
+
+TEST_TARGETS += test-axi
+LINT_FILELISTS += rtl/units/axi/prs_axi.f
