@@ -274,8 +274,10 @@ A passed commit moves the slot to LOADING, copies its tables into the units'
 working RAMs over the configuration bus, and moves it to ARMED.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
-after arming, or with ``AT_FRAME`` at the frame start whose number equals
-``COMMIT_FRAME``. The slot that was running is then superseded and returns
+after arming, or with ``AT_FRAME`` at the first frame start after arming
+whose number is ``COMMIT_FRAME`` or later (by the sign of the 16-bit
+difference). ``COMMIT_FRAME`` is checked against the next frame number when
+the ``COMMIT`` write arrives, after the busy and pending checks. The slot that was running is then superseded and returns
 to IDLE when its count of frames in flight reaches zero. A frame is in flight
 from its start until ``prs_post`` closes it.
 
@@ -550,7 +552,8 @@ moves to just past that frame record.
      - detection records that follow
    * - 2
      - 15:0
-     - detections dropped
+     - detections dropped for every cause (``max_dets``, detection FIFO,
+       ring)
    * -
      - 16
      - ring overflow
@@ -631,7 +634,9 @@ moves to just past that frame record.
      - 31:16
      - phase of the peak beam, 2\ :sup:`16` = one turn
 
-Unused bits of both records are 0. Word 0 is the least significant 32 bits of
+Unused bits of both records are 0. Words 4 to 6 of the frame record of an
+aborted or dropped frame are 0. A frame that lost detections to the ring has
+status truncated. Word 0 is the least significant 32 bits of
 the beat.
 
 Signal processing
@@ -656,7 +661,8 @@ Blanking
    the nearest hit of the same chirp and channel. With *k* <= ``blank_len``
    the sample is scaled by *G* = 4,096 *k*, giving rnd(*x* *G*, 15); otherwise
    it passes unchanged. Blanking never reaches across a chirp boundary.
-   Samples scaled this way are counted per frame (frame record word 5). A
+   Samples scaled this way, hits included, are counted per frame (frame
+   record word 5). A
    sample with I or Q at -32,768 or 32,767 is counted before blanking (word
    4).
 
@@ -827,7 +833,7 @@ pi)). The magnitude is *X* >> 3 and the phase is *Z*.
 Each sub-bin offset comes from a parabola through three powers *P*\ :sub:`-`,
 *P*\ :sub:`0`, *P*\ :sub:`+` (range: *M*\ (*r* -/+ 1, *d*); Doppler:
 *M*\ (*r*, *d* -/+ 1); azimuth and elevation: the beam neighbours). With
-*n* = *P*\ :sub:`-` - *P*\ :sub:`+` and *q* = 2 (2 *P*\ :sub:`0` -
+*n* = *P*\ :sub:`+` - *P*\ :sub:`-` and *q* = 2 (2 *P*\ :sub:`0` -
 *P*\ :sub:`-` - *P*\ :sub:`+`), the offset is 0 when *q* <= 0 and otherwise
 sign(*n*) x min(128, floor(\|*n*\| x 256 / *q*)), in units of 1/256 bin.
 Positive means towards the higher index.
