@@ -1,0 +1,214 @@
+// top-level harness: clocks, AXI4-Stream source, AXI4 memory model, APB host
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vprs_top.h"
+#include "verilated.h"
+
+namespace prs_tb {
+
+constexpr uint64_t CORE_PERIOD_PS = 1739;  // 575 MHz
+constexpr uint64_t ING_PERIOD_PS = 6250;   // 160 MHz
+
+struct Beat {
+  uint32_t data[8];
+  uint8_t user;
+};
+
+// byte-addressed sparse memory in 4 KB pages
+class Memory {
+ public:
+  uint8_t read8(uint64_t addr) const;
+  void write8(uint64_t addr, uint8_t value);
+  uint32_t read32(uint64_t addr) const;
+  void write32(uint64_t addr, uint32_t value);
+  void read_beat(uint64_t addr, uint32_t out[8]) const;
+  void write_beat(uint64_t addr, const uint32_t in[8], uint32_t strb);
+  void fill(uint64_t addr, uint64_t bytes, uint8_t value);
+
+ private:
+  std::unordered_map<uint64_t, std::vector<uint8_t>> pages_;
+};
+
+struct MemConfig {
+  unsigned min_latency = 4;
+  unsigned max_latency = 40;
+  double ready_stall = 0.0;    // chance that AWREADY, WREADY, ARREADY is low
+  double valid_stall = 0.0;    // chance that an R or B beat is held back a cycle
+  bool reorder = true;         // responses across IDs in random order
+  bool interleave = true;      // R beats of different IDs interleaved
+  // the reference system: 300 ns latency, 20 % stall on every channel
+  static MemConfig reference_system() {
+    MemConfig c;
+    c.min_latency = 173;
+    c.max_latency = 173;
+    c.ready_stall = 0.2;
+    c.valid_stall = 0.2;
+    return c;
+  }
+};
+
+struct ErrorRange {
+  uint64_t base;
+  uint64_t bytes;
+  bool on_read;
+  bool on_write;
+  uint8_t resp;  // 2 SLVERR, 3 DECERR
+};
+
+struct AxiStats {
+  uint64_t read_bursts = 0;
+  uint64_t write_bursts = 0;
+  uint64_t read_beats = 0;
+  uint64_t write_beats = 0;
+  unsigned max_reads_out = 0;
+  unsigned max_writes_out = 0;
+  uint64_t protocol_errors = 0;
+};
+
+class AxiMemory {
+ public:
+  AxiMemory(Memory& mem, std::mt19937_64& rng) : mem_(mem), rng_(rng) {}
+  MemConfig cfg;
+  std::vector<ErrorRange> errors;
+  AxiStats stats;
+  // called with write bursts as they complete (address, beats), for scoreboards
+  std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_write;
+
+  void reset();
+  // sample the DUT outputs before the rising edge
+  void sample(Vprs_top* top, uint64_t cycle);
+  // drive the DUT inputs after the rising edge
+  void drive(Vprs_top* top, uint64_t cycle);
+  unsigned reads_outstanding() const;
+  unsigned writes_outstanding() const;
+
+ private:
+  struct Burst {
+    unsigned id;
+    uint64_t addr;
+    unsigned len;
+    uint32_t user;
+    unsigned beat = 0;
+    uint64_t due = 0;
+    uint8_t resp = 0;
+  };
+  uint8_t error_for(uint64_t addr, unsigned beats, bool write) const;
+  bool chance(double p);
+  void protocol_error(const std::string& what);
+
+  Memory& mem_;
+  std::mt19937_64& rng_;
+  std::deque<Burst> aw_pending_;            // addresses waiting for data
+  std::vector<Burst> b_pending_;            // waiting to respond
+  std::vector<Burst> r_pending_;            // waiting to return data
+  std::map<unsigned, bool> read_ids_, write_ids_;
+  int r_current_ = -1;                      // index of the burst being returned
+  bool awready_ = false, wready_ = false, arready_ = false;
+  bool bvalid_ = false, rvalid_ = false;
+  Burst b_out_{};
+  Burst* r_out_ = nullptr;
+  uint32_t r_data_[8] = {};
+  bool r_last_ = false;
+  uint8_t r_resp_ = 0;
+};
+
+class AxisSource {
+ public:
+  std::deque<Beat> queue;
+  double gap = 0.0;              // chance of an idle cycle between beats
+  bool check_ready = true;       // TREADY must never fall once it rose
+  uint64_t accepted = 0;
+  uint64_t ready_drops = 0;      // cycles with TREADY low after it first rose
+  void reset_seen() { seen_ready_ = false; }
+  void sample(Vprs_top* top);
+  void drive(Vprs_top* top, std::mt19937_64& rng);
+
+ private:
+  bool seen_ready_ = false;
+  bool valid_ = false;
+};
+
+class Env;
+
+class ApbHost {
+ public:
+  explicit ApbHost(Env& env) : env_(env) {}
+  // blocking accesses; return PSLVERR
+  bool write(uint32_t addr, uint32_t data);
+  bool read(uint32_t addr, uint32_t& data);
+  uint32_t read(uint32_t addr);
+  unsigned max_wait = 100000;
+
+ private:
+  Env& env_;
+};
+
+class Env {
+ public:
+  explicit Env(uint64_t seed, int argc = 0, char** argv = nullptr);
+  ~Env();
+  Vprs_top* top;
+  std::unique_ptr<VerilatedContext> ctx;
+  std::mt19937_64 rng;
+  Memory mem;
+  AxiMemory axi;
+  AxisSource src;
+  ApbHost apb;
+  uint64_t time_ps = 0;
+  uint64_t core_cycle = 0;
+  uint64_t ing_cycle = 0;
+  uint64_t watchdog_cycles = 20000000;
+  bool failed = false;
+  // called once per core cycle after the rising edge
+  std::vector<std::function<void()>> core_hooks;
+
+  void core_reset(bool assert_reset);
+  void ing_reset(bool assert_reset);
+  void reset_all(unsigned cycles = 20);
+  // advance to the next rising edge of the core clock
+  void step_core();
+  void run_core(uint64_t cycles);
+  // run until cond() or the limit; false on time-out
+  bool run_until(const std::function<bool()>& cond, uint64_t limit);
+  void check(bool ok, const std::string& what);
+  unsigned checks = 0;
+  unsigned failures = 0;
+  int finish(const std::string& name);
+
+ private:
+  void half_step();
+  uint64_t next_core_ps_ = CORE_PERIOD_PS / 2;
+  uint64_t next_ing_ps_ = ING_PERIOD_PS / 2;
+  bool core_level_ = false;
+  bool ing_level_ = false;
+};
+
+// frame of samples: chirps x receivers x instants
+struct FrameSamples {
+  unsigned chirps = 0;
+  unsigned instants = 0;  // range size times decimation
+  std::vector<int16_t> i, q;  // index (chirp * 16 + rx) * instants + n
+  int16_t& si(unsigned c, unsigned rx, unsigned n) { return i[(c * 16 + rx) * instants + n]; }
+  int16_t& sq(unsigned c, unsigned rx, unsigned n) { return q[(c * 16 + rx) * instants + n]; }
+  void resize(unsigned c, unsigned n) {
+    chirps = c;
+    instants = n;
+    i.assign(size_t(c) * 16 * n, 0);
+    q.assign(size_t(c) * 16 * n, 0);
+  }
+};
+
+// append a frame's beats to the source queue with the specified TUSER marks
+void push_frame(AxisSource& src, FrameSamples& frame);
+
+}  // namespace prs_tb
