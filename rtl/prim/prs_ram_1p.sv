@@ -41,12 +41,17 @@ module prs_ram_1p #(
 
   // tiling: the macro whose depth by width tiles take the least total area, first on a tie
   function automatic int pick_macro();
-    int best = 0;
-    longint best_area = 0;
+    int best;
+    int rows;
+    int columns;
+    longint area;
+    longint best_area;
+    best = 0;
+    best_area = 0;
     for (int index = 0; index < MACRO_COUNT; index++) begin
-      int rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
-      int columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
-      longint area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
+      rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
+      columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
+      area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
       if (index == 0 || area < best_area) begin
         best = index;
         best_area = area;
@@ -136,8 +141,13 @@ module prs_ram_1p #(
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign macro_addr  = MACRO_ADDR_W'(addr);
-    assign row_select  = ROW_W'(addr >> MACRO_ADDR_W);
     assign tiled_wdata = TILED_W'(store_code);
+
+    if (ROWS > 1) begin : g_rows
+      assign row_select = ROW_W'(addr >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign row_select = '0;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

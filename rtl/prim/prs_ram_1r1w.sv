@@ -32,12 +32,17 @@ module prs_ram_1r1w #(
 
   // tiling: the macro whose depth by width tiles take the least total area, first on a tie
   function automatic int pick_macro();
-    int best = 0;
-    longint best_area = 0;
+    int best;
+    int rows;
+    int columns;
+    longint area;
+    longint best_area;
+    best = 0;
+    best_area = 0;
     for (int index = 0; index < MACRO_COUNT; index++) begin
-      int rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
-      int columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
-      longint area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
+      rows = (DEPTH + MACRO_DEPTHS[index] - 1) / MACRO_DEPTHS[index];
+      columns = (CODE_W + MACRO_WIDTHS[index] - 1) / MACRO_WIDTHS[index];
+      area = longint'(rows) * longint'(columns) * MACRO_AREAS[index];
       if (index == 0 || area < best_area) begin
         best = index;
         best_area = area;
@@ -126,9 +131,15 @@ module prs_ram_1r1w #(
 
     assign macro_waddr = MACRO_ADDR_W'(waddr);
     assign macro_raddr = MACRO_ADDR_W'(raddr);
-    assign write_row   = ROW_W'(waddr >> MACRO_ADDR_W);
-    assign read_row    = ROW_W'(raddr >> MACRO_ADDR_W);
     assign tiled_wdata = TILED_W'(store_code);
+
+    if (ROWS > 1) begin : g_rows
+      assign write_row = ROW_W'(waddr >> MACRO_ADDR_W);
+      assign read_row  = ROW_W'(raddr >> MACRO_ADDR_W);
+    end else begin : g_one_row
+      assign write_row = '0;
+      assign read_row  = '0;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin

@@ -1,0 +1,55 @@
+VERILATOR ?= verilator
+BUILD ?= build
+
+PRIM_BUILD := $(BUILD)/prim
+PRIM_RTL := $(wildcard rtl/prim/*.sv) rtl/prim/prs_prim.f
+PRIM_MODELS := $(wildcard dv/models/fakeram7_*.sv dv/models/fakeregfile_*.sv)
+PRIM_CHECKERS := dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv \
+	dv/checkers/prs_prim_binds.sv
+PRIM_SEED ?= 17
+PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED)
+
+# SYNCASYNCNET: the checkers sample the asynchronous resets in disable iff
+PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET --assert --x-assign unique --x-initial unique -j 4 \
+	-f rtl/prim/prs_prim.f -y dv/models
+# every delay in the testbenches is non-zero at run time
+PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps
+
+TEST_TARGETS += test-prim
+LINT_FILELISTS += rtl/prim/prs_prim.f
+
+.PHONY: test-prim test-prim-secded test-prim-ram test-prim-fifo
+
+test-prim: test-prim-secded test-prim-ram test-prim-fifo
+
+$(PRIM_BUILD)/secded/Vprim_secded_tb: $(PRIM_RTL) dv/tests/prim/prim_secded_tb.sv \
+		dv/tests/prim/prim_secded_main.cpp
+	@mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_secded_tb \
+		-o Vprim_secded_tb dv/tests/prim/prim_secded_tb.sv dv/tests/prim/prim_secded_main.cpp \
+		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(PRIM_BUILD)/ram/Vprim_ram_tb: $(PRIM_RTL) $(PRIM_MODELS) $(PRIM_CHECKERS) \
+		dv/tests/prim/prim_ram_tb.sv dv/tests/prim/prim_ram_1p_agent.sv \
+		dv/tests/prim/prim_ram_1r1w_agent.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_ram_tb \
+		-o Vprim_ram_tb $(PRIM_CHECKERS) dv/tests/prim/prim_ram_1p_agent.sv \
+		dv/tests/prim/prim_ram_1r1w_agent.sv dv/tests/prim/prim_ram_tb.sv \
+		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(PRIM_BUILD)/fifo/Vprim_fifo_tb: $(PRIM_RTL) $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_fifo_tb \
+		-o Vprim_fifo_tb $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv \
+		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+test-prim-secded: $(PRIM_BUILD)/secded/Vprim_secded_tb
+	$< $(PRIM_RUN)
+
+test-prim-ram: $(PRIM_BUILD)/ram/Vprim_ram_tb
+	$< $(PRIM_RUN)
+
+test-prim-fifo: $(PRIM_BUILD)/fifo/Vprim_fifo_tb
+	$< $(PRIM_RUN)
+	$< $(PRIM_RUN) +swap_clocks
