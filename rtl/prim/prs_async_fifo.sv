@@ -49,7 +49,7 @@ module prs_async_fifo #(
   logic [DATA_W-1:0] memory[DEPTH];
 
   // reset handshake
-  // Either reset clears the status flops of both sides at once, and each side
+  // either reset clears the status flops of both sides at once, and each side
   // releases only through its own synchronizer. A side clears its pointer while
   // it is not live and compares pointers only after it has seen the other side
   // live, so the far pointer it samples is the cleared one or a gray step from it.

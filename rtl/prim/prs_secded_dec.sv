@@ -63,7 +63,8 @@ module prs_secded_dec #(
     end
   end
 
-  assign check_flip = $onehot(syndrome);
+  // exactly one syndrome bit set: a flipped check bit
+  assign check_flip = (|syndrome) & ~(|(syndrome & (syndrome - CHECK_W'(1))));
   assign data_out = data_received ^ data_flip;
   assign corrected = check_flip | (|data_flip);
   assign uncorrectable = (|syndrome) & ~corrected;
