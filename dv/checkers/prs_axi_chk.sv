@@ -65,6 +65,10 @@ module prs_axi_chk
     input logic          [                 1:0]              wr_grant_port,
     input logic          [        AXI_ID_W-1:0]              wr_grant_id,
     input logic          [       AXI_LEN_W-1:0]              wr_grant_len,
+    input logic          [        RD_PORTS-1:0]              rd_eligible,
+    input logic          [        RD_PORTS-1:0][        1:0] rd_prio,
+    input logic          [        WR_PORTS-1:0]              wr_eligible,
+    input logic          [        WR_PORTS-1:0][        1:0] wr_prio,
     // in-flight table inside the unit
     input logic          [INFLIGHT_ENTRIES-1:0]              inflight_valid,
     input logic          [INFLIGHT_ENTRIES-1:0][FRAME_W-1:0] inflight_frame,
@@ -246,6 +250,33 @@ module prs_axi_chk
         wr_held[port] < limit_of(
         regs_axi_cfg.wr_port[port].limit
     ));
+  end
+
+  // arbitration grants an eligible port of the highest priority, whenever one is eligible
+  a_rd_work_conserving :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) rd_eligible != '0 |-> rd_grant_valid);
+
+  a_wr_work_conserving :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) wr_eligible != '0 |-> wr_grant_valid);
+
+  a_rd_grant_eligible :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      rd_grant_valid |-> rd_eligible[rd_grant_port]);
+
+  a_wr_grant_eligible :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      wr_grant_valid |-> wr_eligible[wr_grant_port]);
+
+  for (genvar port = 0; port < RD_PORTS; port++) begin : g_rd_prio
+    a_highest :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        rd_grant_valid && rd_eligible[port] |-> rd_prio[port] <= rd_prio[rd_grant_port]);
+  end
+
+  for (genvar port = 0; port < WR_PORTS; port++) begin : g_wr_prio
+    a_highest :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        wr_grant_valid && wr_eligible[port] |-> wr_prio[port] <= wr_prio[wr_grant_port]);
   end
 
   // capture reserve and the doppler write-back limit

@@ -2,18 +2,18 @@ module prs_axi_arb #(
     parameter  int PORTS   = 4,
     localparam int INDEX_W = (PORTS > 1) ? $clog2(PORTS) : 1
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
-    input  logic [  PORTS-1:0]            eligible,
-    input  logic [  PORTS-1:0][1:0]       prio,
-    output logic                          grant_valid,
-    output logic [  PORTS-1:0]            grant,
-    output logic [INDEX_W-1:0]            grant_index
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic [  PORTS-1:0]      eligible,
+    input  logic [  PORTS-1:0][1:0] prio,
+    output logic                    grant_valid,
+    output logic [  PORTS-1:0]      grant,
+    output logic [INDEX_W-1:0]      grant_index
 );
 
   logic [INDEX_W-1:0] last_q;
-  logic [PORTS-1:0] level_hit[4];
-  logic [PORTS-1:0] contenders;
+  logic [  PORTS-1:0] level_hit  [4];
+  logic [  PORTS-1:0] contenders;
 
   // highest priority level with an eligible port
   always_comb begin
@@ -46,9 +46,9 @@ module prs_axi_arb #(
         port = port - PORTS;
       end
       if (!grant_valid && contenders[port]) begin
-        grant_valid       = 1'b1;
-        grant[port]       = 1'b1;
-        grant_index       = INDEX_W'(port);
+        grant_valid = 1'b1;
+        grant[port] = 1'b1;
+        grant_index = INDEX_W'(port);
       end
     end
   end

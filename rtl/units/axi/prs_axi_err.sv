@@ -3,21 +3,21 @@ module prs_axi_err
 #(
     localparam int ENTRY_W = $clog2(INFLIGHT_ENTRIES)
 ) (
-    input  logic               core_clk,
-    input  logic               core_rst_n,
-    input  logic               rd_err_valid,
-    input  prs_tag_t           rd_err_tag,
-    input  logic [ENTRY_W-1:0] rd_err_entry,
-    output logic               rd_err_grant,
-    input  logic               wr_err_valid,
-    input  prs_tag_t           wr_err_tag,
-    input  logic [ENTRY_W-1:0] wr_err_entry,
-    output logic               wr_err_grant,
-    output logic               err_rel_valid,
-    output logic [ENTRY_W-1:0] err_rel_entry,
-    output logic               axi_seq_err_valid,
-    output prs_tag_t           axi_seq_err_tag,
-    output prs_err_evt_t       axi_regs_err
+    input  logic                       core_clk,
+    input  logic                       core_rst_n,
+    input  logic                       rd_err_valid,
+    input  prs_tag_t                   rd_err_tag,
+    input  logic         [ENTRY_W-1:0] rd_err_entry,
+    output logic                       rd_err_grant,
+    input  logic                       wr_err_valid,
+    input  prs_tag_t                   wr_err_tag,
+    input  logic         [ENTRY_W-1:0] wr_err_entry,
+    output logic                       wr_err_grant,
+    output logic                       err_rel_valid,
+    output logic         [ENTRY_W-1:0] err_rel_entry,
+    output logic                       axi_seq_err_valid,
+    output prs_tag_t                   axi_seq_err_tag,
+    output prs_err_evt_t               axi_regs_err
 );
 
   logic prefer_wr_q;

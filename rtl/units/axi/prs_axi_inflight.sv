@@ -5,18 +5,18 @@ module prs_axi_inflight
     parameter  int RELEASES = 3,
     localparam int ENTRY_W  = $clog2(INFLIGHT_ENTRIES)
 ) (
-    input  logic                                     core_clk,
-    input  logic                                     core_rst_n,
+    input  logic                                              core_clk,
+    input  logic                                              core_rst_n,
     // lookup of the frame each requester offers, lowest source allocates first
-    input  logic          [ SOURCES-1:0]             req_valid,
-    input  logic          [ SOURCES-1:0][FRAME_W-1:0] req_frame,
-    output logic          [ SOURCES-1:0]             req_hit,
-    output logic          [ SOURCES-1:0][ENTRY_W-1:0] req_entry,
-    input  logic          [ SOURCES-1:0]             req_accept,
+    input  logic          [         SOURCES-1:0]              req_valid,
+    input  logic          [         SOURCES-1:0][FRAME_W-1:0] req_frame,
+    output logic          [         SOURCES-1:0]              req_hit,
+    output logic          [         SOURCES-1:0][ENTRY_W-1:0] req_entry,
+    input  logic          [         SOURCES-1:0]              req_accept,
     // bursts leaving flight
-    input  logic          [RELEASES-1:0]             rel_valid,
-    input  logic          [RELEASES-1:0][ENTRY_W-1:0] rel_entry,
-    output prs_inflight_t [INFLIGHT_ENTRIES-1:0]     axi_seq_inflight
+    input  logic          [        RELEASES-1:0]              rel_valid,
+    input  logic          [        RELEASES-1:0][ENTRY_W-1:0] rel_entry,
+    output prs_inflight_t [INFLIGHT_ENTRIES-1:0]              axi_seq_inflight
 );
 
   localparam int COUNT_W = $bits(axi_seq_inflight[0].count);

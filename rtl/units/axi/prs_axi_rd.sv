@@ -6,43 +6,43 @@ module prs_axi_rd
     localparam int HELD_W  = AXI_ID_W + 1,
     localparam int USER_W  = SLOT_W + FRAME_W
 ) (
-    input  logic                                       core_clk,
-    input  logic                                       core_rst_n,
+    input  logic                                            core_clk,
+    input  logic                                            core_rst_n,
     // requesters
-    input  logic              [RD_PORTS-1:0]              req_axi_rd_valid,
-    output logic              [RD_PORTS-1:0]              axi_req_rd_ready,
-    input  prs_rd_req_t       [RD_PORTS-1:0]              req_axi_rd,
-    output logic              [RD_PORTS-1:0]              axi_req_rdat_valid,
-    output prs_rd_dat_t       [RD_PORTS-1:0]              axi_req_rdat,
-    input  prs_axi_port_cfg_t [RD_PORTS-1:0]              rd_port_cfg,
+    input  logic              [  RD_PORTS-1:0]              req_axi_rd_valid,
+    output logic              [  RD_PORTS-1:0]              axi_req_rd_ready,
+    input  prs_rd_req_t       [  RD_PORTS-1:0]              req_axi_rd,
+    output logic              [  RD_PORTS-1:0]              axi_req_rdat_valid,
+    output prs_rd_dat_t       [  RD_PORTS-1:0]              axi_req_rdat,
+    input  prs_axi_port_cfg_t [  RD_PORTS-1:0]              rd_port_cfg,
     // in-flight table
-    input  logic              [RD_PORTS-1:0]              rd_hit,
-    input  logic              [RD_PORTS-1:0][ENTRY_W-1:0] rd_entry,
-    output logic                                          rd_rel_valid,
-    output logic              [ ENTRY_W-1:0]              rd_rel_entry,
+    input  logic              [  RD_PORTS-1:0]              rd_hit,
+    input  logic              [  RD_PORTS-1:0][ENTRY_W-1:0] rd_entry,
+    output logic                                            rd_rel_valid,
+    output logic              [   ENTRY_W-1:0]              rd_rel_entry,
     // error report
-    output logic                                          rd_err_valid,
-    output prs_tag_t                                      rd_err_tag,
-    output logic              [ ENTRY_W-1:0]              rd_err_entry,
-    input  logic                                          rd_err_grant,
+    output logic                                            rd_err_valid,
+    output prs_tag_t                                        rd_err_tag,
+    output logic              [   ENTRY_W-1:0]              rd_err_entry,
+    input  logic                                            rd_err_grant,
     // read address channel
-    output logic                                          m_axi_arvalid,
-    input  logic                                          m_axi_arready,
-    output logic              [AXI_ID_W-1:0]              m_axi_arid,
-    output logic              [AXI_ADDR_W-1:0]            m_axi_araddr,
-    output logic              [7:0]                       m_axi_arlen,
-    output logic              [3:0]                       m_axi_arqos,
-    output logic              [USER_W-1:0]                m_axi_aruser,
+    output logic                                            m_axi_arvalid,
+    input  logic                                            m_axi_arready,
+    output logic              [  AXI_ID_W-1:0]              m_axi_arid,
+    output logic              [AXI_ADDR_W-1:0]              m_axi_araddr,
+    output logic              [           7:0]              m_axi_arlen,
+    output logic              [           3:0]              m_axi_arqos,
+    output logic              [    USER_W-1:0]              m_axi_aruser,
     // read data channel
-    input  logic                                          m_axi_rvalid,
-    output logic                                          m_axi_rready,
-    input  logic              [AXI_ID_W-1:0]              m_axi_rid,
-    input  logic              [AXI_DATA_W-1:0]            m_axi_rdata,
+    input  logic                                            m_axi_rvalid,
+    output logic                                            m_axi_rready,
+    input  logic              [  AXI_ID_W-1:0]              m_axi_rid,
+    input  logic              [AXI_DATA_W-1:0]              m_axi_rdata,
     // bit 1 alone tells SLVERR and DECERR from OKAY and EXOKAY
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              [1:0]                       m_axi_rresp,
+    input  logic              [           1:0]              m_axi_rresp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          m_axi_rlast
+    input  logic                                            m_axi_rlast
 );
 
   typedef struct packed {

@@ -7,56 +7,56 @@ module prs_axi_wr
     localparam int HELD_W     = AXI_ID_W + 1,
     localparam int USER_W     = SLOT_W + FRAME_W
 ) (
-    input  logic                                          core_clk,
-    input  logic                                          core_rst_n,
+    input  logic                                            core_clk,
+    input  logic                                            core_rst_n,
     // requesters
-    input  logic              [WR_PORTS-1:0]              req_axi_wr_valid,
-    output logic              [WR_PORTS-1:0]              axi_req_wr_ready,
-    input  prs_wr_req_t       [WR_PORTS-1:0]              req_axi_wr,
-    input  logic              [WR_PORTS-1:0]              req_axi_wdat_valid,
-    output logic              [WR_PORTS-1:0]              axi_req_wdat_ready,
-    input  prs_wr_dat_t       [WR_PORTS-1:0]              req_axi_wdat,
-    output logic              [WR_PORTS-1:0]              axi_req_wrsp_valid,
-    output prs_wr_rsp_t       [WR_PORTS-1:0]              axi_req_wrsp,
-    input  prs_axi_port_cfg_t [WR_PORTS-1:0]              wr_port_cfg,
-    input  logic              [         4:0]              cube_reserve,
-    input  logic              [         4:0]              dfft_capture_limit,
-    input  logic                                          seq_axi_capture,
+    input  logic              [  WR_PORTS-1:0]              req_axi_wr_valid,
+    output logic              [  WR_PORTS-1:0]              axi_req_wr_ready,
+    input  prs_wr_req_t       [  WR_PORTS-1:0]              req_axi_wr,
+    input  logic              [  WR_PORTS-1:0]              req_axi_wdat_valid,
+    output logic              [  WR_PORTS-1:0]              axi_req_wdat_ready,
+    input  prs_wr_dat_t       [  WR_PORTS-1:0]              req_axi_wdat,
+    output logic              [  WR_PORTS-1:0]              axi_req_wrsp_valid,
+    output prs_wr_rsp_t       [  WR_PORTS-1:0]              axi_req_wrsp,
+    input  prs_axi_port_cfg_t [  WR_PORTS-1:0]              wr_port_cfg,
+    input  logic              [           4:0]              cube_reserve,
+    input  logic              [           4:0]              dfft_capture_limit,
+    input  logic                                            seq_axi_capture,
     // in-flight table
-    input  logic              [WR_PORTS-1:0]              wr_hit,
-    input  logic              [WR_PORTS-1:0][ENTRY_W-1:0] wr_entry,
-    output logic                                          wr_rel_valid,
-    output logic              [ ENTRY_W-1:0]              wr_rel_entry,
+    input  logic              [  WR_PORTS-1:0]              wr_hit,
+    input  logic              [  WR_PORTS-1:0][ENTRY_W-1:0] wr_entry,
+    output logic                                            wr_rel_valid,
+    output logic              [   ENTRY_W-1:0]              wr_rel_entry,
     // error report
-    output logic                                          wr_err_valid,
-    output prs_tag_t                                      wr_err_tag,
-    output logic              [ ENTRY_W-1:0]              wr_err_entry,
-    input  logic                                          wr_err_grant,
+    output logic                                            wr_err_valid,
+    output prs_tag_t                                        wr_err_tag,
+    output logic              [   ENTRY_W-1:0]              wr_err_entry,
+    input  logic                                            wr_err_grant,
     // write channels
-    output logic                                          m_axi_awvalid,
-    input  logic                                          m_axi_awready,
-    output logic              [AXI_ID_W-1:0]              m_axi_awid,
-    output logic              [AXI_ADDR_W-1:0]            m_axi_awaddr,
-    output logic              [7:0]                       m_axi_awlen,
-    output logic              [3:0]                       m_axi_awqos,
-    output logic              [USER_W-1:0]                m_axi_awuser,
-    output logic                                          m_axi_wvalid,
-    input  logic                                          m_axi_wready,
-    output logic              [AXI_DATA_W-1:0]            m_axi_wdata,
-    output logic              [AXI_STRB_W-1:0]            m_axi_wstrb,
-    output logic                                          m_axi_wlast,
-    input  logic                                          m_axi_bvalid,
-    output logic                                          m_axi_bready,
-    input  logic              [AXI_ID_W-1:0]              m_axi_bid,
+    output logic                                            m_axi_awvalid,
+    input  logic                                            m_axi_awready,
+    output logic              [  AXI_ID_W-1:0]              m_axi_awid,
+    output logic              [AXI_ADDR_W-1:0]              m_axi_awaddr,
+    output logic              [           7:0]              m_axi_awlen,
+    output logic              [           3:0]              m_axi_awqos,
+    output logic              [    USER_W-1:0]              m_axi_awuser,
+    output logic                                            m_axi_wvalid,
+    input  logic                                            m_axi_wready,
+    output logic              [AXI_DATA_W-1:0]              m_axi_wdata,
+    output logic              [AXI_STRB_W-1:0]              m_axi_wstrb,
+    output logic                                            m_axi_wlast,
+    input  logic                                            m_axi_bvalid,
+    output logic                                            m_axi_bready,
+    input  logic              [  AXI_ID_W-1:0]              m_axi_bid,
     // bit 1 alone tells SLVERR and DECERR from OKAY and EXOKAY
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic              [1:0]                       m_axi_bresp,
+    input  logic              [           1:0]              m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
     // buffer ecc
-    input  logic                                          wbuf_inj_arm,
-    input  logic                                          wbuf_inj_double,
-    output logic                                          wbuf_inj_done,
-    output prs_ecc_evt_t                                  wbuf_ecc_evt
+    input  logic                                            wbuf_inj_arm,
+    input  logic                                            wbuf_inj_double,
+    output logic                                            wbuf_inj_done,
+    output prs_ecc_evt_t                                    wbuf_ecc_evt
 );
 
   localparam int BUF_ADDR_W = $clog2(WBUF_DEPTH);
@@ -64,6 +64,11 @@ module prs_axi_wr
   localparam int BUF_DATA_W = AXI_DATA_W + AXI_STRB_W;
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  // pointers wrap by their top bit, and a whole burst must fit
+  if ((1 << BUF_ADDR_W) != WBUF_DEPTH || WBUF_DEPTH < AXI_BURST_MAX) begin : g_depth_check
+    $error("WBUF_DEPTH must be a power of two of at least AXI_BURST_MAX");
+  end
 
   typedef struct packed {
     prs_wr_req_t        req;
@@ -125,11 +130,10 @@ module prs_axi_wr
     );
   end
 
-  // data buffers, pointers count beats written, claimed by a burst and read out
+  // data buffers, with a count of the beats not yet claimed by a granted burst
   logic [WR_PORTS-1:0][BUF_PTR_W-1:0] write_ptr_q;
-  logic [WR_PORTS-1:0][BUF_PTR_W-1:0] claim_ptr_q;
   logic [WR_PORTS-1:0][BUF_PTR_W-1:0] read_ptr_q;
-  logic [WR_PORTS-1:0][BUF_PTR_W-1:0] unclaimed;
+  logic [WR_PORTS-1:0][BUF_PTR_W-1:0] unclaimed_q;
   logic [WR_PORTS-1:0] buf_read;
   logic [WR_PORTS-1:0][BUF_DATA_W-1:0] buf_rdata;
   logic [WR_PORTS-1:0] buf_corr;
@@ -143,13 +147,10 @@ module prs_axi_wr
   logic [AXI_LEN_W-1:0] grant_len;
 
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_buf
-    logic [BUF_PTR_W-1:0] fill;
     logic write_beat;
 
-    assign fill = write_ptr_q[port] - read_ptr_q[port];
-    assign axi_req_wdat_ready[port] = fill != BUF_PTR_W'(WBUF_DEPTH);
+    assign axi_req_wdat_ready[port] = write_ptr_q[port] != (read_ptr_q[port] ^ BUF_PTR_W'(WBUF_DEPTH));
     assign write_beat = req_axi_wdat_valid[port] && axi_req_wdat_ready[port];
-    assign unclaimed[port] = write_ptr_q[port] - claim_ptr_q[port];
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
@@ -161,9 +162,10 @@ module prs_axi_wr
 
     always_ff @(posedge core_clk or negedge core_rst_n) begin
       if (!core_rst_n) begin
-        claim_ptr_q[port] <= '0;
-      end else if (claim[port]) begin
-        claim_ptr_q[port] <= claim_ptr_q[port] + BUF_PTR_W'(grant_len) + BUF_PTR_W'(1);
+        unclaimed_q[port] <= '0;
+      end else if (write_beat || claim[port]) begin
+        unclaimed_q[port] <= unclaimed_q[port] + BUF_PTR_W'(write_beat) -
+            (claim[port] ? BUF_PTR_W'(grant_len) + BUF_PTR_W'(1) : '0);
       end
     end
 
@@ -243,7 +245,7 @@ module prs_axi_wr
       logic capture_ok;
       below_limit = (wr_port_cfg[port].limit == '0) ? (held_q[port] < HELD_W'(AXI_NUM_IDS)) :
           (held_q[port] < HELD_W'(wr_port_cfg[port].limit));
-      data_ready = unclaimed[port] > BUF_PTR_W'(queue_head[port].req.len);
+      data_ready = unclaimed_q[port] > BUF_PTR_W'(queue_head[port].req.len);
       capture_ok = 1'b1;
       if (seq_axi_capture && port != WR_PORT_CUBE) begin
         capture_ok = reserve_ok;
