@@ -1,0 +1,21 @@
+DFFT_BUILD := $(BUILD)/dfft
+DFFT_SEED ?= 1
+DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/dfft/prs_dfft.f) \
+  dv/tests/dfft/prs_dfft_tb.sv
+
+.PHONY: test-dfft
+
+$(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
+	mkdir -p $(DFFT_BUILD)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module prs_dfft_tb -Mdir $(DFFT_BUILD) -o Vprs_dfft_tb \
+	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	  $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) \
+	  > $(DFFT_BUILD)/build.log 2>&1 || (tail -40 $(DFFT_BUILD)/build.log; exit 1)
+
+test-dfft: $(DFFT_BUILD)/Vprs_dfft_tb
+	timeout 120 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
+
+TEST_TARGETS += test-dfft
+LINT_FILELISTS += rtl/units/dfft/prs_dfft.f

@@ -1,0 +1,222 @@
+module prs_dfft_tb
+  import prs_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // job
+    input  logic               job_valid,
+    output logic               job_ready,
+    input  logic [ SLOT_W-1:0] job_slot,
+    input  logic [FRAME_W-1:0] job_frame,
+    input  logic               job_half,
+    input  logic [        1:0] job_status,
+    input  logic [        4:0] job_reason,
+    input  logic [  EXP_W-1:0] job_max_exp,
+    input  logic [       23:0] job_sat_count,
+    input  logic [       23:0] job_blank_count,
+
+    // profile words 0 to 10 of each slot
+    input logic [31:0] prof_word[NUM_SLOTS][11],
+
+    // table load and settings
+    input logic                  cfg_valid,
+    input logic [           2:0] cfg_table,
+    input logic [    SLOT_W-1:0] cfg_slot,
+    input logic [           8:0] cfg_addr,
+    input logic [          31:0] cfg_data,
+    input logic [AXI_ADDR_W-1:0] cube_base0,
+    input logic [AXI_ADDR_W-1:0] cube_base1,
+    input logic                  abort_valid,
+    input logic [   FRAME_W-1:0] abort_frame,
+    input logic [           4:0] abort_reason,
+
+    // read port
+    output logic                    rd_valid,
+    input  logic                    rd_ready,
+    output logic [  AXI_ADDR_W-1:0] rd_addr,
+    output logic [   AXI_LEN_W-1:0] rd_len,
+    output logic [BUF_OFFSET_W-1:0] rd_offset,
+    output logic [     FRAME_W-1:0] rd_frame,
+    input  logic                    rdat_valid,
+    input  logic [  AXI_DATA_W-1:0] rdat_data,
+    input  logic [BUF_OFFSET_W-1:0] rdat_offset,
+    input  logic                    rdat_last,
+
+    // write port
+    output logic                  wr_valid,
+    input  logic                  wr_ready,
+    output logic [AXI_ADDR_W-1:0] wr_addr,
+    output logic [ AXI_LEN_W-1:0] wr_len,
+    output logic [   FRAME_W-1:0] wr_frame,
+    output logic                  wdat_valid,
+    input  logic                  wdat_ready,
+    output logic [AXI_DATA_W-1:0] wdat_data,
+    output logic                  wdat_last,
+    input  logic                  wrsp_valid,
+    input  logic [   FRAME_W-1:0] wrsp_frame,
+
+    // stream between the units
+    output logic               rd_stream_valid,
+    output logic               rd_stream_ready,
+    output logic [        1:0] rd_stream_kind,
+    output logic [FRAME_W-1:0] rd_stream_frame,
+    output logic [        1:0] rd_stream_status,
+    output logic [        4:0] rd_stream_reason,
+    output logic [RANGE_W-1:0] rd_stream_range,
+    output logic [  DOP_W-1:0] rd_stream_dop,
+    output logic [  VCH_W-3:0] rd_stream_group,
+    output logic               rd_stream_cell_last,
+    output logic [  EXP_W-1:0] rd_stream_max_exp,
+    output logic [       47:0] rd_stream_stats,
+    output logic [      127:0] rd_stream_smp,
+    input  logic               cfar_ready,
+
+    // watermark
+    output logic               mark_valid,
+    output logic [FRAME_W-1:0] mark_frame,
+    output logic [RANGE_W-1:0] mark_bin,
+
+    // ecc
+    output logic ecc_corr,
+    output logic ecc_uncorr
+);
+
+  prs_job_t job;
+  prs_prof_t [NUM_SLOTS-1:0] prof;
+  prs_cfg_wr_t cfg;
+  prs_regs_cfg_t regs;
+  prs_abort_t abort_in;
+  prs_rd_req_t rd;
+  prs_rd_dat_t rdat;
+  prs_wr_req_t wr;
+  prs_wr_dat_t wdat;
+  prs_wr_rsp_t wrsp;
+  prs_rd_t stream;
+  prs_mark_t mark;
+  prs_ecc_inj_t ecc_inj;
+  prs_ecc_evt_t ecc_evt;
+  logic ecc_inj_done;
+
+  always_comb begin
+    job = '0;
+    job.tag.slot = job_slot;
+    job.tag.frame = job_frame;
+    job.half = job_half;
+    job.status = prs_fstat_e'(job_status);
+    job.reason = prs_reason_e'(job_reason);
+    job.max_exp = job_max_exp;
+    job.stats.sat_count = job_sat_count;
+    job.stats.blank_count = job_blank_count;
+  end
+
+  // scalar words decoded as the sequencer does
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      prof[s] = '0;
+      prof[s].range_log2 = prof_word[s][0][3:0];
+      prof[s].n_tx = prof_word[s][0][15:12];
+      prof[s].loops = prof_word[s][0][25:16];
+      prof[s].chirps = CHIRP_W'(prof_word[s][0][15:12] * prof_word[s][0][25:16]);
+      prof[s].dop_log2 = prof_word[s][4][3:0];
+      prof[s].dop_shift = prof_word[s][4][7:4];
+      prof[s].vch = 9'(16 * prof_word[s][0][15:12]);
+      prof[s].cfar_mode = prs_cfar_mode_e'(prof_word[s][5][1:0]);
+      prof[s].cfar_comb = prs_comb_e'(prof_word[s][5][3:2]);
+      prof[s].rg_guard = prof_word[s][5][6:4];
+      prof[s].rg_train_log2 = prof_word[s][5][9:8];
+      prof[s].dp_guard = prof_word[s][5][14:12];
+      prof[s].dp_train_log2 = prof_word[s][5][18:16];
+      prof[s].os_k_range = prof_word[s][5][23:20];
+      prof[s].os_k_dop = prof_word[s][5][28:24];
+      prof[s].policy = prs_policy_e'(prof_word[s][5][31]);
+      prof[s].alpha = prof_word[s][6][15:0];
+      prof[s].int_shift = prof_word[s][6][19:16];
+      prof[s].max_dets = prof_word[s][6][30:20];
+    end
+  end
+
+  always_comb begin
+    cfg = '0;
+    cfg.table_id = prs_table_e'(cfg_table);
+    cfg.slot = cfg_slot;
+    cfg.addr = cfg_addr;
+    cfg.data = cfg_data;
+    regs = '0;
+    regs.cube_base0 = cube_base0;
+    regs.cube_base1 = cube_base1;
+    abort_in = '0;
+    abort_in.valid = abort_valid;
+    abort_in.frame = abort_frame;
+    abort_in.reason = prs_reason_e'(abort_reason);
+    rdat = '0;
+    rdat.data = rdat_data;
+    rdat.offset = rdat_offset;
+    rdat.last = rdat_last;
+    wrsp = '0;
+    wrsp.tag.frame = wrsp_frame;
+    ecc_inj = '0;
+  end
+
+  prs_dfft u_dfft (
+      .core_clk              (core_clk),
+      .core_rst_n            (core_rst_n),
+      .seq_dfft_job_valid    (job_valid),
+      .dfft_seq_job_ready    (job_ready),
+      .seq_dfft_job          (job),
+      .seq_dfft_prof         (prof),
+      .seq_dfft_cfg_valid    (cfg_valid),
+      .seq_dfft_cfg          (cfg),
+      .regs_dfft_cfg         (regs),
+      .seq_dfft_abort        (abort_in),
+      .dfft_axi_rd_valid     (rd_valid),
+      .axi_dfft_rd_ready     (rd_ready),
+      .dfft_axi_rd           (rd),
+      .axi_dfft_rdat_valid   (rdat_valid),
+      .axi_dfft_rdat         (rdat),
+      .dfft_axi_wr_valid     (wr_valid),
+      .axi_dfft_wr_ready     (wr_ready),
+      .dfft_axi_wr           (wr),
+      .dfft_axi_wdat_valid   (wdat_valid),
+      .axi_dfft_wdat_ready   (wdat_ready),
+      .dfft_axi_wdat         (wdat),
+      .axi_dfft_wrsp_valid   (wrsp_valid),
+      .axi_dfft_wrsp         (wrsp),
+      .dfft_cfar_valid       (rd_stream_valid),
+      .cfar_dfft_ready       (rd_stream_ready),
+      .dfft_cfar_data        (stream),
+      .dfft_angle_mark       (mark),
+      .regs_dfft_ecc_inj     (ecc_inj),
+      .dfft_regs_ecc_inj_done(ecc_inj_done),
+      .dfft_regs_ecc_evt     (ecc_evt)
+  );
+
+  assign rd_stream_ready = cfar_ready;
+
+  assign rd_addr = rd.addr;
+  assign rd_len = rd.len;
+  assign rd_offset = rd.offset;
+  assign rd_frame = rd.tag.frame;
+  assign wr_addr = wr.addr;
+  assign wr_len = wr.len;
+  assign wr_frame = wr.tag.frame;
+  assign wdat_data = wdat.data;
+  assign wdat_last = wdat.last;
+  assign rd_stream_kind = stream.kind;
+  assign rd_stream_frame = stream.tag.frame;
+  assign rd_stream_status = stream.status;
+  assign rd_stream_reason = stream.reason;
+  assign rd_stream_range = stream.range_bin;
+  assign rd_stream_dop = stream.dop_bin;
+  assign rd_stream_group = stream.vch_group;
+  assign rd_stream_cell_last = stream.cell_last;
+  assign rd_stream_max_exp = stream.max_exp;
+  assign rd_stream_stats = stream.stats;
+  assign rd_stream_smp = stream.smp;
+  assign mark_valid = mark.valid;
+  assign mark_frame = mark.frame;
+  assign mark_bin = mark.range_bin;
+  assign ecc_corr = ecc_evt.corr;
+  assign ecc_uncorr = ecc_evt.uncorr;
+
+endmodule

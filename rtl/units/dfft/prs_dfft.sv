@@ -1,0 +1,506 @@
+module prs_dfft
+  import prs_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // jobs from the sequencer
+    input  logic                          seq_dfft_job_valid,
+    output logic                          dfft_seq_job_ready,
+    input  prs_job_t                      seq_dfft_job,
+    input  prs_prof_t     [NUM_SLOTS-1:0] seq_dfft_prof,
+    input  logic                          seq_dfft_cfg_valid,
+    input  prs_cfg_wr_t                   seq_dfft_cfg,
+    input  prs_regs_cfg_t                 regs_dfft_cfg,
+    input  prs_abort_t                    seq_dfft_abort,
+
+    // range cube reads
+    output logic        dfft_axi_rd_valid,
+    input  logic        axi_dfft_rd_ready,
+    output prs_rd_req_t dfft_axi_rd,
+    input  logic        axi_dfft_rdat_valid,
+    input  prs_rd_dat_t axi_dfft_rdat,
+
+    // range-doppler cube writes
+    output logic        dfft_axi_wr_valid,
+    input  logic        axi_dfft_wr_ready,
+    output prs_wr_req_t dfft_axi_wr,
+    output logic        dfft_axi_wdat_valid,
+    input  logic        axi_dfft_wdat_ready,
+    output prs_wr_dat_t dfft_axi_wdat,
+    input  logic        axi_dfft_wrsp_valid,
+    input  prs_wr_rsp_t axi_dfft_wrsp,
+
+    // stream to cfar and watermark to angle
+    output logic      dfft_cfar_valid,
+    input  logic      cfar_dfft_ready,
+    output prs_rd_t   dfft_cfar_data,
+    output prs_mark_t dfft_angle_mark,
+
+    // ecc
+    input  prs_ecc_inj_t regs_dfft_ecc_inj,
+    output logic         dfft_regs_ecc_inj_done,
+    output prs_ecc_evt_t dfft_regs_ecc_evt
+);
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SOF,
+    ST_START,
+    ST_RUN,
+    ST_DRAIN,
+    ST_EOF
+  } state_e;
+
+  state_e state_q;
+  prs_job_t job_q;
+  prs_prof_t prof_q;
+  logic [AXI_ADDR_W-1:0] base_q;
+  logic [AXI_ADDR_W-1:0] rd_base_q;
+  logic run_q;
+  logic stop_q;
+  logic skip_q;
+  prs_fstat_e end_status_q;
+  prs_reason_e end_reason_q;
+  logic last_abort_valid_q;
+  logic [FRAME_W-1:0] last_abort_frame_q;
+  prs_reason_e last_abort_reason_q;
+
+  logic job_fire;
+  logic job_start;
+  logic abort_hit;
+  logic job_aborted_before;
+  logic reader_idle;
+  logic feed_done;
+  logic sched_done;
+  logic writer_done;
+  logic writer_idle;
+  logic marker_valid;
+  logic marker_ready;
+  prs_rd_t marker;
+  prs_prof_t job_prof;
+
+  assign job_prof = seq_dfft_prof[seq_dfft_job.tag.slot];
+  assign dfft_seq_job_ready = state_q == ST_IDLE;
+  assign job_fire = seq_dfft_job_valid && dfft_seq_job_ready;
+  assign job_start = state_q == ST_START;
+  assign abort_hit = seq_dfft_abort.valid && seq_dfft_abort.frame == job_q.tag.frame &&
+      state_q != ST_IDLE && state_q != ST_EOF;
+  assign job_aborted_before = last_abort_valid_q && last_abort_frame_q == seq_dfft_job.tag.frame;
+
+  // an abort may name a frame whose job is still queued
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      last_abort_valid_q  <= 1'b0;
+      last_abort_frame_q  <= '0;
+      last_abort_reason_q <= RSN_NONE;
+    end else if (seq_dfft_abort.valid) begin
+      last_abort_valid_q  <= 1'b1;
+      last_abort_frame_q  <= seq_dfft_abort.frame;
+      last_abort_reason_q <= seq_dfft_abort.reason;
+    end
+  end
+
+  // job sequence
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q      <= ST_IDLE;
+      job_q        <= '0;
+      prof_q       <= '0;
+      base_q       <= '0;
+      run_q        <= 1'b0;
+      stop_q       <= 1'b0;
+      skip_q       <= 1'b0;
+      end_status_q <= FST_GOOD;
+      end_reason_q <= RSN_NONE;
+    end else begin
+      unique case (state_q)
+        ST_IDLE: begin
+          if (job_fire) begin
+            state_q      <= ST_SOF;
+            job_q        <= seq_dfft_job;
+            prof_q       <= job_prof;
+            base_q       <= seq_dfft_job.half ? regs_dfft_cfg.cube_base1 : regs_dfft_cfg.cube_base0;
+            run_q        <= 1'b0;
+            stop_q       <= 1'b0;
+            skip_q       <= seq_dfft_job.status != FST_GOOD || job_aborted_before;
+            end_status_q <= job_aborted_before ? FST_ABORTED : seq_dfft_job.status;
+            end_reason_q <= job_aborted_before ? last_abort_reason_q : seq_dfft_job.reason;
+          end
+        end
+        ST_SOF: begin
+          if (abort_hit) begin
+            skip_q       <= 1'b1;
+            end_status_q <= FST_ABORTED;
+            end_reason_q <= seq_dfft_abort.reason;
+          end
+          if (marker_ready) begin
+            state_q <= (skip_q || abort_hit) ? ST_EOF : ST_START;
+          end
+        end
+        ST_START: begin
+          run_q   <= 1'b1;
+          state_q <= ST_RUN;
+          if (abort_hit) begin
+            stop_q       <= 1'b1;
+            end_status_q <= FST_ABORTED;
+            end_reason_q <= seq_dfft_abort.reason;
+            state_q      <= ST_DRAIN;
+          end
+        end
+        ST_RUN: begin
+          if (abort_hit) begin
+            stop_q       <= 1'b1;
+            end_status_q <= FST_ABORTED;
+            end_reason_q <= seq_dfft_abort.reason;
+            state_q      <= ST_DRAIN;
+          end else if (reader_idle && feed_done && sched_done && writer_done) begin
+            state_q <= ST_EOF;
+          end
+        end
+        ST_DRAIN: begin
+          if (reader_idle && writer_idle) begin
+            state_q <= ST_EOF;
+          end
+        end
+        ST_EOF: begin
+          if (marker_ready) begin
+            state_q <= ST_IDLE;
+            run_q   <= 1'b0;
+            stop_q  <= 1'b0;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // region bases in the half
+  logic [AXI_ADDR_W-1:0] exp_bytes;
+  logic [AXI_ADDR_W-1:0] exp_region;
+
+  assign exp_bytes  = AXI_ADDR_W'(prof_q.chirps) << (prof_q.range_log2 + 4'd6);
+  assign exp_region = (AXI_ADDR_W'(prof_q.chirps) + AXI_ADDR_W'(4095)) & ~AXI_ADDR_W'(4095);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rd_base_q <= '0;
+    end else if (state_q == ST_SOF) begin
+      rd_base_q <= base_q + exp_bytes + exp_region;
+    end
+  end
+
+  // start and end markers
+  always_comb begin
+    marker         = '0;
+    marker.kind    = state_q == ST_EOF ? KIND_EOF : KIND_SOF;
+    marker.tag     = job_q.tag;
+    marker.status  = state_q == ST_EOF ? end_status_q : job_q.status;
+    marker.reason  = state_q == ST_EOF ? end_reason_q : job_q.reason;
+    marker.half    = job_q.half;
+    marker.max_exp = job_q.max_exp;
+    marker.stats   = job_q.stats;
+  end
+
+  assign marker_valid = state_q == ST_SOF || state_q == ST_EOF;
+
+  // reader and corner turn
+  logic [1:0] side_full;
+  logic [1:0] side_release;
+  logic [1:0] ct_we;
+  logic [11:0] ct_waddr;
+  logic [7:0][SAMPLE_W*2-1:0] ct_wdata;
+  logic ct_read_side;
+  logic [7:0] ct_read_en;
+  logic [7:0][11:0] ct_read_addr;
+  logic [7:0][SAMPLE_W*2-1:0] ct_read_data;
+  logic win_ecc_corr;
+  logic win_ecc_uncorr;
+  logic [9:0] win_ecc_addr;
+  logic win_inj_done;
+  logic [15:0] ct_ecc_corr;
+  logic [15:0] ct_ecc_uncorr;
+  logic [15:0][11:0] ct_ecc_addr;
+  logic ct_inj_done;
+
+  prs_dfft_reader u_reader (
+      .clk           (core_clk),
+      .rst_n         (core_rst_n),
+      .job_start     (job_start),
+      .job_stop      (stop_q),
+      .job_tag       (job_q.tag),
+      .job_base      (base_q),
+      .range_log2    (prof_q.range_log2),
+      .n_tx          (prof_q.n_tx),
+      .chirps        (prof_q.chirps),
+      .dop_log2      (prof_q.dop_log2),
+      .max_exp       (job_q.max_exp),
+      .idle          (reader_idle),
+      .cfg_valid     (seq_dfft_cfg_valid),
+      .cfg           (seq_dfft_cfg),
+      .rd_valid      (dfft_axi_rd_valid),
+      .rd_ready      (axi_dfft_rd_ready),
+      .rd            (dfft_axi_rd),
+      .rdat_valid    (axi_dfft_rdat_valid),
+      .rdat          (axi_dfft_rdat),
+      .side_full     (side_full),
+      .side_release  (side_release),
+      .ct_we         (ct_we),
+      .ct_addr       (ct_waddr),
+      .ct_wdata      (ct_wdata),
+      .win_ecc_corr  (win_ecc_corr),
+      .win_ecc_uncorr(win_ecc_uncorr),
+      .win_ecc_addr  (win_ecc_addr),
+      .win_inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DWIN),
+      .win_inj_double(regs_dfft_ecc_inj.double_bit),
+      .win_inj_done  (win_inj_done)
+  );
+
+  prs_dfft_ct u_ct (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .write_en  (ct_we),
+      .write_addr(ct_waddr),
+      .write_data(ct_wdata),
+      .read_side (ct_read_side),
+      .read_en   (ct_read_en),
+      .read_addr (ct_read_addr),
+      .read_data (ct_read_data),
+      .ecc_corr  (ct_ecc_corr),
+      .ecc_uncorr(ct_ecc_uncorr),
+      .ecc_addr  (ct_ecc_addr),
+      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_CT),
+      .inj_double(regs_dfft_ecc_inj.double_bit),
+      .inj_done  (ct_inj_done)
+  );
+
+  // feed, pipelines and transpose
+  logic pair_valid;
+  prs_cplx_t [1:0][1:0] pair_smp;
+  logic [7:0] pair_k;
+  logic pair_take;
+  logic step;
+  logic [7:0] step_k;
+  prs_cplx_t [1:0][1:0] fft_smp;
+  logic [35:0] fft_ecc_corr;
+  logic [35:0] fft_ecc_uncorr;
+  logic fft_inj_done;
+  logic [1:0] tr_side_free;
+  logic [1:0] tr_side_filled;
+  logic [1:0] tr_we;
+  logic [3:0][10:0] tr_waddr;
+  logic [3:0][SAMPLE_W*2-1:0] tr_wdata;
+  logic tr_read_en;
+  logic tr_read_side;
+  logic [10:0] tr_read_addr;
+  logic [3:0][SAMPLE_W*2-1:0] tr_read_data;
+  logic [7:0] tr_ecc_corr;
+  logic [7:0] tr_ecc_uncorr;
+  logic [7:0][10:0] tr_ecc_addr;
+  logic tr_inj_done;
+  logic wbuf_ecc_corr;
+  logic wbuf_ecc_uncorr;
+  logic [4:0] wbuf_ecc_addr;
+  logic [7:0] unused_fft_k;
+  logic unused_wbuf_inj;
+
+  prs_dfft_feed u_feed (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .job_start   (job_start),
+      .job_stop    (stop_q),
+      .range_log2  (prof_q.range_log2),
+      .n_tx        (prof_q.n_tx),
+      .loops       (prof_q.loops),
+      .dop_log2    (prof_q.dop_log2),
+      .done        (feed_done),
+      .side_full   (side_full),
+      .side_release(side_release),
+      .read_side   (ct_read_side),
+      .read_en     (ct_read_en),
+      .read_addr   (ct_read_addr),
+      .read_data   (ct_read_data),
+      .pair_valid  (pair_valid),
+      .pair_smp    (pair_smp),
+      .pair_k      (pair_k),
+      .pair_take   (pair_take)
+  );
+
+  prs_dfft_sched u_sched (
+      .clk        (core_clk),
+      .rst_n      (core_rst_n),
+      .job_start  (job_start),
+      .job_stop   (stop_q),
+      .range_log2 (prof_q.range_log2),
+      .n_tx       (prof_q.n_tx),
+      .dop_log2   (prof_q.dop_log2),
+      .feed_done  (feed_done),
+      .done       (sched_done),
+      .pair_valid (pair_valid),
+      .pair_take  (pair_take),
+      .step       (step),
+      .step_k     (step_k),
+      .out_smp    (fft_smp),
+      .side_free  (tr_side_free),
+      .side_filled(tr_side_filled),
+      .tr_we      (tr_we),
+      .tr_addr    (tr_waddr),
+      .tr_wdata   (tr_wdata)
+  );
+
+  prs_dfft_fft u_fft (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .step      (step),
+      .dop_log2  (prof_q.dop_log2),
+      .dop_shift (prof_q.dop_shift),
+      .in_smp    (pair_smp),
+      .in_k      (step_k),
+      .out_smp   (fft_smp),
+      .out_k     (unused_fft_k),
+      .ecc_corr  (fft_ecc_corr),
+      .ecc_uncorr(fft_ecc_uncorr),
+      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_DLY),
+      .inj_double(regs_dfft_ecc_inj.double_bit),
+      .inj_done  (fft_inj_done)
+  );
+
+  prs_dfft_tr u_tr (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .write_en  (tr_we),
+      .write_addr(tr_waddr),
+      .write_data(tr_wdata),
+      .read_en   (tr_read_en),
+      .read_side (tr_read_side),
+      .read_addr (tr_read_addr),
+      .read_data (tr_read_data),
+      .ecc_corr  (tr_ecc_corr),
+      .ecc_uncorr(tr_ecc_uncorr),
+      .ecc_addr  (tr_ecc_addr),
+      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_TR),
+      .inj_double(regs_dfft_ecc_inj.double_bit),
+      .inj_done  (tr_inj_done)
+  );
+
+  prs_dfft_writer u_writer (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .job_start   (job_start),
+      .job_stop    (stop_q),
+      .job_tag     (job_q.tag),
+      .job_half    (job_q.half),
+      .job_max_exp (job_q.max_exp),
+      .job_stats   (job_q.stats),
+      .job_rd_base (rd_base_q),
+      .range_log2  (prof_q.range_log2),
+      .n_tx        (prof_q.n_tx),
+      .dop_log2    (prof_q.dop_log2),
+      .done        (writer_done),
+      .idle        (writer_idle),
+      .side_filled (tr_side_filled),
+      .side_free   (tr_side_free),
+      .tr_read_en  (tr_read_en),
+      .tr_read_side(tr_read_side),
+      .tr_read_addr(tr_read_addr),
+      .tr_read_data(tr_read_data),
+      .marker_valid(marker_valid),
+      .marker      (marker),
+      .marker_ready(marker_ready),
+      .cfar_valid  (dfft_cfar_valid),
+      .cfar_ready  (cfar_dfft_ready),
+      .cfar_data   (dfft_cfar_data),
+      .wr_valid    (dfft_axi_wr_valid),
+      .wr_ready    (axi_dfft_wr_ready),
+      .wr          (dfft_axi_wr),
+      .wdat_valid  (dfft_axi_wdat_valid),
+      .wdat_ready  (axi_dfft_wdat_ready),
+      .wdat        (dfft_axi_wdat),
+      .wrsp_valid  (axi_dfft_wrsp_valid),
+      .wrsp        (axi_dfft_wrsp),
+      .mark        (dfft_angle_mark),
+      .ecc_corr    (wbuf_ecc_corr),
+      .ecc_uncorr  (wbuf_ecc_uncorr),
+      .ecc_addr    (wbuf_ecc_addr),
+      .inj_arm     (1'b0),
+      .inj_double  (1'b0),
+      .inj_done    (unused_wbuf_inj)
+  );
+
+  // ecc events, one per cycle, uncorrectable first
+  localparam int ECC_SOURCES = 16 + 1 + 36 + 8 + 1;
+
+  logic [ECC_SOURCES-1:0] source_corr;
+  logic [ECC_SOURCES-1:0] source_uncorr;
+  prs_ram_id_e [ECC_SOURCES-1:0] source_ram;
+  logic [ECC_SOURCES-1:0][15:0] source_addr;
+
+  always_comb begin
+    for (int i = 0; i < 16; i++) begin
+      source_corr[i]   = ct_ecc_corr[i];
+      source_uncorr[i] = ct_ecc_uncorr[i];
+      source_ram[i]    = RAM_DFFT_CT;
+      source_addr[i]   = 16'(ct_ecc_addr[i]);
+    end
+    source_corr[16]   = win_ecc_corr;
+    source_uncorr[16] = win_ecc_uncorr;
+    source_ram[16]    = RAM_DWIN;
+    source_addr[16]   = 16'(win_ecc_addr);
+    for (int i = 0; i < 36; i++) begin
+      source_corr[17+i]   = fft_ecc_corr[i];
+      source_uncorr[17+i] = fft_ecc_uncorr[i];
+      source_ram[17+i]    = RAM_DFFT_DLY;
+      source_addr[17+i]   = '0;
+    end
+    for (int i = 0; i < 8; i++) begin
+      source_corr[53+i]   = tr_ecc_corr[i];
+      source_uncorr[53+i] = tr_ecc_uncorr[i];
+      source_ram[53+i]    = RAM_DFFT_TR;
+      source_addr[53+i]   = 16'(tr_ecc_addr[i]);
+    end
+    source_corr[61]   = wbuf_ecc_corr;
+    source_uncorr[61] = wbuf_ecc_uncorr;
+    source_ram[61]    = RAM_DFFT_TR;
+    source_addr[61]   = 16'(wbuf_ecc_addr);
+  end
+
+  prs_ecc_evt_t event_next;
+
+  always_comb begin
+    event_next = '0;
+    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
+      if (source_corr[i]) begin
+        event_next.corr   = 1'b1;
+        event_next.uncorr = 1'b0;
+        event_next.ram    = source_ram[i];
+        event_next.addr   = source_addr[i];
+      end
+    end
+    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
+      if (source_uncorr[i]) begin
+        event_next.corr   = 1'b0;
+        event_next.uncorr = 1'b1;
+        event_next.ram    = source_ram[i];
+        event_next.addr   = source_addr[i];
+      end
+    end
+    event_next.tag_valid = state_q != ST_IDLE;
+    event_next.tag       = job_q.tag;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      dfft_regs_ecc_evt      <= '0;
+      dfft_regs_ecc_inj_done <= 1'b0;
+    end else begin
+      dfft_regs_ecc_evt      <= event_next;
+      dfft_regs_ecc_inj_done <= win_inj_done || ct_inj_done || fft_inj_done || tr_inj_done;
+    end
+  end
+
+  logic unused_regs;
+  assign unused_regs = ^{run_q, regs_dfft_cfg, prof_q, unused_fft_k, unused_wbuf_inj, pair_k};
+
+endmodule

@@ -1,0 +1,494 @@
+module prs_dfft_reader
+  import prs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job
+    input  logic                      job_start,
+    input  logic                      job_stop,
+    input  prs_tag_t                  job_tag,
+    input  logic     [AXI_ADDR_W-1:0] job_base,
+    input  logic     [           3:0] range_log2,
+    input  logic     [           3:0] n_tx,
+    input  logic     [   CHIRP_W-1:0] chirps,
+    input  logic     [           3:0] dop_log2,
+    input  logic     [     EXP_W-1:0] max_exp,
+    output logic                      idle,
+
+    // window table load
+    input logic        cfg_valid,
+    input prs_cfg_wr_t cfg,
+
+    // read port
+    output logic        rd_valid,
+    input  logic        rd_ready,
+    output prs_rd_req_t rd,
+    input  logic        rdat_valid,
+    input  prs_rd_dat_t rdat,
+
+    // corner-turn sides
+    output logic [ 1:0]                 side_full,
+    input  logic [ 1:0]                 side_release,
+    output logic [ 1:0]                 ct_we,
+    output logic [11:0]                 ct_addr,
+    output logic [ 7:0][SAMPLE_W*2-1:0] ct_wdata,
+
+    // ecc of the window table
+    output logic       win_ecc_corr,
+    output logic       win_ecc_uncorr,
+    output logic [9:0] win_ecc_addr,
+    input  logic       win_inj_arm,
+    input  logic       win_inj_double,
+    output logic       win_inj_done
+);
+
+  localparam int BEAT_SAMPLES = 8;
+  localparam int GROUP_BEATS_W = 12;
+  localparam logic [15:0] EXP_OFFSET = 16'h8000;
+
+  // reciprocal of the transmitter count for the loop index of a chirp
+  localparam logic [16:0] RECIP[MAX_TX+1] = '{
+      17'd0,
+      17'd65536,
+      17'd32769,
+      17'd21846,
+      17'd16385,
+      17'd13108,
+      17'd10923,
+      17'd9363,
+      17'd8193,
+      17'd7282,
+      17'd6554,
+      17'd5958,
+      17'd5462
+  };
+
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_EXP,
+    ST_GROUPS,
+    ST_DONE
+  } state_e;
+
+  state_e state_q;
+
+  // job constants
+  logic [GROUP_BEATS_W:0] group_beats;
+  logic [8:0] chirp_half;
+  logic [5:0] exp_beats;
+  logic [AXI_ADDR_W-1:0] exp_addr;
+  logic [RANGE_W-3:0] group_last;
+
+  assign group_beats = (GROUP_BEATS_W + 1)'(chirps) << 3;
+  assign chirp_half = 9'((10'(n_tx) << (dop_log2 - 1)));
+  assign exp_beats = 6'((chirps + 13'd31) >> 5);
+  assign exp_addr = job_base + (AXI_ADDR_W'(chirps) << (range_log2 + 4'd6));
+  assign group_last = (RANGE_W - 2)'((11'd1 << (range_log2 - 4'd2)) - 11'd1);
+
+  // request sequencing
+  logic [RANGE_W-3:0] group_q;
+  logic [GROUP_BEATS_W:0] beat_q;
+  logic [AXI_ADDR_W-1:0] group_addr_q;
+  logic [AXI_ADDR_W-1:0] addr;
+  logic [GROUP_BEATS_W:0] beats_left;
+  logic [7:0] beats_to_page;
+  logic [4:0] burst_beats;
+  logic [5:0] exp_seen_q;
+  logic [1:0] side_busy_q;
+  logic request_fire;
+  logic exp_sent_q;
+  logic group_side;
+  logic [7:0] outstanding_q;
+
+  assign group_side = group_q[0];
+  assign addr = group_addr_q + (AXI_ADDR_W'(beat_q) << 5);
+  assign beats_left = group_beats - beat_q;
+  assign beats_to_page = 8'd128 - 8'(addr[11:5]);
+
+  always_comb begin
+    burst_beats = 5'd16;
+    if (beats_left < 16) begin
+      burst_beats = 5'(beats_left);
+    end
+    if (8'(burst_beats) > beats_to_page) begin
+      burst_beats = 5'(beats_to_page);
+    end
+  end
+
+  always_comb begin
+    rd_valid = 1'b0;
+    rd = '0;
+    rd.tag = job_tag;
+    if (state_q == ST_EXP && !exp_sent_q) begin
+      rd_valid  = 1'b1;
+      rd.addr   = exp_addr;
+      rd.len    = AXI_LEN_W'(exp_beats - 6'd1);
+      rd.offset = EXP_OFFSET;
+    end else if (state_q == ST_GROUPS && !side_busy_q[group_side]) begin
+      rd_valid  = 1'b1;
+      rd.addr   = addr;
+      rd.len    = AXI_LEN_W'(burst_beats - 5'd1);
+      rd.offset = BUF_OFFSET_W'({group_side, beat_q[GROUP_BEATS_W-1:0]});
+    end
+  end
+
+  assign request_fire = rd_valid & rd_ready;
+
+  // a stop lets an offered request go out first, so a valid never drops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= ST_IDLE;
+      exp_sent_q   <= 1'b0;
+      group_q      <= '0;
+      beat_q       <= '0;
+      group_addr_q <= '0;
+    end else if (job_start) begin
+      state_q      <= ST_EXP;
+      exp_sent_q   <= 1'b0;
+      group_q      <= '0;
+      beat_q       <= '0;
+      group_addr_q <= job_base;
+    end else if (job_stop && !(rd_valid && !rd_ready)) begin
+      state_q <= ST_DONE;
+    end else begin
+      unique case (state_q)
+        ST_EXP: begin
+          if (request_fire) begin
+            exp_sent_q <= 1'b1;
+          end
+          if (exp_sent_q && exp_seen_q == exp_beats) begin
+            state_q <= ST_GROUPS;
+          end
+        end
+        ST_GROUPS: begin
+          if (request_fire) begin
+            if (beat_q + (GROUP_BEATS_W + 1)'(burst_beats) == group_beats) begin
+              beat_q       <= '0;
+              group_q      <= group_q + 1'b1;
+              group_addr_q <= group_addr_q + (AXI_ADDR_W'(group_beats) << 5);
+              if (group_q == group_last) begin
+                state_q <= ST_DONE;
+              end
+            end else begin
+              beat_q <= beat_q + (GROUP_BEATS_W + 1)'(burst_beats);
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // bursts in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding_q <= '0;
+    end else if (request_fire || (rdat_valid && rdat.last)) begin
+      outstanding_q <= outstanding_q + 8'(request_fire) - 8'(rdat_valid && rdat.last);
+    end
+  end
+
+  assign idle = (state_q == ST_IDLE || state_q == ST_DONE) && outstanding_q == '0;
+
+  // exponent table
+  logic [DOP_MAX-1:0][EXP_W-1:0] exponent_q;
+  logic exp_beat;
+
+  assign exp_beat = rdat_valid && rdat.offset[15];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      exp_seen_q <= '0;
+    end else if (job_start) begin
+      exp_seen_q <= '0;
+    end else if (exp_beat) begin
+      exp_seen_q <= exp_seen_q + 1'b1;
+    end
+  end
+
+  // the table holds data only, so it has no reset
+  always_ff @(posedge clk) begin
+    if (exp_beat) begin
+      for (int j = 0; j < 32; j++) begin
+        exponent_q[{rdat.offset[3:0], 5'(j)}] <= rdat.data[8*j+:EXP_W];
+      end
+    end
+  end
+
+  // side ownership, busy from the first request until the feed releases it
+  logic [1:0] side_count_done;
+  logic [1:0][GROUP_BEATS_W:0] side_beats_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_busy_q <= '0;
+    end else if (job_start) begin
+      side_busy_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (side_release[s]) begin
+          side_busy_q[s] <= 1'b0;
+        end else if (state_q == ST_GROUPS && request_fire && group_side == s[0] &&
+                     beat_q + (GROUP_BEATS_W + 1)'(burst_beats) == group_beats) begin
+          side_busy_q[s] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // sample pipeline: decode, exponent and loop, window read, align, multiply, round
+  logic p0_valid_q;
+  logic [AXI_DATA_W-1:0] p0_data_q;
+  logic [8:0] p0_chirp_q;
+  logic [2:0] p0_beat_q;
+  logic p0_side_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p0_valid_q <= 1'b0;
+    end else begin
+      p0_valid_q <= rdat_valid && !rdat.offset[15];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rdat_valid && !rdat.offset[15]) begin
+      p0_data_q  <= rdat.data;
+      p0_chirp_q <= rdat.offset[11:3];
+      p0_beat_q  <= rdat.offset[2:0];
+      p0_side_q  <= rdat.offset[12];
+    end
+  end
+
+  logic p1_valid_q;
+  logic [AXI_DATA_W-1:0] p1_data_q;
+  logic [8:0] p1_chirp_q;
+  logic [2:0] p1_beat_q;
+  logic p1_side_q;
+  logic p1_upper_q;
+  logic [EXP_W-1:0] p1_exp_q;
+  logic [25:0] p1_loop_product_q;
+  logic p1_single_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p1_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= p0_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p0_valid_q) begin
+      p1_data_q         <= p0_data_q;
+      p1_chirp_q        <= p0_chirp_q;
+      p1_beat_q         <= p0_beat_q;
+      p1_side_q         <= p0_side_q;
+      p1_upper_q        <= p0_chirp_q >= chirp_half;
+      p1_exp_q          <= exponent_q[p0_chirp_q];
+      p1_loop_product_q <= 26'(p0_chirp_q) * 26'(RECIP[n_tx]);
+      p1_single_q       <= n_tx == 4'd1;
+    end
+  end
+
+  logic [8:0] p1_loop;
+  logic [9:0] window_raddr;
+
+  assign p1_loop = p1_single_q ? p1_chirp_q : 9'(p1_loop_product_q >> 16);
+  assign window_raddr = {job_tag.slot, p1_loop[8:1]};
+
+  logic p2_valid_q;
+  logic [AXI_DATA_W-1:0] p2_data_q;
+  logic [8:0] p2_chirp_q;
+  logic [2:0] p2_beat_q;
+  logic p2_side_q;
+  logic p2_upper_q;
+  logic [3:0] p2_shift_q;
+  logic p2_odd_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p2_valid_q <= 1'b0;
+    end else begin
+      p2_valid_q <= p1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p1_valid_q) begin
+      p2_data_q  <= p1_data_q;
+      p2_chirp_q <= p1_chirp_q;
+      p2_beat_q  <= p1_beat_q;
+      p2_side_q  <= p1_side_q;
+      p2_upper_q <= p1_upper_q;
+      p2_shift_q <= (max_exp > p1_exp_q) ? max_exp - p1_exp_q : '0;
+      p2_odd_q   <= p1_loop[0];
+    end
+  end
+
+  logic [31:0] window_word;
+
+  prs_ram_1r1w #(
+      .DEPTH (NUM_SLOTS * IMG_DWIN_WORDS),
+      .DATA_W(32)
+  ) u_window (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .we        (cfg_valid && cfg.table_id == TBL_DWIN),
+      .waddr     ({cfg.slot, cfg.addr[7:0]}),
+      .wdata     (cfg.data),
+      .re        (p1_valid_q),
+      .raddr     (window_raddr),
+      .rdata     (window_word),
+      .ecc_corr  (win_ecc_corr),
+      .ecc_uncorr(win_ecc_uncorr),
+      .ecc_addr  (win_ecc_addr),
+      .inj_arm   (win_inj_arm),
+      .inj_double(win_inj_double),
+      .inj_done  (win_inj_done)
+  );
+
+  // alignment to the largest exponent of the frame
+  logic p3_valid_q;
+  logic signed [15:0] p3_window_q;
+  logic signed [15:0][15:0] p3_aligned_q;
+  logic [8:0] p3_chirp_q;
+  logic [2:0] p3_beat_q;
+  logic p3_side_q;
+  logic p3_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p3_valid_q <= 1'b0;
+    end else begin
+      p3_valid_q <= p2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p2_valid_q) begin
+      p3_window_q <= p2_odd_q ? window_word[31:16] : window_word[15:0];
+      for (int j = 0; j < 16; j++) begin
+        p3_aligned_q[j] <= align(p2_data_q[16*j+:16], p2_shift_q);
+      end
+      p3_chirp_q <= p2_chirp_q;
+      p3_beat_q  <= p2_beat_q;
+      p3_side_q  <= p2_side_q;
+      p3_upper_q <= p2_upper_q;
+    end
+  end
+
+  logic p4_valid_q;
+  logic signed [15:0][31:0] p4_product_q;
+  logic [8:0] p4_chirp_q;
+  logic [2:0] p4_beat_q;
+  logic p4_side_q;
+  logic p4_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p4_valid_q <= 1'b0;
+    end else begin
+      p4_valid_q <= p3_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p3_valid_q) begin
+      for (int j = 0; j < 16; j++) begin
+        p4_product_q[j] <= 32'($signed(p3_aligned_q[j]) * p3_window_q);
+      end
+      p4_chirp_q <= p3_chirp_q;
+      p4_beat_q  <= p3_beat_q;
+      p4_side_q  <= p3_side_q;
+      p4_upper_q <= p3_upper_q;
+    end
+  end
+
+  // window rounding and corner-turn write; the upper half of the loops goes four banks on
+  logic p5_valid_q;
+  logic [BEAT_SAMPLES-1:0][SAMPLE_W*2-1:0] p5_samples_q;
+  logic [11:0] p5_addr_q;
+  logic p5_side_q;
+  logic p5_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p5_valid_q <= 1'b0;
+      p5_side_q  <= 1'b0;
+    end else begin
+      p5_valid_q <= p4_valid_q;
+      if (p4_valid_q) begin
+        p5_side_q <= p4_side_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p4_valid_q) begin
+      for (int k = 0; k < BEAT_SAMPLES; k++) begin
+        p5_samples_q[k] <= {round_window(p4_product_q[2*k+1]), round_window(p4_product_q[2*k])};
+      end
+      p5_addr_q  <= {p4_chirp_q, p4_beat_q};
+      p5_upper_q <= p4_upper_q;
+    end
+  end
+
+  assign ct_we   = {p5_valid_q && p5_side_q, p5_valid_q && !p5_side_q};
+  assign ct_addr = p5_addr_q;
+
+  always_comb begin
+    for (int bank = 0; bank < BEAT_SAMPLES; bank++) begin
+      ct_wdata[bank] = p5_samples_q[3'(bank)-{p5_upper_q, 2'b00}];
+    end
+  end
+
+  // a side is full when every beat of its group is written
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      side_beats_q <= '0;
+    end else if (job_start) begin
+      side_beats_q <= '0;
+    end else begin
+      for (int s = 0; s < 2; s++) begin
+        if (side_release[s]) begin
+          side_beats_q[s] <= '0;
+        end else if (ct_we[s]) begin
+          side_beats_q[s] <= side_beats_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_side
+    assign side_count_done[s] = side_beats_q[s] == group_beats;
+  end
+
+  assign side_full = side_count_done;
+
+  function automatic logic signed [15:0] align(input logic signed [15:0] value, input logic [3:0] shift);
+    logic signed [16:0] biased;
+    if (shift == 0) begin
+      return value;
+    end
+    biased = 17'(value) + 17'(17'sd1 <<< (shift - 1));
+    return 16'(biased >>> shift);
+  endfunction
+
+  function automatic logic [15:0] round_window(input logic signed [31:0] product);
+    logic signed [31:0] rounded;
+    rounded = (product + 32'sd16384) >>> 15;
+    if (rounded > 32'sd32767) begin
+      return 16'h7fff;
+    end else if (rounded < -32'sd32768) begin
+      return 16'h8000;
+    end
+    return rounded[15:0];
+  endfunction
+
+  logic unused_rdat;
+  assign unused_rdat = ^{rdat.tag, rdat.err, rdat.offset[14:13]};
+
+endmodule

@@ -1,0 +1,191 @@
+module prs_dfft_sched
+  import prs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job
+    input  logic       job_start,
+    input  logic       job_stop,
+    input  logic [3:0] range_log2,
+    input  logic [3:0] n_tx,
+    input  logic [3:0] dop_log2,
+    input  logic       feed_done,
+    output logic       done,
+
+    // pairs from the feed
+    input  logic pair_valid,
+    output logic pair_take,
+
+    // pipelines
+    output logic                 step,
+    output logic      [7:0]      step_k,
+    input  prs_cplx_t [1:0][1:0] out_smp,
+
+    // transpose sides
+    input  logic [1:0]                 side_free,
+    output logic [1:0]                 side_filled,
+    output logic [1:0]                 tr_we,
+    output logic [3:0][          10:0] tr_addr,
+    output logic [3:0][SAMPLE_W*2-1:0] tr_wdata
+);
+
+  localparam int COUNT_W = 24;
+
+  logic [COUNT_W-1:0] steps_q;
+  logic [COUNT_W-1:0] fed_q;
+  logic [COUNT_W-1:0] written_q;
+  logic [COUNT_W-1:0] latency;
+  logic [COUNT_W-1:0] out_index;
+  logic out_valid;
+  logic out_ok;
+  logic flushing;
+  logic active_q;
+
+  assign latency   = COUNT_W'(7 * int'(dop_log2)) + (COUNT_W'(1) << (dop_log2 - 1));
+  assign out_index = steps_q - latency;
+  assign out_valid = active_q && steps_q >= latency && out_index < fed_q;
+  assign flushing  = feed_done && !pair_valid && written_q < fed_q;
+
+  // output position: bin, transmitter, receiver pair, pair index
+  logic [RANGE_W-1:0] bin_q;
+  logic [3:0] tx_q;
+  logic [2:0] rx_pair_q;
+  logic [7:0] k_q;
+  logic [7:0] k_last;
+  logic [RANGE_W-1:0] bin_last;
+  logic out_side;
+  logic last_k;
+  logic last_vector;
+
+  assign k_last = 8'((9'd1 << (dop_log2 - 1)) - 9'd1);
+  assign bin_last = RANGE_W'((11'd1 << range_log2) - 11'd1);
+  assign out_side = bin_q[0];
+  assign last_k = k_q == k_last;
+  assign last_vector = rx_pair_q == 3'd7 && tx_q == n_tx - 4'd1;
+
+  assign out_ok = !out_valid || side_free[out_side];
+  assign step = active_q && !job_stop && (pair_valid || flushing) && out_ok;
+  assign pair_take = step;
+
+  // vectors enter back to back from the first step, so the step count gives the pair index; flush steps continue it
+  assign step_k = steps_q[7:0] & k_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_q  <= 1'b0;
+      steps_q   <= '0;
+      fed_q     <= '0;
+      written_q <= '0;
+    end else if (job_start) begin
+      active_q  <= 1'b1;
+      steps_q   <= '0;
+      fed_q     <= '0;
+      written_q <= '0;
+    end else if (job_stop) begin
+      active_q <= 1'b0;
+    end else if (step) begin
+      steps_q <= steps_q + 1'b1;
+      if (pair_valid) begin
+        fed_q <= fed_q + 1'b1;
+      end
+      if (out_valid) begin
+        written_q <= written_q + 1'b1;
+      end
+      if (out_valid && last_k && last_vector && bin_q == bin_last) begin
+        active_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bin_q     <= '0;
+      tx_q      <= '0;
+      rx_pair_q <= '0;
+      k_q       <= '0;
+    end else if (job_start) begin
+      bin_q     <= '0;
+      tx_q      <= '0;
+      rx_pair_q <= '0;
+      k_q       <= '0;
+    end else if (step && out_valid) begin
+      if (!last_k) begin
+        k_q <= k_q + 1'b1;
+      end else begin
+        k_q <= '0;
+        if (rx_pair_q != 3'd7) begin
+          rx_pair_q <= rx_pair_q + 1'b1;
+        end else begin
+          rx_pair_q <= '0;
+          if (tx_q != n_tx - 4'd1) begin
+            tx_q <= tx_q + 1'b1;
+          end else begin
+            tx_q  <= '0;
+            bin_q <= bin_q + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // bins come out in bit-reversed order; the upper half sits two banks on
+  logic [ 7:0] k_reversed;
+  logic [ 8:0] bin_lower;
+  logic [10:0] row_lower;
+  logic [10:0] row_upper;
+  logic [10:0] column;
+  logic [ 1:0] bank_base;
+
+  always_comb begin
+    for (int b = 0; b < 8; b++) begin
+      k_reversed[b] = k_q[7-b];
+    end
+  end
+
+  assign bin_lower = 9'(k_reversed >> (4'd9 - dop_log2));
+  assign row_lower = 11'(11'(bin_lower) * 11'(n_tx)) << 2;
+  assign row_upper = row_lower + (11'(n_tx) << (dop_log2 + 4'd1));
+  assign column = 11'({tx_q, 2'b00}) + 11'(rx_pair_q[2:1]);
+  assign bank_base = {rx_pair_q[0], 1'b0};
+
+  logic write_q;
+  logic write_side_q;
+  logic [3:0][10:0] write_addr_q;
+  logic [3:0][SAMPLE_W*2-1:0] write_data_q;
+  logic filled_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_q      <= 1'b0;
+      write_side_q <= 1'b0;
+      filled_q     <= 1'b0;
+    end else begin
+      write_q  <= step && out_valid;
+      filled_q <= step && out_valid && last_k && last_vector;
+      if (step && out_valid) begin
+        write_side_q <= out_side;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && out_valid) begin
+      write_addr_q[bank_base]      <= row_lower + column;
+      write_addr_q[bank_base+2'd1] <= row_lower + column;
+      write_addr_q[bank_base+2'd2] <= row_upper + column;
+      write_addr_q[bank_base+2'd3] <= row_upper + column;
+      write_data_q[bank_base]      <= out_smp[0][0];
+      write_data_q[bank_base+2'd1] <= out_smp[1][0];
+      write_data_q[bank_base+2'd2] <= out_smp[0][1];
+      write_data_q[bank_base+2'd3] <= out_smp[1][1];
+    end
+  end
+
+  assign tr_we       = {write_q && write_side_q, write_q && !write_side_q};
+  assign tr_addr     = write_addr_q;
+  assign tr_wdata    = write_data_q;
+  assign side_filled = {filled_q && write_side_q, filled_q && !write_side_q};
+  assign done        = !active_q;
+
+endmodule
