@@ -229,7 +229,7 @@ module prs_dfe
         valid: emit & head.data,
         sof: emit & ~head.data & (head.kind == KIND_SOF),
         chan: head.chan,
-        first: head.first,
+        first: head_early && head_instant == 2'd0,
         instant: head_instant,
         early: head_early,
         last: head.last,
