@@ -84,8 +84,8 @@ module prs_seq_commit
   logic             [   NUM_SLOTS-1:0][COUNT_W-1:0] count_q;
   prs_prof_t        [   NUM_SLOTS-1:0]              prof_q;
 
-  logic                                             req_valid_q;
-  prs_commit_req_t                                  req_q;
+  logic                                             request_valid;
+  prs_commit_req_t                                  request;
   prs_commit_req_t                                  cmt_q;
 
   logic             [IMAGE_ADDR_W-1:0]              addr_q;
@@ -137,28 +137,15 @@ module prs_seq_commit
   logic                                             reject_eng_valid_q;
   prs_reason_e                                      reject_eng_reason_q;
 
-  // request register, evaluated one cycle later so a frame start in the request cycle goes first
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      req_valid_q <= 1'b0;
-    end else begin
-      req_valid_q <= regs_seq_commit_valid;
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      req_q <= '0;
-    end else if (regs_seq_commit_valid) begin
-      req_q <= regs_seq_commit;
-    end
-  end
+  // a frame start in the request cycle is ordered first
+  assign request_valid = regs_seq_commit_valid;
+  assign request       = regs_seq_commit;
 
   // acceptance
   logic [FRAME_W-1:0] req_frame_diff;
   logic [FRAME_W-1:0] cmt_frame_diff;
 
-  assign req_frame_diff = req_q.frame - next_frame;
+  assign req_frame_diff = start_fire ? request.frame - start_frame - 1'b1 : request.frame - next_frame;
   assign cmt_frame_diff = cmt_q.frame - next_frame;
 
   always_comb begin
@@ -173,23 +160,23 @@ module prs_seq_commit
 
   always_comb begin
     req_reason = RSN_NONE;
-    if (state_q[req_q.slot] != SLOT_IDLE) begin
+    if (state_q[request.slot] != SLOT_IDLE) begin
       req_reason = RSN_COMMIT_BUSY;
-    end else if (pending_any) begin
+    end else if (pending_any && !start_take) begin
       req_reason = RSN_COMMIT_PENDING;
-    end else if (req_q.at_frame && req_frame_diff[FRAME_W-1]) begin
+    end else if (request.at_frame && req_frame_diff[FRAME_W-1]) begin
       req_reason = RSN_COMMIT_FRAME;
     end
   end
 
-  assign accept     = req_valid_q & (req_reason == RSN_NONE);
-  assign reject_req = req_valid_q & (req_reason != RSN_NONE);
+  assign accept     = request_valid & (req_reason == RSN_NONE);
+  assign reject_req = request_valid & (req_reason != RSN_NONE);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       cmt_q <= '0;
     end else if (accept) begin
-      cmt_q <= req_q;
+      cmt_q <= request;
     end
   end
 
@@ -428,7 +415,7 @@ module prs_seq_commit
       state_q <= {NUM_SLOTS{SLOT_IDLE}};
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if (accept && req_q.slot == SLOT_W'(slot)) begin
+        if (accept && request.slot == SLOT_W'(slot)) begin
           state_q[slot] <= SLOT_CHECKING;
         end else if (cmt_q.slot == SLOT_W'(slot) && phase_q != PH_IDLE) begin
           if (reject_engine) begin
@@ -495,25 +482,25 @@ module prs_seq_commit
     end
   end
 
-  // commit status: the latest event wins, and a frame start is ordered after a request
+  // commit status: the latest event wins, and a request is ordered after a frame start
   always_comb begin
     stat_update = 1'b1;
     stat_d      = stat_q;
-    if (start_take) begin
+    if (reject_req) begin
       stat_d = '{
-          result: CMT_ACTIVE,
-          reason: RSN_NONE,
-          slot: cmt_q.slot,
-          frame_valid: 1'b1,
-          frame: start_frame
-      };
-    end else if (arm) begin
-      stat_d = '{
-          result: CMT_ARMED,
-          reason: RSN_NONE,
-          slot: cmt_q.slot,
+          result: CMT_REJECTED,
+          reason: req_reason,
+          slot: request.slot,
           frame_valid: 1'b0,
-          frame: cmt_q.at_frame ? cmt_q.frame : FRAME_W'(0)
+          frame: FRAME_W'(0)
+      };
+    end else if (accept) begin
+      stat_d = '{
+          result: CMT_BUSY,
+          reason: RSN_NONE,
+          slot: request.slot,
+          frame_valid: 1'b0,
+          frame: FRAME_W'(0)
       };
     end else if (reject_engine) begin
       stat_d = '{
@@ -523,21 +510,21 @@ module prs_seq_commit
           frame_valid: 1'b0,
           frame: FRAME_W'(0)
       };
-    end else if (reject_req) begin
+    end else if (arm) begin
       stat_d = '{
-          result: CMT_REJECTED,
-          reason: req_reason,
-          slot: req_q.slot,
-          frame_valid: 1'b0,
-          frame: FRAME_W'(0)
-      };
-    end else if (accept) begin
-      stat_d = '{
-          result: CMT_BUSY,
+          result: CMT_ARMED,
           reason: RSN_NONE,
-          slot: req_q.slot,
+          slot: cmt_q.slot,
           frame_valid: 1'b0,
-          frame: FRAME_W'(0)
+          frame: cmt_q.at_frame ? cmt_q.frame : FRAME_W'(0)
+      };
+    end else if (start_take) begin
+      stat_d = '{
+          result: CMT_ACTIVE,
+          reason: RSN_NONE,
+          slot: cmt_q.slot,
+          frame_valid: 1'b1,
+          frame: start_frame
       };
     end else begin
       stat_update = 1'b0;

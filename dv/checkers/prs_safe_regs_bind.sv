@@ -1,0 +1,20 @@
+bind prs_safe_regs prs_safe_regs_chk u_prs_safe_regs_chk (
+    .core_clk             (core_clk),
+    .core_rst_n           (core_rst_n),
+    .apb_psel             (apb_psel),
+    .apb_penable          (apb_penable),
+    .apb_pwrite           (apb_pwrite),
+    .apb_paddr            (apb_paddr),
+    .apb_pready           (apb_pready),
+    .apb_pslverr          (apb_pslverr),
+    .regs_seq_commit_valid(regs_seq_commit_valid),
+    .regs_seq_shadow_valid(regs_seq_shadow_valid),
+    .seq_regs_shadow_ready(seq_regs_shadow_ready),
+    .regs_all_ecc_inj     (regs_all_ecc_inj),
+    .irq_frame            (irq_frame),
+    .irq_ring             (irq_ring),
+    .irq_profile          (irq_profile),
+    .irq_error            (irq_error),
+    .err_minor            (err_minor),
+    .err_major            (err_major)
+);

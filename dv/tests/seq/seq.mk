@@ -1,0 +1,24 @@
+SEQ_BUILD := $(BUILD)/seq
+SEQ_SEED ?= 1
+SEQ_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/seq/prs_seq.f rtl/units/safe_regs/prs_safe_regs.f) \
+  dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_prim_binds.sv \
+  dv/checkers/prs_seq_chk.sv dv/checkers/prs_seq_bind.sv \
+  dv/checkers/prs_safe_regs_chk.sv dv/checkers/prs_safe_regs_bind.sv dv/tests/seq/seq_tb.sv
+SEQ_CPP := dv/tests/seq/seq_main.cpp $(wildcard dv/model/prs_model*.cpp)
+
+.PHONY: test-seq
+
+$(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs_regs.h
+	mkdir -p $(SEQ_BUILD)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module seq_tb -Mdir $(SEQ_BUILD) -o Vseq_tb \
+	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
+	  $(SEQ_SOURCES) $(SEQ_CPP) > $(SEQ_BUILD)/build.log 2>&1 \
+	  || (tail -40 $(SEQ_BUILD)/build.log; exit 1)
+
+test-seq: $(SEQ_BUILD)/Vseq_tb
+	timeout 60 $(SEQ_BUILD)/Vseq_tb +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED) +seed=$(SEQ_SEED)
+
+TEST_TARGETS += test-seq
+LINT_FILELISTS += rtl/units/seq/prs_seq.f rtl/units/safe_regs/prs_safe_regs.f

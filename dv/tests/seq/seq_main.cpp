@@ -1,0 +1,1054 @@
+#include <cstdarg>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vseq_tb.h"
+#include "verilated.h"
+
+#include "prs_model.h"
+#include "prs_regs.h"
+
+namespace {
+
+constexpr uint64_t kCycleLimit = 3000000;
+
+Vseq_tb *top = nullptr;
+uint64_t cycle = 0;
+int checks = 0;
+int failures = 0;
+std::mt19937 rng(1);
+
+void check(bool ok, const char *fmt, ...) {
+  char text[512];
+  va_list args;
+  va_start(args, fmt);
+  vsnprintf(text, sizeof text, fmt, args);
+  va_end(args);
+  ++checks;
+  if (!ok) ++failures;
+  printf("  %s %s\n", ok ? "ok  " : "FAIL", text);
+}
+
+[[noreturn]] void fatal(const char *what) {
+  printf("FATAL at cycle %llu: %s\n", (unsigned long long)cycle, what);
+  printf("seq: %d checks, %d failures\n", checks, failures + 1);
+  exit(1);
+}
+
+// independent crc-32 with a byte table, least significant byte of each word first
+uint32_t crc_table[256];
+
+void crc_init() {
+  for (uint32_t n = 0; n < 256; ++n) {
+    uint32_t c = n;
+    for (int k = 0; k < 8; ++k) c = (c & 1) ? 0xEDB88320u ^ (c >> 1) : c >> 1;
+    crc_table[n] = c;
+  }
+}
+
+uint32_t crc_words(const std::vector<uint32_t> &words, size_t count) {
+  uint32_t c = 0xFFFFFFFFu;
+  for (size_t n = 0; n < count; ++n)
+    for (int b = 0; b < 4; ++b) c = crc_table[(c ^ (words[n] >> (8 * b))) & 0xFF] ^ (c >> 8);
+  return c ^ 0xFFFFFFFFu;
+}
+
+// models of the other units
+struct Beat {
+  uint64_t due;
+  uint16_t offset;
+  uint64_t addr;
+  bool err;
+};
+
+struct CfgWrite {
+  uint64_t cycle;
+  unsigned table, slot, addr;
+  uint32_t data;
+};
+
+struct Job {
+  unsigned frame, slot, half, status, reason, max_exp, sat, blank;
+};
+
+struct Abort {
+  uint64_t cycle;
+  unsigned frame, reason;
+};
+
+struct StartRsp {
+  bool accept;
+  unsigned slot, half, reason;
+};
+
+std::map<uint64_t, uint32_t> memory;   // word address to data
+std::vector<Beat> beats;
+std::vector<CfgWrite> cfg_log;
+std::vector<Job> jobs;
+std::vector<Abort> aborts;
+std::deque<StartRsp> start_rsps;
+std::vector<uint64_t> rd_addrs;
+unsigned read_error_beats = 0;
+bool job_ready_always = true;
+bool read_stall = true;
+
+uint32_t mem_word(uint64_t byte_addr) {
+  auto it = memory.find(byte_addr >> 2);
+  return it == memory.end() ? 0 : it->second;
+}
+
+void drive_models() {
+  top->rd_ready = read_stall ? (rng() % 10) < 7 : 1;
+  top->job_ready = job_ready_always ? 1 : (rng() % 4) == 0;
+  top->rdat_valid = 0;
+  size_t pick = beats.size();
+  for (size_t n = 0; n < beats.size(); ++n)
+    if (beats[n].due <= cycle && (pick == beats.size() || beats[n].due < beats[pick].due)) pick = n;
+  if (pick < beats.size()) {
+    const Beat &b = beats[pick];
+    top->rdat_valid = 1;
+    top->rdat_offset = b.offset;
+    top->rdat_err = b.err;
+    for (int w = 0; w < 8; ++w) top->rdat_data[w] = mem_word(b.addr + 4 * w);
+    beats.erase(beats.begin() + pick);
+  }
+}
+
+void sample_outputs() {
+  if (top->rd_valid && top->rd_ready) {
+    uint64_t addr = top->rd_addr;
+    rd_addrs.push_back(addr);
+    std::vector<uint64_t> dues;
+    for (unsigned n = 0; n <= top->rd_len; ++n) dues.push_back(cycle + 20 + rng() % 40);
+    for (unsigned n = 0; n <= top->rd_len; ++n) {
+      bool err = read_error_beats > 0;
+      if (err) --read_error_beats;
+      beats.push_back({dues[n], uint16_t(top->rd_offset + n), addr + 32ull * n, err});
+    }
+  }
+  if (top->job_valid && top->job_ready)
+    jobs.push_back({top->job_frame, top->job_slot, top->job_half, top->job_status, top->job_reason,
+                    top->job_max_exp, top->job_sat, top->job_blank});
+  if (top->cfg_valid)
+    cfg_log.push_back({cycle, top->cfg_table, top->cfg_slot, top->cfg_addr, top->cfg_data});
+  if (top->abort_valid) aborts.push_back({cycle, top->abort_frame, top->abort_reason});
+  if (top->start_done)
+    start_rsps.push_back({bool(top->rsp_accept), top->rsp_slot, top->rsp_half, top->rsp_reason});
+}
+
+void step() {
+  drive_models();
+  top->core_clk = 0;
+  top->eval();
+  sample_outputs();
+  top->core_clk = 1;
+  top->eval();
+  ++cycle;
+  top->start_req = 0;
+  top->evt_valid = 0;
+  top->stats_valid = 0;
+  top->done_valid = 0;
+  top->angle_abort = 0;
+  top->close_valid = 0;
+  top->axi_err_valid = 0;
+  top->ext_ecc_corr = 0;
+  top->ext_ecc_uncorr = 0;
+  top->core_clk = 0;
+  top->eval();
+  if (Verilated::gotFinish()) fatal("assertion or $finish");
+  if (cycle > kCycleLimit) fatal("cycle watchdog");
+}
+
+void steps(int n) {
+  for (int i = 0; i < n; ++i) step();
+}
+
+// apb host
+struct ApbResult {
+  uint32_t data;
+  bool err;
+  int waits;
+};
+
+ApbResult apb(bool write, uint32_t addr, uint32_t data) {
+  top->apb_psel = 1;
+  top->apb_penable = 0;
+  top->apb_pwrite = write;
+  top->apb_paddr = addr;
+  top->apb_pwdata = data;
+  step();
+  top->apb_penable = 1;
+  ApbResult r{0, false, 0};
+  for (;;) {
+    top->eval();
+    if (top->apb_pready) {
+      r.data = top->apb_prdata;
+      r.err = top->apb_pslverr;
+      step();
+      break;
+    }
+    step();
+    if (++r.waits > 200000) fatal("apb access never completed");
+  }
+  top->apb_psel = 0;
+  top->apb_penable = 0;
+  return r;
+}
+
+uint32_t rd(uint32_t addr) { return apb(false, addr, 0).data; }
+bool wr(uint32_t addr, uint32_t data) { return apb(true, addr, data).err; }
+
+// images
+struct Params {
+  unsigned range_log2 = 7, dec = 0, mimo = 0, n_tx = 1, loops = 32;
+  unsigned dop_log2 = 5, blank_len = 0;
+  unsigned cfar_mode = 0, rg_guard = 1, rg_train = 1, dp_guard = 1, dp_train = 1, os_k_r = 1, os_k_d = 1;
+  unsigned int_shift = 0, max_dets = 16, n_az = 4, n_el = 1;
+  uint32_t chirp_timeout = 0, watchdog = 0;
+  uint64_t steer_base = 0x10000;
+};
+
+struct Slot {
+  Params p;
+  std::vector<uint32_t> image;
+  std::vector<uint32_t> steer;
+};
+
+void encode_scalars(Slot &s, bool draw_steer = true) {
+  const Params &p = s.p;
+  std::vector<uint32_t> &w = s.image;
+  w[0] = PRS_CAP_RANGE_LOG2(p.range_log2) | PRS_CAP_DEC(p.dec) | (p.mimo ? PRS_CAP_DDM : 0) |
+         PRS_CAP_NTX(p.n_tx) | PRS_CAP_LOOPS(p.loops);
+  w[1] = PRS_DFE_DC_SHIFT(3) | PRS_DFE_BLANK_LEN(p.blank_len) | PRS_DFE_BLANK_THRESH(0x7000);
+  w[2] = p.chirp_timeout;
+  w[3] = p.watchdog;
+  w[4] = PRS_DOP_LOG2(p.dop_log2) | PRS_DOP_SHIFT(2);
+  w[5] = PRS_CFAR_MODE(p.cfar_mode) | PRS_CFAR_RG_GUARD(p.rg_guard) | PRS_CFAR_RG_TRAIN_LOG2(p.rg_train) |
+         PRS_CFAR_DP_GUARD(p.dp_guard) | PRS_CFAR_DP_TRAIN_LOG2(p.dp_train) | PRS_CFAR_OS_K_RANGE(p.os_k_r) |
+         PRS_CFAR_OS_K_DOP(p.os_k_d);
+  w[6] = PRS_CFAR_ALPHA(0x0400) | PRS_CFAR_INT_SHIFT(p.int_shift) | PRS_CFAR_MAX_DETS(p.max_dets);
+  w[7] = PRS_ANGLE_N_AZ(p.n_az) | PRS_ANGLE_N_EL(p.n_el) | PRS_ANGLE_BEAM_SHIFT(1);
+  w[8] = uint32_t(p.steer_base);
+  w[9] = uint32_t(p.steer_base >> 32);
+  if (!draw_steer) return;
+  unsigned words = p.n_az * p.n_el * 16 * p.n_tx;
+  if (words > 256 * 192) words = 0;
+  s.steer.assign(words, 0);
+  for (auto &x : s.steer) x = rng();
+  w[10] = crc_words(s.steer, s.steer.size());
+  for (unsigned n = 0; n < s.steer.size(); ++n) memory[(p.steer_base >> 2) + n] = s.steer[n];
+}
+
+Slot make_slot(const Params &p) {
+  Slot s;
+  s.p = p;
+  s.image.assign(PRS_IMG_WORDS, 0);
+  for (unsigned n = PRS_IMG_RWIN; n < PRS_IMG_BAND + 16; ++n) s.image[n] = rng();
+  encode_scalars(s);
+  return s;
+}
+
+void write_image(unsigned slot, const std::vector<uint32_t> &image) {
+  for (unsigned n = 0; n < PRS_IMG_WORDS; ++n)
+    if (wr(PRS_SHADOW(slot, n), image[n])) fatal("shadow write refused");
+}
+
+// commit helpers
+unsigned next_frame = 0;
+unsigned running_slot = 0;
+
+void commit_write(unsigned slot, uint32_t seal, bool at_frame = false, unsigned frame = 0) {
+  wr(PRS_COMMIT_FRAME, (frame & 0xFFFF) | (at_frame ? PRS_COMMIT_AT_FRAME : 0));
+  wr(PRS_COMMIT_CRC, seal);
+  wr(PRS_COMMIT, slot);
+}
+
+uint32_t wait_commit() {
+  for (int n = 0; n < 20000; ++n) {
+    uint32_t st = rd(PRS_COMMIT_STATUS);
+    if ((st & PRS_CS_RESULT_MASK) != PRS_CS_BUSY) return st;
+  }
+  fatal("commit never finished");
+}
+
+unsigned cs_result(uint32_t st) { return st & PRS_CS_RESULT_MASK; }
+unsigned cs_reason(uint32_t st) { return (st & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT; }
+unsigned slot_state(unsigned slot) { return PRS_SLOT_STATE_OF(rd(PRS_SLOT_STATE), slot); }
+
+uint64_t half_size_bytes = 0x100000;
+
+unsigned expected_reason(const Slot &s, uint32_t seal, bool idle, bool pending, bool at_frame, unsigned frame,
+                         bool ecc = false) {
+  prs::CommitRequest req;
+  req.slot_idle = idle;
+  req.other_pending = pending;
+  req.seal = seal;
+  req.at_frame = at_frame;
+  req.frame = uint16_t(frame);
+  req.next_frame = uint16_t(next_frame);
+  req.half_size = half_size_bytes;
+  req.image_ecc_error = ecc;
+  std::vector<uint32_t> steer;
+  uint64_t base = s.image[8] | (uint64_t(s.image[9] & 0xFF) << 32);
+  for (unsigned n = 0; n < 256 * 192; ++n) {
+    auto it = memory.find((base >> 2) + n);
+    if (it == memory.end()) break;
+    steer.push_back(it->second);
+  }
+  return prs::commit_check(s.image, req, steer);
+}
+
+// frame lifecycle helpers
+StartRsp start_frame() {
+  start_rsps.clear();
+  top->start_req = 1;
+  top->start_frame = next_frame;
+  step();
+  for (int n = 0; n < 50 && start_rsps.empty(); ++n) step();
+  if (start_rsps.empty()) fatal("frame start not answered");
+  ++next_frame;
+  return start_rsps.front();
+}
+
+void cube_done(unsigned frame, unsigned status = 0, unsigned reason = 0, unsigned max_exp = 5) {
+  top->done_valid = 1;
+  top->done_frame = frame;
+  top->done_status = status;
+  top->done_reason = reason;
+  top->done_max_exp = max_exp;
+  step();
+}
+
+void close_frame(unsigned frame, unsigned slot, unsigned status = 0, bool recorded = true) {
+  top->close_valid = 1;
+  top->close_frame = frame;
+  top->close_slot = slot;
+  top->close_status = status;
+  top->close_recorded = recorded;
+  top->close_drop = 0;
+  step();
+}
+
+void set_inflight(unsigned entry, bool valid, unsigned frame, unsigned count) {
+  uint64_t frames = top->inflight_frame;
+  frames &= ~(0xFFFFull << (16 * entry));
+  frames |= uint64_t(frame & 0xFFFF) << (16 * entry);
+  top->inflight_frame = frames;
+  uint32_t counts = top->inflight_count;
+  counts &= ~(0x3Fu << (6 * entry));
+  counts |= (count & 0x3F) << (6 * entry);
+  top->inflight_count = counts;
+  if (valid)
+    top->inflight_valid |= 1u << entry;
+  else
+    top->inflight_valid &= ~(1u << entry);
+}
+
+void evt(unsigned frame, bool chirp_start, bool chirp_end, bool frame_end) {
+  top->evt_valid = 1;
+  top->evt_frame = frame;
+  top->evt_chirp_start = chirp_start;
+  top->evt_chirp_end = chirp_end;
+  top->evt_frame_end = frame_end;
+  step();
+}
+
+// runs one frame from start to release with no traffic left behind
+StartRsp full_frame() {
+  unsigned frame = next_frame;
+  StartRsp r = start_frame();
+  if (r.accept) {
+    evt(frame, false, false, true);
+    cube_done(frame);
+  }
+  steps(4);
+  close_frame(frame, r.slot, r.accept ? 0 : 3);
+  steps(4);
+  return r;
+}
+
+// every input starts known, with reset asserted, before the first edge
+void init_inputs() {
+  top->core_clk = 0;
+  top->core_rst_n = 0;
+  top->apb_psel = 0;
+  top->apb_penable = 0;
+  top->apb_pwrite = 0;
+  top->apb_paddr = 0;
+  top->apb_pwdata = 0;
+  top->start_req = 0;
+  top->start_frame = 0;
+  top->evt_valid = 0;
+  top->evt_chirp_start = 0;
+  top->evt_chirp_end = 0;
+  top->evt_frame_end = 0;
+  top->evt_frame = 0;
+  top->stats_valid = 0;
+  top->stats_frame = 0;
+  top->stats_sat = 0;
+  top->stats_blank = 0;
+  top->done_valid = 0;
+  top->done_frame = 0;
+  top->done_slot = 0;
+  top->done_status = 0;
+  top->done_reason = 0;
+  top->done_max_exp = 0;
+  top->job_ready = 0;
+  top->angle_abort = 0;
+  top->angle_frame = 0;
+  top->close_valid = 0;
+  top->close_frame = 0;
+  top->close_slot = 0;
+  top->close_status = 0;
+  top->close_recorded = 0;
+  top->close_drop = 0;
+  top->ring_head = 0;
+  top->rd_ready = 0;
+  top->rdat_valid = 0;
+  for (int w = 0; w < 8; ++w) top->rdat_data[w] = 0;
+  top->rdat_offset = 0;
+  top->rdat_err = 0;
+  top->inflight_valid = 0;
+  top->inflight_frame = 0;
+  top->inflight_count = 0;
+  top->axi_err_valid = 0;
+  top->axi_err_frame = 0;
+  top->ext_ecc_corr = 0;
+  top->ext_ecc_uncorr = 0;
+  top->ext_ecc_ram = 0;
+  top->ext_ecc_addr = 0;
+  top->ext_ecc_tag_valid = 0;
+  top->ext_ecc_frame = 0;
+  top->prof_sel = 0;
+  // a falling reset edge clears the asynchronous flops before any clock edge
+  top->core_rst_n = 1;
+  top->eval();
+  top->core_rst_n = 0;
+  top->eval();
+}
+
+void reset_dut() {
+  top->core_rst_n = 0;
+  steps(5);
+  top->core_rst_n = 1;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  crc_init();
+  top = new Vseq_tb;
+  uint32_t seed = 1;
+  for (int n = 1; n < argc; ++n)
+    if (std::string(argv[n]).rfind("+seed=", 0) == 0) seed = uint32_t(std::stoul(argv[n] + 6));
+  rng.seed(seed);
+  init_inputs();
+
+  // crc agreement between the table crc and the model
+  {
+    std::vector<uint32_t> words(100);
+    for (auto &x : words) x = rng();
+    printf("crc self-check\n");
+    check(crc_words(words, words.size()) == prs::crc32_words(words), "table crc equals model crc");
+    std::vector<uint32_t> abc{0x64636261u};
+    check(crc_words(abc, 1) == 0xED82CD11u, "crc of \"abcd\" is ed82cd11");
+  }
+
+  // reset, and an apb access starting in the first cycle after release
+  printf("reset and first access\n");
+  top->core_rst_n = 0;
+  steps(5);
+  top->core_rst_n = 1;
+  {
+    ApbResult r = apb(false, PRS_ID, 0);
+    check(r.data == PRS_ID_VALUE && !r.err, "ID read right after reset: %08x err %d waits %d", r.data, r.err,
+          r.waits);
+  }
+
+  // reset values and map
+  printf("register reset values\n");
+  check(rd(PRS_VERSION) == PRS_VERSION_VALUE, "VERSION");
+  check(rd(PRS_RING_SIZE) == 64, "RING_SIZE resets to 64");
+  check(rd(PRS_AXI_CAPTURE) == 0x0608, "AXI_CAPTURE resets to 0x0608");
+  check(rd(PRS_AXI_RD_CFG(0)) == 0x101 && rd(PRS_AXI_RD_CFG(3)) == 0x101, "read ports priority 1 limit 16");
+  check(rd(PRS_AXI_WR_CFG(0)) == 0x103, "write port 0 priority 3 limit 16");
+  check(rd(PRS_AXI_WR_CFG(1)) == 0x101, "write port 1 priority 1 limit 16");
+  check(rd(PRS_AXI_WR_CFG(2)) == 0x042, "write port 2 priority 2 limit 4");
+  check(rd(PRS_CTRL) == 0 && rd(PRS_STATUS) == 0 && rd(PRS_COMMIT_STATUS) == 0 && rd(PRS_SLOT_STATE) == 0,
+        "CTRL, STATUS, COMMIT_STATUS, SLOT_STATE reset to 0");
+  check(rd(PRS_ERR_MINOR_COUNT) == 0 && rd(PRS_ECC_INJECT) == 0 && rd(PRS_IRQ_STATUS) == 0,
+        "error count, ECC_INJECT and IRQ_STATUS reset to 0");
+  {
+    ApbResult r = apb(false, 0x03C, 0);
+    check(r.err && r.data == 0, "unmapped 0x03C read: PSLVERR and 0");
+    r = apb(true, 0x7FFC, 5);
+    check(r.err, "unmapped 0x7FFC write: PSLVERR");
+    r = apb(true, PRS_STATUS, 5);
+    check(!r.err && rd(PRS_STATUS) == 0, "write to read-only STATUS is ignored");
+  }
+
+  // ring size and locks
+  printf("ring size and locked settings\n");
+  check(wr(PRS_RING_SIZE, 48), "RING_SIZE 48 refused");
+  check(wr(PRS_RING_SIZE, 96), "RING_SIZE 96 refused");
+  check(wr(PRS_RING_SIZE, 1u << 21), "RING_SIZE 2^21 refused");
+  check(rd(PRS_RING_SIZE) == 64, "RING_SIZE unchanged after refusals");
+  wr(PRS_RING_TAIL, 0x80000005u);
+  check(rd(PRS_RING_TAIL) == 0x80000005u, "RING_TAIL written");
+  check(!wr(PRS_RING_SIZE, 1u << 20) && rd(PRS_RING_SIZE) == (1u << 20), "RING_SIZE 2^20 accepted");
+  check(rd(PRS_RING_TAIL) == 0, "RING_SIZE write resets the tail");
+  check(!wr(PRS_RING_SIZE, 64), "RING_SIZE 64 accepted");
+  check(!wr(PRS_HALF_SIZE, 0x00100000) && rd(PRS_HALF_SIZE) == 0x00100000, "HALF_SIZE written");
+  wr(PRS_CUBE0_LO, 0x12345000);
+  check(rd(PRS_CUBE0_LO) == 0x12345000, "CUBE0_LO keeps bits 31:12");
+  wr(PRS_CTRL, PRS_CTRL_ENABLE);
+  check(top->cfg_enable == 1, "ENABLE reaches the settings");
+  check(wr(PRS_CUBE0_LO, 0x1000) && rd(PRS_CUBE0_LO) == 0x12345000, "CUBE0_LO locked while enabled");
+  check(wr(PRS_HALF_SIZE, 0x1000) && rd(PRS_HALF_SIZE) == 0x00100000, "HALF_SIZE locked while enabled");
+  check(wr(PRS_RING_SIZE, 128) && rd(PRS_RING_SIZE) == 64, "RING_SIZE locked while enabled");
+  check(wr(PRS_RING_HI, 1), "RING_HI locked while enabled");
+  check(!wr(PRS_RING_TAIL, 3), "RING_TAIL writable while enabled");
+  wr(PRS_CTRL, 0);
+  wr(PRS_RING_TAIL, 0);
+  check(top->cfg_half_size == 0x100000, "half size fan-out");
+
+  // slot images
+  Params pa;
+  pa.steer_base = 0x10000;
+  Slot slot_a = make_slot(pa);
+  Params pb;
+  pb.range_log2 = 8;
+  pb.n_tx = 2;
+  pb.n_az = 2;
+  pb.n_el = 2;
+  pb.steer_base = 0x20000;
+  Slot slot_b = make_slot(pb);
+  Params pc;
+  pc.steer_base = 0x30000;
+  pc.n_az = 8;
+  Slot slot_c = make_slot(pc);
+  Params pd;
+  pd.steer_base = 0x40000;
+  pd.chirp_timeout = 60;
+  pd.watchdog = 300;
+  Slot slot_d = make_slot(pd);
+
+  // commit accepted
+  printf("commit accepted\n");
+  write_image(0, slot_a.image);
+  {
+    uint32_t seal = crc_words(slot_a.image, PRS_IMG_WORDS);
+    unsigned expect = expected_reason(slot_a, seal, true, false, false, 0);
+    check(expect == 0, "model accepts image A");
+    cfg_log.clear();
+    rd_addrs.clear();
+    commit_write(0, seal);
+    uint32_t busy_status = rd(PRS_COMMIT_STATUS);
+    check(cs_result(busy_status) == PRS_CS_BUSY, "COMMIT_STATUS busy while checking (%08x)", busy_status);
+    check(slot_state(0) == PRS_SLOT_CHECKING, "slot 0 CHECKING");
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED, "slot 0 armed (status %08x)", st);
+    check(slot_state(0) == PRS_SLOT_ARMED, "slot 0 ARMED");
+    bool tables_ok = cfg_log.size() == 992;
+    for (size_t n = 0; tables_ok && n < cfg_log.size(); ++n) {
+      unsigned word = 64 + unsigned(n);
+      unsigned table = word < 576 ? 0 : word < 832 ? 1 : word < 1024 ? 2 : word < 1040 ? 3 : 4;
+      unsigned base = table == 0 ? 64 : table == 1 ? 576 : table == 2 ? 832 : table == 3 ? 1024 : 1040;
+      const CfgWrite &c = cfg_log[n];
+      tables_ok = c.table == table && c.slot == 0 && c.addr == word - base && c.data == slot_a.image[word];
+      if (!tables_ok) printf("    table write %zu: table %u slot %u addr %u data %08x\n", n, c.table, c.slot, c.addr, c.data);
+    }
+    check(tables_ok, "992 table words in order to their regions (%zu seen)", cfg_log.size());
+    check(rd_addrs.size() == 1 && rd_addrs[0] == 0x10000, "steering matrix read as one burst at its base");
+    prs::Profile mp = prs::decode_profile(slot_a.image);
+    top->prof_sel = 0;
+    top->eval();
+    check(top->prof_range_log2 == mp.range_log2 && top->prof_n_tx == mp.n_tx && top->prof_chirps == mp.Nc &&
+              top->prof_beams == mp.beams && top->prof_steer_crc == mp.steer_crc,
+          "decoded profile of slot 0 equals the model");
+    StartRsp r = start_frame();
+    check(r.accept && r.slot == 0 && r.half == 0, "frame 0 accepted on slot 0, half 0");
+    st = rd(PRS_COMMIT_STATUS);
+    check(cs_result(st) == PRS_CS_ACTIVE && (st & PRS_CS_FRAME_VALID) && (st >> 16) == 0 &&
+              ((st & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == 0,
+          "COMMIT_STATUS active from frame 0");
+    check(slot_state(0) == PRS_SLOT_ACTIVE, "slot 0 ACTIVE");
+    uint32_t status = rd(PRS_STATUS);
+    check((status & PRS_STATUS_RUN_VALID) && ((status & PRS_STATUS_RUN_SLOT_MASK) >> 5) == 0 &&
+              (status >> 16) == 1,
+          "STATUS running slot 0, next frame 1");
+    evt(0, false, false, true);
+    cube_done(0);
+    steps(3);
+    close_frame(0, 0);
+    steps(3);
+  }
+
+  // rejections on slot 1
+  printf("commit rejected: crc\n");
+  write_image(1, slot_b.image);
+  wr(PRS_IRQ_STATUS, 0xF);
+  {
+    uint32_t seal = crc_words(slot_b.image, PRS_IMG_WORDS) ^ 1;
+    check(expected_reason(slot_b, seal, true, false, false, 0) == PRS_RSN_COMMIT_CRC, "model: COMMIT_CRC");
+    commit_write(1, seal);
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_CRC, "rejected with COMMIT_CRC");
+    check(slot_state(1) == PRS_SLOT_IDLE && slot_state(0) == PRS_SLOT_ACTIVE, "slot 1 IDLE, slot 0 still ACTIVE");
+    check((rd(PRS_ERR_LAST_MINOR) & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_CRC, "ERR_LAST_MINOR is COMMIT_CRC");
+    check(top->err_minor == 1, "err_minor set");
+    uint32_t irq = rd(PRS_IRQ_STATUS);
+    check((irq & PRS_IRQ_PROFILE) && (irq & PRS_IRQ_ERROR), "IRQ_STATUS PROFILE and ERROR set");
+  }
+
+  half_size_bytes = 0x400000;
+  wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+  printf("commit rejected: ranges\n");
+  struct RangeCase {
+    const char *name;
+    void (*edit)(Params &);
+  };
+  const RangeCase range_cases[] = {
+      {"range_log2 6", [](Params &p) { p.range_log2 = 6; }},
+      {"range_log2 11", [](Params &p) { p.range_log2 = 11; }},
+      {"dec 3", [](Params &p) { p.dec = 3; }},
+      {"DDM", [](Params &p) { p.mimo = 1; }},
+      {"n_tx 0", [](Params &p) { p.n_tx = 0; }},
+      {"n_tx 13", [](Params &p) { p.n_tx = 13; }},
+      {"loops at N_d/2", [](Params &p) { p.loops = 16; }},
+      {"loops above N_d", [](Params &p) { p.loops = 33; }},
+      {"dop_log2 4", [](Params &p) { p.dop_log2 = 4; }},
+      {"dop_log2 10", [](Params &p) { p.dop_log2 = 10; }},
+      {"blank_len 8", [](Params &p) { p.blank_len = 8; }},
+      {"rg_guard 5", [](Params &p) { p.rg_guard = 5; }},
+      {"rg_train_log2 0", [](Params &p) { p.rg_train = 0; }},
+      {"dp_guard 5", [](Params &p) { p.dp_guard = 5; }},
+      {"dp_train_log2 5", [](Params &p) { p.dp_train = 5; }},
+      {"OS os_k_range 0", [](Params &p) { p.cfar_mode = 3; p.os_k_r = 0; }},
+      {"OS os_k_range above 2 t_r", [](Params &p) { p.cfar_mode = 3; p.os_k_r = 5; }},
+      {"OS os_k_dop above 2 t_d", [](Params &p) { p.cfar_mode = 3; p.os_k_d = 5; }},
+      {"int_shift 9", [](Params &p) { p.int_shift = 9; }},
+      {"max_dets 0", [](Params &p) { p.max_dets = 0; }},
+      {"max_dets 1025", [](Params &p) { p.max_dets = 1025; }},
+      {"n_az 0", [](Params &p) { p.n_az = 0; }},
+      {"n_el 257", [](Params &p) { p.n_el = 257; }},
+      {"n_az x n_el 272", [](Params &p) { p.n_az = 16; p.n_el = 17; }},
+      {"steering base not 4 KB aligned", [](Params &p) { p.steer_base = 0x20040; }},
+      {"R x Nc above 262144", [](Params &p) { p.range_log2 = 10; p.n_tx = 12; p.dop_log2 = 5; p.loops = 32; }},
+      {"C x N_d above 8192", [](Params &p) { p.n_tx = 2; p.dop_log2 = 9; p.loops = 300; }},
+      {"Doppler arm round the line", [](Params &p) { p.dp_guard = 4; p.dp_train = 4; }},
+  };
+  for (const RangeCase &rc : range_cases) {
+    Slot s = slot_b;
+    rc.edit(s.p);
+    encode_scalars(s, false);
+    for (unsigned w = 0; w < 11; ++w)
+      if (s.image[w] != slot_b.image[w]) wr(PRS_SHADOW(1, w), s.image[w]);
+    uint32_t seal = crc_words(s.image, PRS_IMG_WORDS);
+    unsigned expect = expected_reason(s, seal, true, false, false, 0);
+    commit_write(1, seal);
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == expect && expect == PRS_RSN_COMMIT_RANGE,
+          "%s: reason %u, model %u", rc.name, cs_reason(st), expect);
+    for (unsigned w = 0; w < 11; ++w)
+      if (s.image[w] != slot_b.image[w]) wr(PRS_SHADOW(1, w), slot_b.image[w]);
+  }
+  check(slot_state(1) == PRS_SLOT_IDLE, "slot 1 IDLE after range rejections");
+
+  printf("commit rejected: footprint\n");
+  {
+    half_size_bytes = 0x200000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+    uint32_t seal = crc_words(slot_b.image, PRS_IMG_WORDS);
+    unsigned expect = expected_reason(slot_b, seal, true, false, false, 0);
+    commit_write(1, seal);
+    uint32_t st = wait_commit();
+    check(expect == PRS_RSN_COMMIT_FOOT && cs_reason(st) == expect, "footprint %llu over 2 MB: reason %u",
+          (unsigned long long)prs::decode_profile(slot_b.image).footprint, cs_reason(st));
+    half_size_bytes = 0x400000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+  }
+
+  printf("commit rejected: steering matrix\n");
+  {
+    uint64_t bad = (pb.steer_base >> 2) + 37;
+    memory[bad] ^= 0x00010000u;
+    read_error_beats = 0;
+    uint32_t seal = crc_words(slot_b.image, PRS_IMG_WORDS);
+    unsigned expect = expected_reason(slot_b, seal, true, false, false, 0);
+    top->prof_sel = 0;
+    top->eval();
+    uint32_t crc_before = top->prof_steer_crc;
+    commit_write(1, seal);
+    uint32_t st = wait_commit();
+    check(expect == PRS_RSN_COMMIT_STEER && cs_reason(st) == expect, "one corrupt word: reason %u", cs_reason(st));
+    top->eval();
+    uint32_t status = rd(PRS_STATUS);
+    check(top->prof_steer_crc == crc_before && ((status & PRS_STATUS_RUN_SLOT_MASK) >> 5) == 0 &&
+              slot_state(0) == PRS_SLOT_ACTIVE && slot_state(1) == PRS_SLOT_IDLE,
+          "running profile and slot unchanged");
+    memory[bad] ^= 0x00010000u;
+  }
+
+  printf("slot busy and commit pending\n");
+  {
+    uint32_t seal = crc_words(slot_b.image, PRS_IMG_WORDS);
+    check(expected_reason(slot_b, seal, true, false, false, 0) == 0, "model accepts image B");
+    commit_write(1, seal);
+    // the running slot while another commit is checking
+    commit_write(0, crc_words(slot_a.image, PRS_IMG_WORDS));
+    uint32_t st = rd(PRS_COMMIT_STATUS);
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_BUSY, "running slot: COMMIT_BUSY");
+    commit_write(1, seal);
+    st = rd(PRS_COMMIT_STATUS);
+    check(cs_reason(st) == PRS_RSN_COMMIT_BUSY, "slot being checked: COMMIT_BUSY");
+    write_image(2, slot_c.image);
+    commit_write(2, crc_words(slot_c.image, PRS_IMG_WORDS));
+    st = rd(PRS_COMMIT_STATUS);
+    check(cs_reason(st) == PRS_RSN_COMMIT_PENDING, "idle slot while another is checking: COMMIT_PENDING");
+    for (int n = 0; n < 20000 && slot_state(1) != PRS_SLOT_ARMED; ++n) steps(10);
+    check(slot_state(1) == PRS_SLOT_ARMED && slot_state(2) == PRS_SLOT_IDLE && slot_state(0) == PRS_SLOT_ACTIVE,
+          "slot 1 ARMED, slot 2 IDLE, slot 0 ACTIVE");
+    commit_write(1, seal);
+    check(cs_reason(rd(PRS_COMMIT_STATUS)) == PRS_RSN_COMMIT_BUSY, "armed slot: COMMIT_BUSY");
+    commit_write(2, crc_words(slot_c.image, PRS_IMG_WORDS));
+    check(cs_reason(rd(PRS_COMMIT_STATUS)) == PRS_RSN_COMMIT_PENDING, "idle slot while one is armed: COMMIT_PENDING");
+    check(slot_state(1) == PRS_SLOT_ARMED && slot_state(2) == PRS_SLOT_IDLE, "rejections changed no slot");
+  }
+
+  printf("commit in the cycle of a frame start, with AT_FRAME\n");
+  {
+    // slot 1 is armed; slot 2 is requested in the very cycle frame 1 starts
+    unsigned frame = next_frame;
+    uint32_t seal = crc_words(slot_c.image, PRS_IMG_WORDS);
+    unsigned at = next_frame + 3;
+    check(expected_reason(slot_c, seal, true, false, true, at) == 0, "model accepts image C at frame %u", at);
+    wr(PRS_COMMIT_FRAME, at | PRS_COMMIT_AT_FRAME);
+    wr(PRS_COMMIT_CRC, seal);
+    top->apb_psel = 1;
+    top->apb_penable = 0;
+    top->apb_pwrite = 1;
+    top->apb_paddr = PRS_COMMIT;
+    top->apb_pwdata = 2;
+    step();
+    top->apb_penable = 1;
+    step();
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
+    check(top->commit_valid == 1, "commit request pulse in this cycle");
+    start_rsps.clear();
+    top->start_req = 1;
+    top->start_frame = frame;
+    step();
+    steps(3);
+    ++next_frame;
+    check(!start_rsps.empty() && start_rsps[0].accept && start_rsps[0].slot == 1,
+          "frame %u takes the armed slot 1", frame);
+    check(slot_state(2) == PRS_SLOT_CHECKING, "slot 2 accepted after the frame start (CHECKING)");
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED && ((st & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == 2, "slot 2 armed (%08x)", st);
+    check(slot_state(0) == PRS_SLOT_IDLE, "superseded slot 0 IDLE (no frame of it in flight)");
+    evt(frame, false, false, true);
+    cube_done(frame);
+    steps(3);
+    close_frame(frame, 1);
+    steps(3);
+    StartRsp r1 = full_frame();
+    check(r1.slot == 1, "frame %u before COMMIT_FRAME stays on slot 1", next_frame - 1);
+    StartRsp r2 = full_frame();
+    check(r2.slot == 1, "frame %u before COMMIT_FRAME stays on slot 1", next_frame - 1);
+    check(next_frame == at, "next frame is COMMIT_FRAME %u", at);
+    StartRsp r3 = full_frame();
+    check(r3.slot == 2 && r3.accept, "frame %u takes slot 2", at);
+    st = rd(PRS_COMMIT_STATUS);
+    check(cs_result(st) == PRS_CS_ACTIVE && (st >> 16) == at, "COMMIT_STATUS active from frame %u", at);
+    check(slot_state(1) == PRS_SLOT_IDLE && slot_state(2) == PRS_SLOT_ACTIVE, "slot 1 IDLE, slot 2 ACTIVE");
+    // a frame number already passed
+    write_image(3, slot_d.image);
+    uint32_t seal_d = crc_words(slot_d.image, PRS_IMG_WORDS);
+    unsigned passed = next_frame - 1;
+    check(expected_reason(slot_d, seal_d, true, false, true, passed) == PRS_RSN_COMMIT_FRAME, "model: COMMIT_FRAME");
+    commit_write(3, seal_d, true, passed);
+    st = rd(PRS_COMMIT_STATUS);
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_FRAME, "passed frame number rejected");
+    check(slot_state(3) == PRS_SLOT_IDLE, "slot 3 IDLE");
+  }
+
+  printf("apb to a busy slot\n");
+  {
+    unsigned before = rd(PRS_ERR_MINOR_COUNT);
+    ApbResult r = apb(true, PRS_SHADOW(2, 100), ~slot_c.image[100]);
+    check(r.err, "write to ACTIVE slot 2: PSLVERR");
+    check(rd(PRS_SHADOW(2, 100)) == slot_c.image[100], "word unchanged");
+    check((rd(PRS_ERR_LAST_MINOR) & PRS_ERR_REASON_MASK) == PRS_RSN_APB_BUSY_SLOT &&
+              rd(PRS_ERR_MINOR_COUNT) == before + 1,
+          "APB_BUSY_SLOT logged as minor");
+    // a read of a slot under check waits for the scan
+    commit_write(3, crc_words(slot_d.image, PRS_IMG_WORDS));
+    r = apb(false, PRS_SHADOW(3, 5), 0);
+    check(r.data == slot_d.image[5] && !r.err && r.waits > 100, "read of slot 3 while checked: data right, %d waits",
+          r.waits);
+    r = apb(true, PRS_SHADOW(3, 5), 0);
+    check(r.err, "write to slot 3 while checked: PSLVERR");
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED, "slot 3 armed");
+  }
+
+  printf("cube halves\n");
+  {
+    // slot 3 takes effect here; its chirp timer is kept busy by events
+    unsigned fa = next_frame;
+    StartRsp ra = start_frame();
+    evt(fa, false, false, true);
+    unsigned fb = next_frame;
+    StartRsp rb = start_frame();
+    check(ra.accept && ra.half == 0 && ra.slot == 3, "frame %u: half 0, slot 3", fa);
+    check(rb.accept && rb.half == 1, "frame %u: half 1", fb);
+    check(top->capture == 1, "capture busy");
+    unsigned fc = next_frame;
+    StartRsp rc = start_frame();
+    check(!rc.accept && rc.reason == PRS_RSN_NO_HALF, "frame %u dropped NO_HALF", fc);
+    top->stats_valid = 1;
+    top->stats_frame = fa;
+    top->stats_sat = 1234;
+    top->stats_blank = 77;
+    step();
+    cube_done(fa, 0, 0, 9);
+    set_inflight(0, true, fa, 2);
+    close_frame(fc, 3, 3);
+    steps(5);
+    unsigned fd = next_frame;
+    StartRsp rd_ = start_frame();
+    check(!rd_.accept && rd_.reason == PRS_RSN_NO_HALF, "release naming the dropped frame %u ignored", fc);
+    close_frame(0x7777, 3);
+    close_frame(fa, 3);
+    steps(5);
+    unsigned fe = next_frame;
+    StartRsp re = start_frame();
+    check(!re.accept && re.reason == PRS_RSN_NO_HALF, "frame %u still dropped while frame %u has bursts", fe, fa);
+    set_inflight(0, true, fa, 0);
+    steps(3);
+    unsigned ff = next_frame;
+    StartRsp rf = start_frame();
+    check(rf.accept && rf.half == 0, "frame %u takes half 0 once frame %u drained", ff, fa);
+    evt(ff, false, false, true);
+    set_inflight(0, false, 0, 0);
+    steps(5);
+    bool order_ok = jobs.size() >= 1;
+    size_t first = 0;
+    for (size_t n = 0; n < jobs.size(); ++n)
+      if (jobs[n].frame == fa) first = n;
+    order_ok = order_ok && jobs[first].frame == fa && jobs[first].status == 0 && jobs[first].half == 0 &&
+               jobs[first].max_exp == 9 && jobs[first].sat == 1234 && jobs[first].blank == 77;
+    check(order_ok, "job of frame %u: good, half 0, exponent 9, stats carried", fa);
+    check(jobs.size() == first + 1, "frame %u waits for its capture, so no later job yet", fb);
+
+    // abort of frame b while it still captures and has bursts, then a new frame takes its half
+    printf("aborted half handed over\n");
+    set_inflight(1, true, fb, 3);
+    aborts.clear();
+    top->axi_err_valid = 1;
+    top->axi_err_frame = fb;
+    step();
+    steps(4);
+    check(aborts.size() == 1 && aborts[0].frame == fb && aborts[0].reason == PRS_RSN_AXI_RESP,
+          "abort broadcast frame %u AXI_RESP", fb);
+    unsigned fg = next_frame;
+    StartRsp rg = start_frame();
+    check(rg.accept && rg.half == 1, "frame %u takes the half of aborted frame %u", fg, fb);
+    check(top->cube_hold == 1, "cube writes held");
+    cube_done(fb, 1, PRS_RSN_AXI_RESP);
+    steps(5);
+    check(top->cube_hold == 1, "hold kept while frame %u has bursts", fb);
+    set_inflight(1, false, 0, 0);
+    steps(3);
+    check(top->cube_hold == 0, "hold released once drained");
+    std::vector<unsigned> expect_frames{fa, fb, fc, fd, fe};
+    bool jobs_ok = jobs.size() >= first + 5;
+    for (size_t n = 0; jobs_ok && n < 5; ++n) jobs_ok = jobs[first + n].frame == expect_frames[n];
+    check(jobs_ok, "jobs in frame order %u..%u", fa, fe);
+    if (jobs_ok) {
+      check(jobs[first + 1].status == 1 && jobs[first + 1].reason == PRS_RSN_AXI_RESP, "frame %u job aborted AXI_RESP", fb);
+      check(jobs[first + 2].status == 3 && jobs[first + 2].reason == PRS_RSN_NO_HALF, "frame %u job dropped NO_HALF", fc);
+      check(jobs[first + 4].status == 3 && jobs[first + 4].reason == PRS_RSN_NO_HALF, "frame %u job dropped NO_HALF", fe);
+    }
+    close_frame(fb, 3, 1);
+    close_frame(fd, 3, 3);
+    close_frame(fe, 3, 3);
+    cube_done(ff);
+    cube_done(fg);
+    close_frame(ff, 3);
+    close_frame(fg, 3);
+    steps(10);
+    check(top->capture == 0, "capture idle");
+  }
+
+  printf("chirp timeout\n");
+  {
+    unsigned fh = next_frame;
+    aborts.clear();
+    StartRsp r = start_frame();
+    check(r.accept && r.slot == 3, "frame %u on slot 3 (chirp timeout 60)", fh);
+    steps(5);
+    evt(fh, true, false, false);
+    steps(50);
+    evt(fh, false, true, false);
+    steps(50);
+    evt(fh, true, false, false);
+    check(aborts.empty(), "no abort while gaps stay within 60 cycles");
+    steps(70);
+    check(aborts.size() == 1 && aborts[0].frame == fh && aborts[0].reason == PRS_RSN_CHIRP_TIMEOUT,
+          "abort CHIRP_TIMEOUT of frame %u", fh);
+    check((rd(PRS_ERR_LAST_MINOR) & PRS_ERR_REASON_MASK) == PRS_RSN_CHIRP_TIMEOUT &&
+              (rd(PRS_ERR_LAST_MINOR) >> 16) == fh,
+          "CHIRP_TIMEOUT logged as minor with its frame");
+    cube_done(fh, 1, PRS_RSN_CHIRP_TIMEOUT);
+    steps(5);
+    close_frame(fh, 3, 1);
+  }
+
+  printf("frame watchdog and table repair\n");
+  {
+    unsigned fi = next_frame;
+    aborts.clear();
+    cfg_log.clear();
+    start_frame();
+    evt(fi, false, false, true);
+    cube_done(fi);
+    steps(250);
+    check(aborts.empty(), "no watchdog abort before 300 cycles");
+    steps(80);
+    check(aborts.size() == 1 && aborts[0].frame == fi && aborts[0].reason == PRS_RSN_WATCHDOG,
+          "abort WATCHDOG of frame %u", fi);
+    check(top->err_major == 1 && (rd(PRS_ERR_LAST_MAJOR) & PRS_ERR_REASON_MASK) == PRS_RSN_WATCHDOG,
+          "WATCHDOG logged as major");
+    close_frame(fi, 3, 1);
+    steps(5);
+    unsigned fj = next_frame;
+    start_frame();
+    evt(fj, false, false, true);
+    aborts.clear();
+    unsigned uncorr_before = rd(PRS_ECC_UNCORR_COUNT);
+    uint64_t at = cycle;
+    top->ext_ecc_uncorr = 1;
+    top->ext_ecc_ram = PRS_RAM_DWIN;
+    top->ext_ecc_addr = (3u << 9) | 7;
+    top->ext_ecc_tag_valid = 1;
+    top->ext_ecc_frame = fj;
+    step();
+    steps(70);
+    bool repaired = false;
+    for (const CfgWrite &c : cfg_log)
+      if (c.table == 1 && c.slot == 3 && c.addr == 7 && c.data == slot_d.image[576 + 7] && c.cycle - at <= 64)
+        repaired = true;
+    check(repaired && cfg_log.size() == 1, "Doppler window word 7 of slot 3 rewritten within 64 cycles");
+    check(aborts.size() == 1 && aborts[0].frame == fj && aborts[0].reason == PRS_RSN_ECC_TABLE,
+          "abort ECC_TABLE of frame %u", fj);
+    check(rd(PRS_ECC_UNCORR_COUNT) == uncorr_before + 1, "ECC_UNCORR_COUNT counted");
+    uint32_t last = rd(PRS_ECC_LAST);
+    check((last & PRS_ECC_RAM_MASK) == PRS_RAM_DWIN && (last & (1u << 8)) && (last >> 16) == ((3u << 9) | 7),
+          "ECC_LAST names the Doppler window word");
+    top->ext_ecc_tag_valid = 0;
+    cube_done(fj, 1, PRS_RSN_ECC_TABLE);
+    close_frame(fj, 3, 1);
+    steps(5);
+  }
+
+  printf("interrupts and error pair\n");
+  {
+    wr(PRS_IRQ_ENABLE, 0xF);
+    steps(2);
+    check(top->irq_error == 1 && top->irq_profile == 1, "irq_error and irq_profile raised");
+    wr(PRS_IRQ_STATUS, PRS_IRQ_PROFILE);
+    steps(2);
+    check(top->irq_profile == 0 && top->irq_error == 1, "PROFILE cleared by writing 1, ERROR kept");
+    wr(PRS_IRQ_STATUS, PRS_IRQ_ERROR | PRS_IRQ_FRAME);
+    steps(2);
+    check(top->irq_error == 0 && top->irq_frame == 0, "ERROR and FRAME cleared");
+    close_frame(0x1234, 3, 0, true);
+    steps(2);
+    check(top->irq_frame == 1, "irq_frame after a recorded close");
+    wr(PRS_IRQ_STATUS, PRS_IRQ_FRAME);
+    check(top->err_minor == 1 && top->err_major == 1, "error pair set");
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR);
+    steps(2);
+    check(top->err_minor == 0 && top->err_major == 1 && rd(PRS_ERR_MINOR_COUNT) == 0, "ERR_CLEAR.MINOR");
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MAJOR);
+    steps(2);
+    check(top->err_major == 0 && rd(PRS_ERR_MAJOR_COUNT) == 0, "ERR_CLEAR.MAJOR");
+    wr(PRS_RING_THRESH, 3);
+    top->ring_head = 5;
+    wr(PRS_RING_TAIL, 0);
+    steps(6);
+    check(top->irq_ring == 1 && (rd(PRS_IRQ_STATUS) & PRS_IRQ_RING), "irq_ring with 5 unread of threshold 3");
+    wr(PRS_IRQ_STATUS, PRS_IRQ_RING);
+    steps(2);
+    check(top->irq_ring == 1, "RING not cleared by writing");
+    wr(PRS_RING_TAIL, 3);
+    steps(6);
+    check(top->irq_ring == 0, "irq_ring drops at 2 unread");
+    top->ring_head = (1u << 20) | 1;
+    wr(PRS_RING_TAIL, 62);
+    steps(6);
+    check(top->irq_ring == 1, "irq_ring across the wrap (3 unread)");
+    check(rd(PRS_RING_HEAD) == (PRS_RING_WRAP | 1), "RING_HEAD shows index and wrap");
+    wr(PRS_RING_THRESH, 0);
+    steps(6);
+    check(top->irq_ring == 0, "threshold 0 disables irq_ring");
+    check(rd(PRS_FRAMES_ABORTED) >= 3 && rd(PRS_FRAMES_DROPPED) >= 3 && rd(PRS_FRAMES_DONE) >= 1,
+          "frame counters from closes: done %u aborted %u dropped %u", rd(PRS_FRAMES_DONE), rd(PRS_FRAMES_ABORTED),
+          rd(PRS_FRAMES_DROPPED));
+    check(rd(PRS_FRAME_COUNT) == next_frame, "FRAME_COUNT equals frames numbered (%u)", next_frame);
+  }
+
+  printf("ecc injection on the shadow ram\n");
+  {
+    check(slot_state(0) == PRS_SLOT_IDLE, "slot 0 IDLE");
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_RAM_SHADOW);
+    check(rd(PRS_ECC_INJECT) & PRS_ECC_ARM, "injection armed");
+    wr(PRS_SHADOW(0, 200), slot_a.image[200]);
+    check((rd(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "arm cleared by the write");
+    uint32_t seal = crc_words(slot_a.image, PRS_IMG_WORDS);
+    check(expected_reason(slot_a, seal, true, false, false, 0, true) == PRS_RSN_COMMIT_ECC, "model: COMMIT_ECC");
+    unsigned uncorr_before = rd(PRS_ECC_UNCORR_COUNT);
+    commit_write(0, seal);
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_ECC, "double-bit error: COMMIT_ECC");
+    check(rd(PRS_ECC_UNCORR_COUNT) > uncorr_before && (rd(PRS_ECC_LAST) & PRS_ECC_RAM_MASK) == PRS_RAM_SHADOW,
+          "uncorrectable shadow event counted");
+    wr(PRS_SHADOW(0, 200), slot_a.image[200]);
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_RAM_SHADOW);
+    wr(PRS_SHADOW(0, 201), slot_a.image[201]);
+    unsigned corr_before = rd(PRS_ECC_CORR_COUNT);
+    commit_write(0, seal);
+    st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED, "single-bit error corrected, commit armed");
+    check(rd(PRS_ECC_CORR_COUNT) > corr_before, "corrected event counted");
+    check(!wr(PRS_ECC_CORR_COUNT, 0) && rd(PRS_ECC_CORR_COUNT) == 0, "ECC_CORR_COUNT cleared by a write");
+  }
+
+  printf("core reset in operation\n");
+  {
+    commit_write(1, 0);
+    reset_dut();
+    ApbResult r = apb(false, PRS_SLOT_STATE, 0);
+    check(r.data == 0 && !r.err, "SLOT_STATE 0 right after reset");
+    check(rd(PRS_COMMIT_STATUS) == 0 && rd(PRS_STATUS) == 0 && top->err_minor == 0, "status cleared by reset");
+    next_frame = 0;
+    StartRsp s = start_frame();
+    check(!s.accept && s.reason == PRS_RSN_NO_SLOT, "frame after reset dropped NO_SLOT");
+  }
+
+  top->final();
+  printf("seq: %d checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)cycle);
+  delete top;
+  return failures == 0 ? 0 : 1;
+}
