@@ -57,6 +57,8 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .rd_prio           (u_rd.port_prio),
     .wr_eligible       (u_wr.eligible),
     .wr_prio           (u_wr.port_prio),
+    .rd_id_free        (u_rd.id_free_q),
+    .wr_id_free        (u_wr.id_free_q),
     .inflight_valid    (u_inflight.valid_q),
     .inflight_frame    (u_inflight.frame_q),
     .inflight_count    (u_inflight.count_q),

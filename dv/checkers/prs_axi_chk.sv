@@ -69,6 +69,8 @@ module prs_axi_chk
     input logic          [        RD_PORTS-1:0][        1:0] rd_prio,
     input logic          [        WR_PORTS-1:0]              wr_eligible,
     input logic          [        WR_PORTS-1:0][        1:0] wr_prio,
+    input logic          [     AXI_NUM_IDS-1:0]              rd_id_free,
+    input logic          [     AXI_NUM_IDS-1:0]              wr_id_free,
     // in-flight table inside the unit
     input logic          [INFLIGHT_ENTRIES-1:0]              inflight_valid,
     input logic          [INFLIGHT_ENTRIES-1:0][FRAME_W-1:0] inflight_frame,
@@ -267,17 +269,55 @@ module prs_axi_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       wr_grant_valid |-> wr_eligible[wr_grant_port]);
 
+  // within a level, a port that stays eligible is passed over by fewer grants than there are ports
   for (genvar port = 0; port < RD_PORTS; port++) begin : g_rd_prio
+    logic [3:0] passed_q;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        passed_q <= '0;
+      end else if (rd_grant_valid && rd_prio[rd_grant_port] == rd_prio[port]) begin
+        passed_q <= (rd_eligible[port] && rd_grant_port != 2'(port)) ? passed_q + 1'b1 : '0;
+      end
+    end
+
     a_highest :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         rd_grant_valid && rd_eligible[port] |-> rd_prio[port] <= rd_prio[rd_grant_port]);
+
+    a_round_robin :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n) passed_q < 4'(RD_PORTS));
   end
 
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_wr_prio
+    logic [3:0] passed_q;
+
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        passed_q <= '0;
+      end else if (wr_grant_valid && wr_prio[wr_grant_port] == wr_prio[port]) begin
+        passed_q <= (wr_eligible[port] && wr_grant_port != 2'(port)) ? passed_q + 1'b1 : '0;
+      end
+    end
+
     a_highest :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         wr_grant_valid && wr_eligible[port] |-> wr_prio[port] <= wr_prio[wr_grant_port]);
+
+    a_round_robin :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n) passed_q < 4'(WR_PORTS));
   end
+
+  // the lowest free id is taken
+  a_rd_lowest_id :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      rd_grant_valid |-> rd_id_free[rd_grant_id] &&
+      (rd_id_free & ((AXI_NUM_IDS'(1) << rd_grant_id) - 1'b1)) == '0);
+
+  a_wr_lowest_id :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      wr_grant_valid |-> wr_id_free[wr_grant_id] &&
+      (wr_id_free & ((AXI_NUM_IDS'(1) << wr_grant_id) - 1'b1)) == '0);
 
   // capture reserve and the doppler write-back limit
   a_capture_dfft_limit :

@@ -11,37 +11,41 @@ module prs_axi_arb #(
     output logic [INDEX_W-1:0]      grant_index
 );
 
-  logic [INDEX_W-1:0] last_q;
-  logic [  PORTS-1:0] level_hit  [4];
-  logic [  PORTS-1:0] contenders;
+  localparam int LEVELS = 4;
+
+  logic [LEVELS-1:0][INDEX_W-1:0] last_q;
+  logic [ PORTS-1:0]              level_hit  [LEVELS];
+  logic [ PORTS-1:0]              contenders;
+  logic [       1:0]              top_level;
 
   // highest priority level with an eligible port
   always_comb begin
-    for (int level = 0; level < 4; level++) begin
+    for (int level = 0; level < LEVELS; level++) begin
       for (int port = 0; port < PORTS; port++) begin
         level_hit[level][port] = eligible[port] && (prio[port] == 2'(level));
       end
     end
 
     if (|level_hit[3]) begin
-      contenders = level_hit[3];
+      top_level = 2'd3;
     end else if (|level_hit[2]) begin
-      contenders = level_hit[2];
+      top_level = 2'd2;
     end else if (|level_hit[1]) begin
-      contenders = level_hit[1];
+      top_level = 2'd1;
     end else begin
-      contenders = level_hit[0];
+      top_level = 2'd0;
     end
+    contenders = level_hit[top_level];
   end
 
-  // round robin from the port after the last grant
+  // round robin within the level, from the port after that level's last grant
   always_comb begin
     grant       = '0;
     grant_index = '0;
     grant_valid = 1'b0;
     for (int step = 1; step <= PORTS; step++) begin
       int port;
-      port = int'(last_q) + step;
+      port = int'(last_q[top_level]) + step;
       if (port >= PORTS) begin
         port = port - PORTS;
       end
@@ -53,11 +57,13 @@ module prs_axi_arb #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_q <= INDEX_W'(PORTS - 1);
-    end else if (grant_valid) begin
-      last_q <= grant_index;
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        last_q[level] <= INDEX_W'(PORTS - 1);
+      end else if (grant_valid && top_level == 2'(level)) begin
+        last_q[level] <= grant_index;
+      end
     end
   end
 
