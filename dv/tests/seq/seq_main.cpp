@@ -962,6 +962,62 @@ int main(int argc, char **argv) {
     steps(5);
   }
 
+  printf("steering and data aborts\n");
+  {
+    unsigned fk = next_frame;
+    start_frame();
+    evt(fk, false, false, true);
+    cube_done(fk);
+    unsigned fl = next_frame;
+    start_frame();
+    evt(fl, false, false, true);
+    aborts.clear();
+    unsigned major_before = rd(PRS_ERR_MAJOR_COUNT);
+    top->angle_abort = 1;
+    top->angle_frame = fk;
+    top->ext_ecc_uncorr = 1;
+    top->ext_ecc_ram = PRS_RAM_CUBE_BUF;
+    top->ext_ecc_addr = 0x55;
+    top->ext_ecc_tag_valid = 1;
+    top->ext_ecc_frame = fl;
+    step();
+    top->ext_ecc_tag_valid = 0;
+    steps(6);
+    bool steer_seen = false, data_seen = false;
+    for (const Abort &a : aborts) {
+      steer_seen |= a.frame == fk && a.reason == PRS_RSN_STEER_CRC;
+      data_seen |= a.frame == fl && a.reason == PRS_RSN_ECC_DATA;
+    }
+    check(aborts.size() == 2 && steer_seen && data_seen, "one cycle: STEER_CRC of frame %u and ECC_DATA of frame %u", fk,
+          fl);
+    top->angle_abort = 1;
+    top->angle_frame = fk;
+    step();
+    steps(4);
+    check(aborts.size() == 2, "a second abort of frame %u is not broadcast again", fk);
+    check(rd(PRS_ERR_MAJOR_COUNT) == major_before + 1 &&
+              (rd(PRS_ERR_LAST_MAJOR) & PRS_ERR_REASON_MASK) == PRS_RSN_ECC_DATA,
+          "uncorrectable data error logged as major ECC_DATA");
+    cube_done(fl, 1, PRS_RSN_ECC_DATA);
+    steps(4);
+    size_t last = jobs.size();
+    check(last >= 2 && jobs[last - 2].frame == fk && jobs[last - 1].frame == fl && jobs[last - 1].status == 1 &&
+              jobs[last - 1].reason == PRS_RSN_ECC_DATA,
+          "job of frame %u aborted with ECC_DATA", fl);
+    top->close_drop = 0;
+    unsigned det_before = rd(PRS_DET_DROPPED);
+    top->close_valid = 1;
+    top->close_frame = fk;
+    top->close_slot = 3;
+    top->close_status = 2;
+    top->close_recorded = 1;
+    top->close_drop = 5;
+    step();
+    close_frame(fl, 3, 1);
+    steps(4);
+    check(rd(PRS_DET_DROPPED) == det_before + 5, "DET_DROPPED adds the dropped detections of a close");
+  }
+
   printf("interrupts and error pair\n");
   {
     wr(PRS_IRQ_ENABLE, 0xF);
@@ -1033,6 +1089,47 @@ int main(int argc, char **argv) {
     check(cs_result(st) == PRS_CS_ARMED, "single-bit error corrected, commit armed");
     check(rd(PRS_ECC_CORR_COUNT) > corr_before, "corrected event counted");
     check(!wr(PRS_ECC_CORR_COUNT, 0) && rd(PRS_ECC_CORR_COUNT) == 0, "ECC_CORR_COUNT cleared by a write");
+  }
+
+  printf("repair during a table load\n");
+  {
+    // the armed slot 0 takes effect, then slot 1 is committed and loaded
+    unsigned fm = next_frame;
+    StartRsp r = start_frame();
+    check(r.accept && r.slot == 0, "frame %u takes slot 0", fm);
+    write_image(1, slot_b.image);
+    cfg_log.clear();
+    commit_write(1, crc_words(slot_b.image, PRS_IMG_WORDS));
+    for (int n = 0; n < 20000 && cfg_log.size() < 100; ++n) step();
+    check(cfg_log.size() >= 100, "table load of slot 1 under way");
+    uint64_t at = cycle;
+    top->ext_ecc_uncorr = 1;
+    top->ext_ecc_ram = PRS_RAM_RWIN;
+    top->ext_ecc_addr = (0u << 9) | 300;
+    top->ext_ecc_tag_valid = 1;
+    top->ext_ecc_frame = fm;
+    step();
+    top->ext_ecc_tag_valid = 0;
+    uint32_t st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED, "slot 1 armed after the load");
+    size_t repair_at = cfg_log.size();
+    for (size_t n = 0; n < cfg_log.size(); ++n)
+      if (cfg_log[n].slot == 0) repair_at = n;
+    bool load_ok = true;
+    unsigned loaded = 0;
+    for (size_t n = 0; n < cfg_log.size(); ++n) {
+      if (n == repair_at) continue;
+      unsigned word = 64 + loaded++;
+      load_ok &= cfg_log[n].slot == 1 && cfg_log[n].data == slot_b.image[word];
+    }
+    check(repair_at < cfg_log.size() && cfg_log[repair_at].table == 0 && cfg_log[repair_at].addr == 300 &&
+              cfg_log[repair_at].data == slot_a.image[64 + 300] && cfg_log[repair_at].cycle - at <= 64,
+          "range window word 300 of slot 0 rewritten within 64 cycles, between load words");
+    check(load_ok && loaded == 992 && repair_at > 0 && repair_at + 1 < cfg_log.size(),
+          "load of slot 1 paused for the repair and complete (%u words)", loaded);
+    cube_done(fm, 1, PRS_RSN_ECC_TABLE);
+    close_frame(fm, 0, 1);
+    steps(4);
   }
 
   printf("core reset in operation\n");
