@@ -178,9 +178,10 @@ module prs_angle_engine
         end
         ENG_FLUSH: begin
           flush_q <= flush_q + 1'b1;
+          // an aborted batch may not have written every beam power, so it skips the neighbour reads
           if (flush_q == 5'(FLUSH_CYCLES - 1)) begin
             nb_step_q <= '0;
-            state_q   <= ENG_NEIGHBOUR;
+            state_q   <= engine_angle_aborted ? ENG_DONE : ENG_NEIGHBOUR;
           end
         end
         ENG_NEIGHBOUR: begin

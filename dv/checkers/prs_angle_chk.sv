@@ -1,0 +1,129 @@
+module prs_angle_chk
+  import prs_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input logic              in_ready,
+    input prs_det_t          in_data,
+    input logic              out_valid,
+    input logic              out_ready,
+    input prs_beam_t         out_data,
+    input logic              gather_valid,
+    input logic              gather_ready,
+    input prs_rd_req_t       gather_req,
+    input logic              steer_valid,
+    input logic              steer_ready,
+    input prs_rd_req_t       steer_req,
+    input prs_mark_t         mark,
+    input logic        [2:0] token_count,
+    input logic        [1:0] out_count,
+    input logic        [5:0] batch_count,
+    input logic              engine_idle,
+    input logic              engine_done
+);
+
+  // tag held between start and end markers at the input and at the output
+  logic     in_open_q;
+  prs_tag_t in_tag_q;
+  logic     out_open_q;
+  prs_tag_t out_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_open_q <= 1'b0;
+      in_tag_q  <= '0;
+    end else if (in_valid && in_ready) begin
+      if (in_data.kind == KIND_SOF) begin
+        in_open_q <= 1'b1;
+        in_tag_q  <= in_data.tag;
+      end else if (in_data.kind == KIND_EOF) begin
+        in_open_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_open_q <= 1'b0;
+      out_tag_q  <= '0;
+    end else if (out_valid && out_ready) begin
+      if (out_data.det.kind == KIND_SOF) begin
+        out_open_q <= 1'b1;
+        out_tag_q  <= out_data.det.tag;
+      end else if (out_data.det.kind == KIND_EOF) begin
+        out_open_q <= 1'b0;
+      end
+    end
+  end
+
+  in_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_open_q && in_data.kind != KIND_SOF |-> in_data.tag == in_tag_q);
+
+  in_no_start_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_open_q |-> in_data.kind != KIND_SOF);
+
+  out_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_open_q && out_data.det.kind != KIND_SOF |-> out_data.det.tag == out_tag_q);
+
+  out_detection_inside_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_data.det.kind == KIND_DATA |-> out_open_q);
+
+  // handshakes hold until accepted
+  in_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_ready |=> in_valid && $stable(
+      in_data
+  ));
+
+  out_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready |=> out_valid && $stable(
+      out_data
+  ));
+
+  gather_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gather_valid && !gather_ready |=> gather_valid && $stable(
+      gather_req
+  ));
+
+  steer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steer_valid && !steer_ready |=> steer_valid && $stable(
+      steer_req
+  ));
+
+  // bursts stay within a 4 KB page
+  gather_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gather_valid |-> (13'(gather_req.addr[11:0]) + ((13'(gather_req.len) + 13'd1) << 5)) <= 13'd4096);
+
+  steer_page :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      steer_valid |-> (13'(steer_req.addr[11:0]) + ((13'(steer_req.len) + 13'd1) << 5)) <= 13'd4096);
+
+  // a gather never runs ahead of the watermark of an earlier or the same frame
+  gather_behind_mark :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_valid |-> mark.valid && (frame_after(
+      mark.frame, gather_req.tag.frame
+  ) || (mark.frame == gather_req.tag.frame)));
+
+  // fifo bounds
+  token_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) token_count <= 3'd4);
+
+  out_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd3);
+
+  batch_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_count <= 6'd32);
+
+  engine_state :
+  assert property (@(posedge clk) disable iff (!rst_n) !(engine_idle && engine_done));
+
+endmodule

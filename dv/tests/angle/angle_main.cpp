@@ -1,0 +1,749 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "Vprs_angle_tb.h"
+#include "prs_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kKindData = 0;
+constexpr int kKindSof = 1;
+constexpr int kKindEof = 2;
+constexpr uint64_t kWatchdogCycles = 2000000;
+constexpr unsigned kRingSize = 64;
+constexpr uint64_t kRingBase = 0x200000F00ull;   // eight records before a 4 KB boundary
+constexpr uint64_t kCubeBase[2] = {0x100000000ull, 0x140000000ull};
+constexpr unsigned kReasonEccData = 11;
+constexpr unsigned kReasonSteerCrc = 14;
+constexpr unsigned kReasonNoHalf = 9;
+constexpr unsigned kReasonRingFull = 27;
+constexpr unsigned kReasonNoRecord = 28;
+
+std::unique_ptr<Vprs_angle_tb> dut;
+uint64_t cycle = 0;
+int failures = 0;
+int checks = 0;
+std::mt19937 rng(1);
+
+void check(bool ok, const std::string &what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    if (failures <= 40) std::printf("FAIL cycle %llu: %s\n", (unsigned long long)cycle, what.c_str());
+  }
+}
+
+unsigned uniform(unsigned lo, unsigned hi) { return std::uniform_int_distribution<unsigned>(lo, hi)(rng); }
+bool chance(unsigned percent) { return uniform(0, 99) < percent; }
+
+// memory model, 32-byte beats
+using Beat = std::array<uint32_t, 8>;
+std::unordered_map<uint64_t, Beat> memory;
+std::unordered_map<uint64_t, bool> written;
+
+void put_word(uint64_t addr, uint32_t word) {
+  memory[addr & ~31ull][(addr >> 2) & 7] = word;
+  written[addr & ~31ull] = true;
+}
+
+// slot profiles
+struct Slot {
+  prs::Profile profile;
+  std::vector<uint32_t> steer;
+  unsigned beam_shift = 0;
+  bool corrupt = false;
+};
+Slot slots[4];
+
+prs::Profile make_profile(unsigned range_log2, unsigned n_tx, unsigned loops, unsigned dop_log2, unsigned n_az,
+                          unsigned n_el, unsigned beam_shift, uint64_t steer_base) {
+  prs::Image image(prs::kImageWords, 0);
+  image[0] = range_log2 | (n_tx << 12) | (loops << 16);
+  image[4] = dop_log2;
+  image[7] = n_az | (n_el << 16) | (beam_shift << 28);
+  image[8] = uint32_t(steer_base);
+  image[9] = uint32_t(steer_base >> 32);
+  for (unsigned v = 0; v < 192; ++v) {
+    int gi = int(uniform(0, 40000)) - 20000;
+    int gq = int(uniform(0, 40000)) - 20000;
+    if (v % 37 == 5) gi = 32767;   // large gains reach saturation
+    image[832 + v] = (uint32_t(uint16_t(gi))) | (uint32_t(uint16_t(gq)) << 16);
+  }
+  return prs::decode_profile(image);
+}
+
+// read ports with reordering and interleaving
+struct ReadBurst {
+  uint64_t addr = 0;
+  unsigned beats = 0;
+  unsigned offset = 0;
+  unsigned next = 0;
+  uint64_t ready_at = 0;
+  unsigned frame = 0;
+};
+
+struct ReadPort {
+  std::vector<ReadBurst> bursts;
+  unsigned requests = 0;
+  unsigned beats = 0;
+  bool req_ready = false;
+  bool data_valid = false;
+  Beat data{};
+  unsigned data_offset = 0;
+  bool data_last = false;
+  size_t data_burst = 0;
+};
+ReadPort gather_port;
+ReadPort steer_port;
+
+void read_port_drive(ReadPort &port) {
+  port.req_ready = port.bursts.size() < 16 && chance(80);
+  port.data_valid = false;
+  std::vector<size_t> ready;
+  for (size_t k = 0; k < port.bursts.size(); ++k)
+    if (port.bursts[k].ready_at <= cycle) ready.push_back(k);
+  if (ready.empty() || !chance(80)) return;
+  port.data_burst = ready[uniform(0, unsigned(ready.size()) - 1)];
+  ReadBurst &b = port.bursts[port.data_burst];
+  uint64_t addr = b.addr + uint64_t(b.next) * 32;
+  check(written.count(addr) != 0, "read of unwritten memory at " + std::to_string(addr));
+  port.data = memory[addr];
+  port.data_offset = (b.offset + b.next) & 0xFFFF;
+  port.data_last = b.next + 1 == b.beats;
+  port.data_valid = true;
+}
+
+void read_port_after(ReadPort &port) {
+  if (!port.data_valid) return;
+  ReadBurst &b = port.bursts[port.data_burst];
+  ++b.next;
+  ++port.beats;
+  if (b.next == b.beats) port.bursts.erase(port.bursts.begin() + long(port.data_burst));
+}
+
+void read_request(ReadPort &port, uint64_t addr, unsigned len, unsigned offset, unsigned frame, const char *name) {
+  ReadBurst b;
+  b.addr = addr;
+  b.beats = len + 1;
+  b.offset = offset;
+  b.ready_at = cycle + uniform(20, 250);
+  b.frame = frame;
+  check((addr & 31) == 0, std::string(name) + " burst address not beat aligned");
+  check((addr & 0xFFF) + uint64_t(b.beats) * 32 <= 4096, std::string(name) + " burst crosses 4 KB");
+  port.bursts.push_back(b);
+  ++port.requests;
+}
+
+// ring write port
+struct WriteBurst {
+  uint64_t addr = 0;
+  unsigned beats = 0;
+  unsigned tag = 0;
+};
+std::deque<WriteBurst> write_requests;
+std::deque<std::pair<Beat, bool>> write_beats;
+std::deque<std::pair<uint64_t, unsigned>> write_responses;
+std::map<uint32_t, prs::Record> ring_rtl;
+unsigned write_bursts = 0;
+
+void write_match() {
+  while (!write_requests.empty() && write_beats.size() >= write_requests.front().beats) {
+    WriteBurst w = write_requests.front();
+    write_requests.pop_front();
+    check((w.addr & 0xFFF) + uint64_t(w.beats) * 32 <= 4096, "ring burst crosses 4 KB");
+    check(w.addr >= kRingBase && w.addr + uint64_t(w.beats) * 32 <= kRingBase + kRingSize * 32,
+          "ring burst leaves the ring");
+    for (unsigned k = 0; k < w.beats; ++k) {
+      auto beat = write_beats.front();
+      write_beats.pop_front();
+      check(beat.second == (k + 1 == w.beats), "ring burst last flag");
+      uint32_t index = uint32_t((w.addr - kRingBase) / 32) + k;
+      prs::Record rec;
+      for (unsigned j = 0; j < 8; ++j) rec[j] = beat.first[j];
+      ring_rtl[index] = rec;
+    }
+    write_responses.emplace_back(cycle + uniform(10, 200), w.tag);
+    ++write_bursts;
+  }
+}
+
+// frames
+struct DetIn {
+  unsigned r = 0, d = 0;
+  prs::Detection det;
+};
+
+struct Frame {
+  uint16_t frame = 0;
+  unsigned slot = 0;
+  bool dropped = false;
+  unsigned eof_status = prs::kGood;
+  unsigned eof_reason = 0;
+  unsigned drop_count = 0;
+  bool drop_fifo = false, drop_max = false;
+  unsigned sat = 0, blank = 0, max_exp = 0;
+  std::vector<prs::Detection> dets;
+  unsigned mark_step = 3;
+  bool wait_before = true;
+  int keep_unread = -1;             // host tail setting before the frame
+  int abort_after = -1;             // seq abort cycles after the first detection
+  bool expect_crc_abort = false;
+  // expectations
+  std::vector<prs::BeamResult> beams;
+  std::vector<prs::Record> records;
+  bool aborted = false;
+  unsigned abort_reason = 0;
+  // progress
+  bool started = false;
+  bool closed = false;
+  unsigned beams_seen = 0;
+  bool sof_seen = false, eof_seen = false;
+  uint64_t first_det_cycle = 0;
+  bool first_det = false;
+  bool ring_full_logged = false;
+};
+std::vector<Frame> frames;
+prs::Ring ring_model(kRingSize);
+
+struct Item {
+  int kind = kKindData;
+  size_t frame_index = 0;
+  size_t det_index = 0;
+};
+std::deque<Item> items;
+bool det_presenting = false;
+
+// watermark
+unsigned mark_frame = 0;
+unsigned mark_bin = 0;
+unsigned mark_step = 3;
+uint64_t mark_next = 0;
+bool mark_valid = false;
+unsigned mark_limit = 0;
+
+// scheduled seq aborts
+std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
+
+Frame *frame_by_number(unsigned number) {
+  for (Frame &f : frames)
+    if (f.frame == number) return &f;
+  return nullptr;
+}
+
+uint32_t to_model_tail(uint32_t ptr) { return (ptr % kRingSize) | (ptr >= kRingSize ? 0x80000000u : 0); }
+
+uint32_t ring_tail_rtl = 0;
+
+void set_unread(unsigned keep) {
+  uint32_t head_reg = ring_model.head_register();
+  uint32_t head_ptr = (head_reg & 0xFFFFF) + ((head_reg & 0x80000000u) ? kRingSize : 0);
+  uint32_t tail_ptr = (head_ptr + 2 * kRingSize - keep) % (2 * kRingSize);
+  ring_model.set_tail_register(to_model_tail(tail_ptr));
+  ring_tail_rtl = (tail_ptr % kRingSize) | (tail_ptr >= kRingSize ? (1u << 20) : 0);
+}
+
+void prepare_frame(Frame &f) {
+  if (f.dropped) return;
+  const Slot &s = slots[f.slot];
+  const prs::Profile &p = s.profile;
+  const uint64_t half = kCubeBase[f.frame & 1];
+  const int amplitude = int(uniform(500, 6000));
+  for (prs::Detection &det : f.dets) {
+    std::vector<prs::Sample> channels(p.C);
+    for (unsigned v = 0; v < p.C; ++v) {
+      channels[v].i = int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      channels[v].q = int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      if (uniform(0, 999) == 0) channels[v].i = -32768;
+      put_word(half + prs::rd_cube_offset(p, det.r, det.d, v), prs::unpack_sample(channels[v]));
+    }
+    if (!s.corrupt && f.abort_after < 0) {
+      prs::BeamResult beam = prs::beamform(p, channels, s.steer);
+      f.beams.push_back(beam);
+      f.records.push_back(prs::detection_record(f.frame, det, beam));
+    }
+  }
+}
+
+void queue_frame(size_t index) {
+  Frame &f = frames[index];
+  f.started = true;
+  if (f.keep_unread >= 0) set_unread(unsigned(f.keep_unread));
+  items.push_back({kKindSof, index, 0});
+  for (size_t k = 0; k < f.dets.size(); ++k) items.push_back({kKindData, index, k});
+  items.push_back({kKindEof, index, 0});
+  mark_valid = true;
+  mark_frame = f.frame;
+  mark_bin = 0;
+  mark_step = f.mark_step;
+  mark_next = cycle + mark_step;
+  mark_limit = f.dropped ? 0 : (slots[f.slot].profile.R - 1);
+}
+
+void drive_item() {
+  if (!det_presenting) {
+    if (items.empty() || !chance(70)) {
+      dut->det_valid = 0;
+      return;
+    }
+    det_presenting = true;
+  }
+  const Item &it = items.front();
+  const Frame &f = frames[it.frame_index];
+  dut->det_valid = 1;
+  dut->det_kind = it.kind;
+  dut->det_slot = f.slot;
+  dut->det_frame = f.frame;
+  dut->det_half = f.frame & 1;
+  dut->det_status = it.kind == kKindEof ? f.eof_status : 0;
+  dut->det_reason = it.kind == kKindEof ? f.eof_reason : 0;
+  dut->det_drop_count = it.kind == kKindEof ? f.drop_count : 0;
+  dut->det_drop_fifo = it.kind == kKindEof && f.drop_fifo;
+  dut->det_drop_max = it.kind == kKindEof && f.drop_max;
+  dut->det_max_exp = it.kind == kKindEof ? f.max_exp : 0;
+  dut->det_sat = it.kind == kKindEof ? f.sat : 0;
+  dut->det_blank = it.kind == kKindEof ? f.blank : 0;
+  if (it.kind == kKindData) {
+    const prs::Detection &d = f.dets[it.det_index];
+    dut->det_range = d.r;
+    dut->det_dop = d.d;
+    dut->det_power = d.m;
+    dut->det_noise = d.z;
+    dut->det_range_lo = d.range_lo;
+    dut->det_range_hi = d.range_hi;
+    dut->det_dop_lo = d.dop_lo;
+    dut->det_dop_hi = d.dop_hi;
+  } else {
+    dut->det_range = 0;
+    dut->det_dop = 0;
+    dut->det_power = dut->det_noise = 0;
+    dut->det_range_lo = dut->det_range_hi = dut->det_dop_lo = dut->det_dop_hi = 0;
+  }
+}
+
+// expected ring outcome of a closed frame
+struct Expected {
+  bool recorded = false;
+  unsigned status = 0;
+  unsigned det_count = 0;
+  unsigned drop_count = 0;
+  std::vector<std::pair<uint32_t, prs::Record>> writes;
+};
+
+Expected expect_close(const Frame &f) {
+  Expected e;
+  prs::FrameSummary summary;
+  std::vector<prs::Record> records;
+  if (f.dropped) {
+    summary = prs::closed_frame(f.frame, f.slot, prs::kDropped, kReasonNoHalf);
+  } else if (f.aborted) {
+    summary = prs::closed_frame(f.frame, f.slot, prs::kAborted, f.abort_reason);
+  } else {
+    summary.frame = f.frame;
+    summary.slot = f.slot;
+    summary.status = f.eof_status;
+    summary.reason = f.eof_reason;
+    summary.dropped = f.drop_count;
+    summary.fifo_overflow = f.drop_fifo;
+    summary.over_max = f.drop_max;
+    summary.full_scale = f.sat;
+    summary.blanked = f.blank;
+    summary.max_exponent = f.max_exp;
+    records = f.records;
+  }
+  prs::Ring::Outcome outcome = ring_model.write_frame(summary, records);
+  e.recorded = outcome.recorded;
+  e.writes = outcome.writes;
+  if (outcome.recorded) {
+    const prs::Record &frec = outcome.writes.back().second;
+    e.status = (frec[0] >> 8) & 3;
+    e.det_count = (frec[1] >> 16) & 0x7FF;
+    e.drop_count = frec[2] & 0xFFFF;
+  }
+  return e;
+}
+
+void on_close() {
+  unsigned frame = dut->close_tag & 0xFFFF;
+  Frame *f = frame_by_number(frame);
+  check(f != nullptr, "close of an unknown frame " + std::to_string(frame));
+  if (f == nullptr) return;
+  check(!f->closed, "second close of frame " + std::to_string(frame));
+  f->closed = true;
+  Expected e = expect_close(*f);
+  char buf[200];
+  std::snprintf(buf, sizeof buf, "frame %u closed: recorded %u det %u drop %u status %u head %06x", frame,
+                unsigned(dut->close_recorded), unsigned(dut->close_det_count), unsigned(dut->close_drop_count),
+                unsigned(dut->close_status), unsigned(dut->head));
+  std::printf("%s\n", buf);
+  check(((dut->close_tag >> 16) & 3) == f->slot, "close slot of frame " + std::to_string(frame));
+  check(bool(dut->close_recorded) == e.recorded, "close recorded flag of frame " + std::to_string(frame));
+  if (e.recorded) {
+    check(dut->close_status == e.status, "close status of frame " + std::to_string(frame));
+    check(dut->close_det_count == e.det_count, "close detection count of frame " + std::to_string(frame));
+    check(dut->close_drop_count == e.drop_count, "close drop count of frame " + std::to_string(frame));
+  }
+  uint32_t head_reg = ring_model.head_register();
+  uint32_t head_rtl = (head_reg & 0xFFFFF) | ((head_reg >> 31) << 20);
+  check(dut->head == head_rtl, "head after frame " + std::to_string(frame));
+  for (const auto &w : e.writes) {
+    auto it = ring_rtl.find(w.first);
+    bool same = it != ring_rtl.end() && it->second == w.second;
+    if (!same && failures < 40) {
+      std::printf("  record %u expected:", w.first);
+      for (uint32_t word : w.second) std::printf(" %08x", word);
+      std::printf("\n  record %u seen:    ", w.first);
+      if (it != ring_rtl.end())
+        for (uint32_t word : it->second) std::printf(" %08x", word);
+      std::printf("\n");
+    }
+    check(same, "ring record " + std::to_string(w.first) + " of frame " + std::to_string(frame));
+  }
+  if (!f->aborted && !f->dropped)
+    check(f->beams_seen == f->beams.size(), "beam count of frame " + std::to_string(frame));
+  check(f->sof_seen && f->eof_seen, "markers of frame " + std::to_string(frame));
+}
+
+void on_beam() {
+  unsigned frame = dut->beam_frame;
+  Frame *f = frame_by_number(frame);
+  check(f != nullptr, "beam of unknown frame");
+  if (f == nullptr) return;
+  if (dut->beam_kind == kKindSof) {
+    check(!f->sof_seen, "second start marker");
+    f->sof_seen = true;
+    return;
+  }
+  if (dut->beam_kind == kKindEof) {
+    f->eof_seen = true;
+    unsigned status = dut->beam_status;
+    if (f->aborted) {
+      check(status == prs::kAborted, "end marker of aborted frame " + std::to_string(frame));
+      check(dut->beam_reason == f->abort_reason, "end marker reason of frame " + std::to_string(frame));
+    } else {
+      check(status == f->eof_status, "end marker status of frame " + std::to_string(frame));
+    }
+    return;
+  }
+  check(f->sof_seen && !f->eof_seen, "detection outside its frame markers");
+  if (f->aborted || f->expect_crc_abort || f->abort_after >= 0) {
+    check(!f->expect_crc_abort, "beam of a batch with a bad steering matrix");
+    return;
+  }
+  if (f->beams_seen >= f->beams.size()) {
+    check(false, "extra beam in frame " + std::to_string(frame));
+    return;
+  }
+  const prs::BeamResult &b = f->beams[f->beams_seen];
+  const prs::Detection &d = f->dets[f->beams_seen];
+  ++f->beams_seen;
+  std::string where = " of frame " + std::to_string(frame) + " detection " + std::to_string(f->beams_seen - 1);
+  check(dut->beam_range == d.r && dut->beam_dop == d.d, "beam cell order" + where);
+  check(dut->beam_az == b.az && dut->beam_el == b.el, "peak beam index" + where);
+  check(dut->beam_peak == prs::unpack_sample(b.peak), "peak beam value" + where);
+  check(dut->beam_power == uint32_t(b.power), "peak beam power" + where);
+  check(dut->beam_nb[0] == uint32_t(b.az_lo) && dut->beam_nb[1] == uint32_t(b.az_hi) &&
+            dut->beam_nb[2] == uint32_t(b.el_lo) && dut->beam_nb[3] == uint32_t(b.el_hi),
+        "neighbour powers" + where);
+}
+
+void tick() {
+  // inputs for this cycle
+  drive_item();
+  read_port_drive(gather_port);
+  read_port_drive(steer_port);
+  dut->g_req_ready = gather_port.req_ready;
+  dut->s_req_ready = steer_port.req_ready;
+  dut->g_dat_valid = gather_port.data_valid;
+  dut->s_dat_valid = steer_port.data_valid;
+  for (unsigned k = 0; k < 8; ++k) {
+    dut->g_dat_data[k] = gather_port.data[k];
+    dut->s_dat_data[k] = steer_port.data[k];
+  }
+  dut->g_dat_offset = gather_port.data_offset;
+  dut->s_dat_offset = steer_port.data_offset;
+  dut->g_dat_last = gather_port.data_last;
+  dut->s_dat_last = steer_port.data_last;
+  dut->w_req_ready = chance(75);
+  dut->w_dat_ready = chance(75);
+  dut->w_rsp_valid = 0;
+  if (!write_responses.empty() && write_responses.front().first <= cycle && chance(80)) {
+    dut->w_rsp_valid = 1;
+    dut->w_rsp_tag = write_responses.front().second;
+    write_responses.pop_front();
+  }
+  dut->link_stall = chance(30);
+  dut->ring_tail = ring_tail_rtl;
+  dut->mark_valid = mark_valid;
+  dut->mark_frame = mark_frame;
+  dut->mark_bin = mark_bin;
+  dut->abort_valid = 0;
+  if (!aborts.empty() && aborts.front().first <= cycle) {
+    dut->abort_valid = 1;
+    dut->abort_frame = aborts.front().second.first;
+    dut->abort_reason = aborts.front().second.second;
+    aborts.pop_front();
+  }
+
+  dut->clk = 0;
+  dut->eval();
+
+  // handshakes seen before the edge
+  if (dut->det_valid && dut->det_ready) {
+    Item it = items.front();
+    items.pop_front();
+    det_presenting = false;
+    Frame &f = frames[it.frame_index];
+    if (it.kind == kKindData && !f.first_det) {
+      f.first_det = true;
+      f.first_det_cycle = cycle;
+      if (f.abort_after >= 0) {
+        aborts.push_back({cycle + unsigned(f.abort_after), {f.frame, kReasonEccData}});
+        f.aborted = true;
+        f.abort_reason = kReasonEccData;
+      }
+    }
+  }
+  if (dut->g_req_valid && dut->g_req_ready) {
+    unsigned frame = dut->g_req_tag & 0xFFFF;
+    unsigned slot = (dut->g_req_tag >> 16) & 3;
+    Frame *f = frame_by_number(frame);
+    check(f != nullptr && f->slot == slot, "gather tag");
+    if (f != nullptr) {
+      const prs::Profile &p = slots[f->slot].profile;
+      uint64_t offset = dut->g_req_addr - kCubeBase[frame & 1] - p.rd_base;
+      unsigned r = unsigned(offset / (uint64_t(p.N_d) * p.C * 4));
+      bool allowed = mark_valid && (int16_t(mark_frame - frame) > 0 || (mark_frame == frame && r <= mark_bin));
+      check(allowed, "gather of range bin " + std::to_string(r) + " above the watermark");
+    }
+    read_request(gather_port, dut->g_req_addr, dut->g_req_len, dut->g_req_offset, frame, "gather");
+  }
+  if (dut->s_req_valid && dut->s_req_ready) {
+    unsigned slot = (dut->s_req_tag >> 16) & 3;
+    uint64_t base = slots[slot].profile.steer_base;
+    uint64_t end = base + uint64_t(slots[slot].steer.size()) * 4;
+    check(dut->s_req_addr >= base && dut->s_req_addr + (dut->s_req_len + 1ull) * 32 <= end,
+          "steering read outside the matrix");
+    read_request(steer_port, dut->s_req_addr, dut->s_req_len, dut->s_req_offset, dut->s_req_tag & 0xFFFF,
+                 "steering");
+  }
+  if (dut->w_req_valid && dut->w_req_ready)
+    write_requests.push_back({dut->w_req_addr, unsigned(dut->w_req_len) + 1, unsigned(dut->w_req_tag)});
+  if (dut->w_dat_valid && dut->w_dat_ready) {
+    Beat b;
+    for (unsigned k = 0; k < 8; ++k) b[k] = dut->w_dat_data[k];
+    check(dut->w_dat_strb == 0xFFFFFFFFu, "ring write strobes");
+    write_beats.emplace_back(b, bool(dut->w_dat_last));
+  }
+  if (dut->beam_fire) on_beam();
+  if (dut->close_valid) on_close();
+  if (dut->abort_req) {
+    unsigned frame = dut->abort_tag & 0xFFFF;
+    Frame *f = frame_by_number(frame);
+    check(f != nullptr && f->expect_crc_abort, "steering abort request of frame " + std::to_string(frame));
+    if (f != nullptr && !f->aborted) {
+      f->aborted = true;
+      f->abort_reason = kReasonSteerCrc;
+      aborts.push_back({cycle + 4, {frame, kReasonSteerCrc}});
+    }
+  }
+  if (dut->angle_err_valid)
+    check(dut->angle_err_reason == kReasonSteerCrc && frame_by_number(dut->angle_err_frame) != nullptr &&
+              frame_by_number(dut->angle_err_frame)->expect_crc_abort,
+          "angle error event");
+  if (dut->post_err_valid) {
+    Frame *f = frame_by_number(dut->post_err_frame);
+    check(f != nullptr && (dut->post_err_reason == kReasonRingFull || dut->post_err_reason == kReasonNoRecord),
+          "post error event");
+    if (f != nullptr && dut->post_err_reason == kReasonRingFull) f->ring_full_logged = true;
+    std::printf("post error %u for frame %u\n", unsigned(dut->post_err_reason), unsigned(dut->post_err_frame));
+  }
+  check(!dut->ecc_event, "unexpected ecc event");
+
+  dut->clk = 1;
+  dut->eval();
+  ++cycle;
+
+  read_port_after(gather_port);
+  read_port_after(steer_port);
+  write_match();
+  if (mark_valid && cycle >= mark_next && mark_bin < mark_limit) {
+    ++mark_bin;
+    mark_next = cycle + mark_step;
+  }
+}
+
+std::vector<prs::Detection> make_dets(const prs::Profile &p, unsigned count) {
+  std::vector<std::pair<unsigned, unsigned>> cells;
+  while (cells.size() < count) {
+    auto cell = std::make_pair(uniform(0, p.R - 1), uniform(0, p.N_d - 1));
+    if (std::find(cells.begin(), cells.end(), cell) == cells.end()) cells.push_back(cell);
+  }
+  std::sort(cells.begin(), cells.end());
+  std::vector<prs::Detection> dets;
+  for (auto &cell : cells) {
+    prs::Detection d;
+    d.r = cell.first;
+    d.d = cell.second;
+    auto power = [&]() -> uint32_t {
+      switch (uniform(0, 4)) {
+        case 0: return 0;
+        case 1: return uint32_t(rng());
+        case 2: return uniform(0, 1000);
+        default: return uniform(1u << 20, 1u << 28);
+      }
+    };
+    d.m = uniform(0, 3) == 0 ? uint32_t(rng()) : uniform(1u << 28, 0xF0000000u);
+    d.z = uint32_t(rng());
+    d.range_lo = power();
+    d.range_hi = power();
+    d.dop_lo = power();
+    d.dop_hi = power();
+    dets.push_back(d);
+  }
+  return dets;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  unsigned seed = 1;
+  for (int k = 1; k < argc; ++k)
+    if (std::string(argv[k]).rfind("+seed=", 0) == 0) seed = unsigned(std::stoul(argv[k] + 6));
+  rng.seed(seed);
+  dut = std::make_unique<Vprs_angle_tb>();
+
+  // slots: 0 C 32 with 32 beams, 1 C 16 with 256 beams, 2 C 192 with 8 beams, 3 a corrupt matrix
+  const uint64_t steer_base[4] = {0x300000000ull, 0x300100000ull, 0x300200000ull, 0x300300000ull};
+  slots[0].profile = make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[0]);
+  slots[1].profile = make_profile(8, 1, 64, 6, 16, 16, 3, steer_base[1]);
+  slots[2].profile = make_profile(7, 12, 32, 5, 4, 2, 5, steer_base[2]);
+  slots[3].profile = make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[3]);
+  slots[3].corrupt = true;
+  for (unsigned s = 0; s < 4; ++s) {
+    prs::Profile &p = slots[s].profile;
+    slots[s].steer.resize(size_t(p.beams) * p.C);
+    for (uint32_t &w : slots[s].steer) {
+      int ci = int(uniform(0, 40000)) - 20000, cq = int(uniform(0, 40000)) - 20000;
+      w = uint32_t(uint16_t(ci)) | (uint32_t(uint16_t(cq)) << 16);
+    }
+    p.steer_crc = prs::crc32_words(slots[s].steer);
+    for (size_t k = 0; k < slots[s].steer.size(); ++k) put_word(p.steer_base + 4 * k, slots[s].steer[k]);
+    if (slots[s].corrupt) put_word(p.steer_base + 4 * 7, slots[s].steer[7] ^ 0x00010000u);
+  }
+
+  // reset
+  dut->rst_n = 0;
+  dut->clk = 0;
+  dut->det_valid = 0;
+  dut->prof_we = 0;
+  dut->cfg_valid = 0;
+  dut->cube_base0 = kCubeBase[0];
+  dut->cube_base1 = kCubeBase[1];
+  dut->ring_base = kRingBase;
+  dut->ring_size = kRingSize;
+  dut->ring_tail = 0;
+  for (int k = 0; k < 5; ++k) {
+    dut->clk = 0;
+    dut->eval();
+    dut->clk = 1;
+    dut->eval();
+  }
+  dut->rst_n = 1;
+
+  // profiles and calibration tables
+  for (unsigned s = 0; s < 4; ++s) {
+    const prs::Profile &p = slots[s].profile;
+    dut->prof_we = 1;
+    dut->prof_slot = s;
+    dut->prof_range_log2 = p.range_log2;
+    dut->prof_n_tx = p.n_tx;
+    dut->prof_loops = p.loops;
+    dut->prof_dop_log2 = p.dop_log2;
+    dut->prof_n_az = p.n_az;
+    dut->prof_n_el = p.n_el;
+    dut->prof_beam_shift = p.beam_shift;
+    dut->prof_steer_base = p.steer_base;
+    dut->prof_steer_crc = p.steer_crc;
+    tick();
+    dut->prof_we = 0;
+    for (unsigned v = 0; v < 192; ++v) {
+      dut->cfg_valid = 1;
+      dut->cfg_slot = s;
+      dut->cfg_addr = v;
+      dut->cfg_data = prs::unpack_sample(p.calibration[v]);
+      tick();
+    }
+    dut->cfg_valid = 0;
+  }
+  for (int k = 0; k < 10; ++k) tick();
+
+  // frame list
+  auto add = [&](unsigned slot, unsigned dets) -> Frame & {
+    Frame f;
+    f.frame = uint16_t(frames.size());
+    f.slot = slot;
+    f.dets = make_dets(slots[slot].profile, dets);
+    frames.push_back(f);
+    return frames.back();
+  };
+  add(0, 1);                                   // batch of one
+  { Frame &f = add(0, 40); f.mark_step = 40; }  // two batches behind a slow watermark
+  { Frame &f = add(1, 6); f.wait_before = false; f.eof_status = prs::kTruncated; f.drop_count = 3;
+    f.drop_fifo = true; f.sat = 1234; f.blank = 77; f.max_exp = 5; }   // 256 beams
+  add(2, 34);                                  // 192 channels, gathers split at 4 KB
+  { Frame &f = add(3, 5); f.expect_crc_abort = true; }   // corrupt steering word
+  { Frame &f = add(0, 0); f.dropped = true; f.eof_status = prs::kDropped; f.eof_reason = kReasonNoHalf; }
+  { Frame &f = add(0, 12); f.abort_after = 150; }        // aborted by the sequencer
+  { Frame &f = add(0, 10); f.keep_unread = 59; }         // ring overflow
+  { Frame &f = add(1, 3); f.keep_unread = 64; }          // ring full, no frame record
+  { Frame &f = add(0, 4); f.keep_unread = 0; }           // record counts the frame without one
+  add(0, 33);
+  { Frame &f = add(2, 2); f.wait_before = false; }
+  for (Frame &f : frames) prepare_frame(f);
+
+  // run
+  size_t next = 0;
+  while (cycle < kWatchdogCycles) {
+    bool all_closed = true;
+    for (const Frame &f : frames) all_closed = all_closed && f.closed;
+    if (all_closed && items.empty()) break;
+    if (next < frames.size()) {
+      bool previous_closed = next == 0 || frames[next - 1].closed;
+      bool previous_queued = items.empty();
+      if ((frames[next].wait_before && previous_closed && previous_queued) ||
+          (!frames[next].wait_before && previous_queued)) {
+        if (frames[next].keep_unread < 0 && frames[next].wait_before) set_unread(0);
+        queue_frame(next);
+        ++next;
+      }
+    }
+    tick();
+  }
+  for (int k = 0; k < 500; ++k) tick();
+
+  check(cycle < kWatchdogCycles, "cycle watchdog");
+  for (const Frame &f : frames) {
+    check(f.closed, "frame " + std::to_string(f.frame) + " never closed");
+    if (f.keep_unread == 59) check(f.ring_full_logged, "ring overflow logged for frame " + std::to_string(f.frame));
+  }
+  check(gather_port.bursts.empty() && steer_port.bursts.empty(), "reads still outstanding at the end");
+  check(write_requests.empty() && write_beats.empty() && write_responses.empty(), "writes left at the end");
+  std::printf("angle: %u gather bursts, %u steering bursts, %u ring bursts, %llu cycles\n", gather_port.requests,
+              steer_port.requests, write_bursts, (unsigned long long)cycle);
+  std::printf("angle: %d checks, %d failures\n", checks, failures);
+  dut->final();
+  dut.reset();
+  return failures == 0 ? 0 : 1;
+}
