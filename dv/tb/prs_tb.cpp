@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
+#include <unistd.h>
 
 namespace prs_tb {
 
@@ -226,6 +227,7 @@ void AxisSource::sample(Vprs_top* top) {
   if (top->s_axis_tready) seen_ready_ = true;
   if (check_ready && seen_ready_ && !top->s_axis_tready) ready_drops++;
   if (valid_ && top->s_axis_tready) {
+    if (on_accept) on_accept(queue.front());
     queue.pop_front();
     accepted++;
     valid_ = false;
@@ -244,7 +246,9 @@ void AxisSource::drive(Vprs_top* top, std::mt19937_64& rng) {
   }
 }
 
-void push_frame(AxisSource& src, FrameSamples& f) {
+std::vector<Beat> frame_beats(const FrameSamples& f) {
+  std::vector<Beat> beats;
+  beats.reserve(size_t(f.chirps) * f.instants * 2);
   for (unsigned c = 0; c < f.chirps; ++c) {
     for (unsigned n = 0; n < f.instants; ++n) {
       for (unsigned g = 0; g < 2; ++g) {
@@ -254,16 +258,23 @@ void push_frame(AxisSource& src, FrameSamples& f) {
           b.data[k] = (uint32_t(uint16_t(f.sq(c, rx, n))) << 16) | uint16_t(f.si(c, rx, n));
         }
         uint8_t user = 0;
-        if (g == 0 && n == 0) user |= 1u << 1;
-        if (g == 0 && n == 0 && c == 0) user |= 1u << 0;
-        if (g == 1 && n + 1 == f.instants) user |= 1u << 2;
-        if (g == 1) user |= 1u << 3;
+        if (g == 0 && n == 0) user |= TUSER_CHIRP_START;
+        if (g == 0 && n == 0 && c == 0) user |= TUSER_FRAME_START;
+        if (g == 1 && n + 1 == f.instants) user |= TUSER_CHIRP_END;
+        if (g == 1) user |= TUSER_GROUP;
         b.user = user;
-        src.queue.push_back(b);
+        beats.push_back(b);
       }
     }
   }
+  return beats;
 }
+
+void push_beats(AxisSource& src, const std::vector<Beat>& beats) {
+  for (const Beat& b : beats) src.queue.push_back(b);
+}
+
+void push_frame(AxisSource& src, const FrameSamples& f) { push_beats(src, frame_beats(f)); }
 
 // apb host
 
@@ -274,7 +285,7 @@ bool ApbHost::write(uint32_t addr, uint32_t data) {
   t->apb_pwrite = 1;
   t->apb_paddr = addr;
   t->apb_pwdata = data;
-  t->apb_pstrb = 0xF;
+  t->apb_pstrb = strobe;
   t->apb_pprot = 0;
   env_.step_core();
   t->apb_penable = 1;
@@ -287,6 +298,7 @@ bool ApbHost::write(uint32_t addr, uint32_t data) {
       break;
     }
   }
+  last_wait = waited;
   bool err = t->apb_pslverr;
   env_.step_core();
   t->apb_psel = 0;
@@ -315,6 +327,7 @@ bool ApbHost::read(uint32_t addr, uint32_t& data) {
       break;
     }
   }
+  last_wait = waited;
   data = t->apb_prdata;
   bool err = t->apb_pslverr;
   env_.step_core();
@@ -343,6 +356,8 @@ Env::Env(uint64_t seed, int argc, char** argv)
   for (int k = 1; k < argc; ++k) args.push_back(argv[k]);
   ctx->commandArgs(int(args.size()), args.data());
   ctx->assertOn(true);
+  // an assertion ends the run through gotFinish so that the case can print its result line
+  ctx->fatalOnError(false);
   top = new Vprs_top(ctx.get());
   top->core_clk = 0;
   top->ing_clk = 0;
@@ -360,13 +375,43 @@ Env::Env(uint64_t seed, int argc, char** argv)
 }
 
 Env::~Env() {
-  top->final();
+  if (!finalized_) top->final();
   delete top;
+}
+
+std::string Env::finalize() {
+  if (finalized_) return "";
+  finalized_ = true;
+  std::fflush(stdout);
+  char path[] = "/tmp/prs_final_XXXXXX";
+  int fd = mkstemp(path);
+  if (fd < 0) {
+    top->final();
+    return "";
+  }
+  int saved = dup(1);
+  dup2(fd, 1);
+  top->final();
+  std::fflush(stdout);
+  dup2(saved, 1);
+  close(saved);
+  std::string text;
+  char buffer[4096];
+  lseek(fd, 0, SEEK_SET);
+  ssize_t n;
+  while ((n = ::read(fd, buffer, sizeof buffer)) > 0) text.append(buffer, size_t(n));
+  close(fd);
+  unlink(path);
+  std::fputs(text.c_str(), stdout);
+  return text;
 }
 
 void Env::core_reset(bool assert_reset) {
   top->core_rst_n = assert_reset ? 0 : 1;
-  if (assert_reset) axi.reset();
+  if (assert_reset) {
+    axi.reset();
+    src.reset_seen();
+  }
   top->eval();
 }
 
@@ -423,10 +468,10 @@ void Env::half_step() {
     }
   }
   if (ctx->gotFinish()) {
-    std::printf("simulation stopped by $finish or an assertion at core cycle %llu\n",
+    std::printf("FAIL simulation stopped by $finish or an assertion at core cycle %llu\n",
                 (unsigned long long)core_cycle);
     failures++;
-    std::printf("0 passed, 1 failed\n");
+    std::printf("%u passed, %u failed\n", checks - (failures - 1), failures);
     std::exit(1);
   }
 }
@@ -435,9 +480,9 @@ void Env::step_core() {
   uint64_t start = core_cycle;
   while (core_cycle == start) half_step();
   if (core_cycle > watchdog_cycles) {
-    std::printf("cycle watchdog: %llu core cycles\n", (unsigned long long)core_cycle);
+    std::printf("FAIL cycle watchdog: %llu core cycles\n", (unsigned long long)core_cycle);
     failures++;
-    std::printf("0 passed, 1 failed\n");
+    std::printf("%u passed, %u failed\n", checks - (failures - 1), failures);
     std::exit(1);
   }
 }
@@ -459,15 +504,18 @@ void Env::check(bool ok, const std::string& what) {
   if (!ok) {
     failures++;
     failed = true;
-    if (failures <= 40) std::printf("FAIL @%llu: %s\n", (unsigned long long)core_cycle, what.c_str());
+  }
+  if (ok ? checks_printed < 2000 : failures <= 200) {
+    std::printf("%s @%llu: %s\n", ok ? "ok  " : "FAIL", (unsigned long long)core_cycle, what.c_str());
+    if (ok) checks_printed++;
   }
 }
 
 int Env::finish(const std::string& name) {
   if (axi.stats.protocol_errors) check(false, "axi protocol errors: " + std::to_string(axi.stats.protocol_errors));
-  std::printf("%s: %u checks, %u failed, %llu core cycles\n", name.c_str(), checks, failures,
-              (unsigned long long)core_cycle);
-  std::printf("%d passed, %d failed\n", failures ? 0 : 1, failures ? 1 : 0);
+  std::printf("%s: %llu core cycles, %llu ingress cycles\n", name.c_str(), (unsigned long long)core_cycle,
+              (unsigned long long)ing_cycle);
+  std::printf("%u passed, %u failed\n", checks - failures, failures ? failures : 0);
   return failures ? 1 : 0;
 }
 

@@ -129,7 +129,14 @@ class AxisSource {
   bool check_ready = true;       // TREADY must never fall once it rose
   uint64_t accepted = 0;
   uint64_t ready_drops = 0;      // cycles with TREADY low after it first rose
+  // called with every accepted beat, in the ingress clock
+  std::function<void(const Beat&)> on_accept;
   void reset_seen() { seen_ready_ = false; }
+  // drop every queued beat, including the one being offered
+  void flush() {
+    queue.clear();
+    valid_ = false;
+  }
   void sample(Vprs_top* top);
   void drive(Vprs_top* top, std::mt19937_64& rng);
 
@@ -148,6 +155,8 @@ class ApbHost {
   bool read(uint32_t addr, uint32_t& data);
   uint32_t read(uint32_t addr);
   unsigned max_wait = 100000;
+  uint8_t strobe = 0xF;           // PSTRB of writes
+  uint64_t last_wait = 0;         // wait states of the last access
 
  private:
   Env& env_;
@@ -183,7 +192,10 @@ class Env {
   void check(bool ok, const std::string& what);
   unsigned checks = 0;
   unsigned failures = 0;
+  unsigned checks_printed = 0;
   int finish(const std::string& name);
+  // run the final blocks once, echo and return what they print
+  std::string finalize();
 
  private:
   void half_step();
@@ -191,6 +203,7 @@ class Env {
   uint64_t next_ing_ps_ = ING_PERIOD_PS / 2;
   bool core_level_ = false;
   bool ing_level_ = false;
+  bool finalized_ = false;
 };
 
 // frame of samples: chirps x receivers x instants
@@ -198,8 +211,10 @@ struct FrameSamples {
   unsigned chirps = 0;
   unsigned instants = 0;  // range size times decimation
   std::vector<int16_t> i, q;  // index (chirp * 16 + rx) * instants + n
-  int16_t& si(unsigned c, unsigned rx, unsigned n) { return i[(c * 16 + rx) * instants + n]; }
-  int16_t& sq(unsigned c, unsigned rx, unsigned n) { return q[(c * 16 + rx) * instants + n]; }
+  int16_t& si(unsigned c, unsigned rx, unsigned n) { return i[(size_t(c) * 16 + rx) * instants + n]; }
+  int16_t& sq(unsigned c, unsigned rx, unsigned n) { return q[(size_t(c) * 16 + rx) * instants + n]; }
+  int16_t si(unsigned c, unsigned rx, unsigned n) const { return i[(size_t(c) * 16 + rx) * instants + n]; }
+  int16_t sq(unsigned c, unsigned rx, unsigned n) const { return q[(size_t(c) * 16 + rx) * instants + n]; }
   void resize(unsigned c, unsigned n) {
     chirps = c;
     instants = n;
@@ -208,7 +223,15 @@ struct FrameSamples {
   }
 };
 
-// append a frame's beats to the source queue with the specified TUSER marks
-void push_frame(AxisSource& src, FrameSamples& frame);
+// a frame's beats with the specified TUSER marks
+std::vector<Beat> frame_beats(const FrameSamples& frame);
+// append a frame's beats to the source queue
+void push_frame(AxisSource& src, const FrameSamples& frame);
+void push_beats(AxisSource& src, const std::vector<Beat>& beats);
+
+constexpr uint8_t TUSER_FRAME_START = 1u << 0;
+constexpr uint8_t TUSER_CHIRP_START = 1u << 1;
+constexpr uint8_t TUSER_CHIRP_END = 1u << 2;
+constexpr uint8_t TUSER_GROUP = 1u << 3;
 
 }  // namespace prs_tb

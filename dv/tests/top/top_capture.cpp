@@ -1,0 +1,206 @@
+#include <cstdio>
+#include <regex>
+
+#include "top_bench.h"
+
+namespace prs_tb {
+
+namespace {
+
+// bring up one slot and run frames back to back through the capture path
+void run_capture(Bench &b, const prs::Profile &profile, const std::vector<Scene> &scenes, const std::string &label,
+                 uint64_t limit) {
+  static std::vector<SlotSetup> setups;
+  setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  for (size_t k = 0; k < scenes.size(); ++k) b.push_good(0, setup, scenes[k], label + " frame " + std::to_string(k));
+  b.wait_frames(limit);
+  b.check_src_ready(label);
+  b.check_reg(PRS_FRAMES_DONE, unsigned(scenes.size()), "FRAMES_DONE");
+}
+
+void capture_points(Bench &b, unsigned range_log2, unsigned frames) {
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < frames; ++k) scenes.push_back(simple_scene(b.env.rng() % 1000 + 1, 2 + k));
+  const uint64_t frame_cycles = uint64_t(17) * (2u << range_log2) * 4;
+  run_capture(b, small_profile(range_log2), scenes, std::to_string(1u << range_log2) + " points",
+              frames * frame_cycles + 400000);
+}
+
+void capture_decimation(Bench &b, unsigned dec) {
+  prs::Profile p = small_profile(7, dec);
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < 2; ++k) {
+    Scene s = simple_scene(b.env.rng() % 1000 + 1, 2);
+    // out-of-band tone that the decimation filters must remove
+    Target alias;
+    alias.range_bin = 0.8 * p.R * (1 << dec);
+    alias.amplitude = 0.2;
+    s.targets.push_back(alias);
+    scenes.push_back(s);
+  }
+  run_capture(b, p, scenes, "decimation " + std::to_string(1 << dec), 900000);
+}
+
+void capture_blank(Bench &b) {
+  prs::Profile p = small_profile(7, 0);
+  p.dc_shift = 5;
+  p.blank_thresh = 24000;
+  p.blank_len = 3;
+  for (unsigned k = 0; k < 16; ++k) {
+    p.iq_a[k] = int16_t(15600 + 20 * k);
+    p.iq_b[k] = int16_t(-490 + 10 * k);
+  }
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < 2; ++k) {
+    Scene s = simple_scene(b.env.rng() % 1000 + 1, 2);
+    for (unsigned rx = 0; rx < 16; ++rx) {
+      s.dc_i[rx] = 1500 + 37 * int(rx);
+      s.dc_q[rx] = -1200 + 29 * int(rx);
+    }
+    s.iq_gain = 1.05;
+    s.iq_phase = 0.03;
+    // a saturating burst that runs from the end of one chirp into the next
+    Interference burst;
+    burst.chirp = 3 + 5 * k;
+    burst.start = p.R - 12;
+    burst.length = 30;
+    burst.amplitude = 1.6;
+    s.bursts.push_back(burst);
+    // and a short one below the threshold on some receivers
+    Interference weak;
+    weak.chirp = 6;
+    weak.start = 40;
+    weak.length = 5;
+    weak.amplitude = 0.3;
+    weak.receivers = 0x00F0;
+    s.bursts.push_back(weak);
+    scenes.push_back(s);
+  }
+  run_capture(b, p, scenes, "blanking and DC notch", 900000);
+}
+
+// a 1,024-point frame and a 128-point frame with no gap, in both orders
+void sizes_case(Bench &b) {
+  Env &env = b.env;
+  const SlotSetup large = prepare_slot(small_profile(10), b.host.layout.steer(0));
+  const SlotSetup small = prepare_slot(small_profile(7), b.host.layout.steer(1));
+  if (!b.bring_up(0, large)) return;
+  b.host.place_steer(small);
+  env.check(b.host.write_image(1, small.image) == 0, "slot 1 image written");
+  b.host.commit(1, small.seal, true, 1);
+  uint32_t status = b.host.wait_commit();
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed for frame 1 (" + hex(status) + ")");
+  b.push_good(0, large, simple_scene(31), "1,024 points before 128");
+  b.push_good(1, small, simple_scene(32), "128 points right after 1,024");
+  b.wait_frames(1500000);
+
+  // the reverse: slot 0 again from frame 3
+  env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_IDLE; }, 40000),
+            "slot 0 IDLE after its frame closed");
+  b.host.commit(0, large.seal, true, 3);
+  status = b.host.wait_commit();
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 0 armed for frame 3 (" + hex(status) + ")");
+  b.push_good(1, small, simple_scene(33), "128 points before 1,024");
+  b.push_good(0, large, simple_scene(34), "1,024 points right after 128");
+  b.wait_frames(1500000);
+  b.check_src_ready("sizes");
+}
+
+// one frame and then no input at all
+void drain_case(Bench &b) {
+  const SlotSetup setup = prepare_slot(small_profile(8), b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  b.push_good(0, setup, simple_scene(41), "single frame");
+  const bool done = b.wait_frames(600000);
+  b.env.check(done && b.env.src.queue.empty(), "frame record published with no input after the frame");
+  b.check_reg(PRS_FRAMES_DONE, 1, "FRAMES_DONE");
+  const uint32_t status = b.reg(PRS_STATUS);
+  b.env.check((status & (PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0, "STATUS neither capture nor processing busy (" + hex(status) + ")");
+}
+
+// every range-Doppler sample and detection record as well
+void pipeline_case(Bench &b) {
+  b.full = true;
+  prs::Profile p = small_profile(7);
+  p.alpha = 6 * 256;
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  for (unsigned k = 0; k < 2; ++k) {
+    Scene s = simple_scene(51 + k, 3);
+    s.noise_rms = 30.0;
+    b.push_good(0, setup, s, "whole pipeline");
+  }
+  b.wait_frames(600000);
+}
+
+// full input rate with the reference memory while the previous frame is processed
+void fullrate_case(Bench &b) {
+  Env &env = b.env;
+  const unsigned loops = 32, n_tx = 8;
+  env.axi.cfg = MemConfig::reference_system();
+  env.src.gap = 0.0;
+  const SlotSetup setup = prepare_slot(base_profile(10, 0, n_tx, loops, 5), b.host.layout.steer(0));
+  std::printf("  full-rate profile: 1,024 points, decimation 1, %u transmitters, %u loops, %u chirps per frame\n", n_tx,
+              loops, setup.profile.Nc);
+  if (!b.bring_up(0, setup)) return;
+  uint64_t gaps = 0, last_accept = 0, accepted = 0;
+  env.src.on_accept = [&](const Beat &) {
+    if (accepted && env.ing_cycle != last_accept + 1) gaps++;
+    last_accept = env.ing_cycle;
+    accepted++;
+  };
+  const uint16_t first = b.push_good(0, setup, simple_scene(61, 2), "full rate, first frame");
+  const uint16_t second = b.push_good(0, setup, simple_scene(62, 2), "full rate, second frame");
+  const uint64_t start = env.core_cycle;
+  const uint64_t limit = uint64_t(setup.profile.Nc) * 2048 * 4 * 2 + 3000000;
+
+  // the first frame by its record, the second by its writes while the first is still processed
+  while (env.core_cycle - start < limit && !b.expected.empty()) {
+    env.run_core(4000);
+    b.service();
+    if (b.capture_complete(second) && env.src.queue.empty()) {
+      b.check_capture_only(second);
+      if (!b.expected.empty()) b.wait_frames(limit);
+    }
+  }
+  for (const Expect &e : b.expected) env.check(false, e.label + " not checked within the cycle limit");
+  b.expected.clear();
+  env.check(accepted == uint64_t(setup.profile.Nc) * 2048 * 2 && gaps == 0,
+            "every beat accepted on consecutive ingress cycles (" + std::to_string(accepted) + " beats, " +
+                std::to_string(gaps) + " gaps)");
+  b.check_src_ready("full rate");
+  std::printf("  max outstanding: %u writes, %u reads\n", env.axi.stats.max_writes_out, env.axi.stats.max_reads_out);
+  (void)first;
+  env.src.on_accept = nullptr;
+
+  // elastic buffer peak fill as the capture unit's checker prints it at the end
+  const std::string text = env.finalize();
+  std::smatch m;
+  if (std::regex_search(text, m, std::regex("cube_wr elastic peak fill: ([0-9]+) beats")))
+    std::printf("  elastic buffer peak fill: %s beats (of at least 128)\n", m[1].str().c_str());
+  else
+    std::printf("  elastic buffer peak fill: not reported by the design (no line from the capture checker)\n");
+}
+
+Layout large_layout() {
+  Layout l;
+  l.half_size = 0x04000000ull;   // 64 MB
+  return l;
+}
+
+CaseRegistration r128("capture_128", [](Bench &b) { capture_points(b, 7, 3); }, Layout(), 2000000);
+CaseRegistration r512("capture_512", [](Bench &b) { capture_points(b, 9, 2); }, Layout(), 2000000);
+CaseRegistration r1024("capture_1024", [](Bench &b) { capture_points(b, 10, 2); }, Layout(), 3000000);
+CaseRegistration rdec2("capture_dec2", [](Bench &b) { capture_decimation(b, 1); }, Layout(), 2000000);
+CaseRegistration rdec4("capture_dec4", [](Bench &b) { capture_decimation(b, 2); }, Layout(), 2000000);
+CaseRegistration rblank("capture_blank", capture_blank, Layout(), 2000000);
+CaseRegistration rsizes("sizes", sizes_case, Layout(), 5000000);
+CaseRegistration rdrain("drain", drain_case, Layout(), 1500000);
+CaseRegistration rpipe("pipeline", pipeline_case, Layout(), 2000000);
+CaseRegistration rfull("fullrate", fullrate_case, large_layout(), 12000000);
+
+}  // namespace
+
+}  // namespace prs_tb
