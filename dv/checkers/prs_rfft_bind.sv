@@ -1,0 +1,13 @@
+bind prs_rfft prs_rfft_chk u_prs_rfft_chk (
+    .clk            (core_clk),
+    .rst_n          (core_rst_n),
+    .in_valid       (dfe_rfft_valid),
+    .in_data        (dfe_rfft_data),
+    .out_valid      (rfft_cube_valid),
+    .out_data       (rfft_cube_data),
+    .lane_valid     (lane_valid),
+    .lane_start     (lane_start),
+    .marker_valid   (marker_valid),
+    .marker_full    (marker_full),
+    .reorder_overlap(reorder_overlap)
+);

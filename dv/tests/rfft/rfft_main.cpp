@@ -1,0 +1,413 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <deque>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "Vprs_rfft_tb.h"
+#include "prs_model.h"
+#include "verilated.h"
+
+namespace {
+
+constexpr int kKindData = 0;
+constexpr int kKindSof = 1;
+constexpr int kKindEof = 2;
+constexpr uint64_t kWatchdogCycles = 4000000;
+constexpr unsigned kSlotLog2[4] = {10, 7, 9, 8};
+
+struct Vector {
+  int kind = kKindData;
+  unsigned slot = 0;
+  unsigned frame = 0;
+  unsigned status = 0;
+  bool first = false;
+  bool last = false;
+  unsigned chan = 0;
+  unsigned exponent = 0;
+  prs::Sample smp[4];
+};
+
+struct Input {
+  unsigned gap = 0;
+  Vector vec;
+};
+
+struct ToneRecord {
+  unsigned log2 = 0;
+  std::vector<std::vector<prs::Sample>> windowed;
+  size_t first_output = 0;
+};
+
+std::unique_ptr<Vprs_rfft_tb> dut;
+uint64_t cycle = 0;
+int failures = 0;
+int checks = 0;
+std::mt19937 rng(20261220);
+prs::Profile profiles[4];
+std::deque<Input> inputs;
+std::vector<Vector> expected;
+std::vector<Vector> seen;
+std::vector<uint64_t> seen_cycle;
+std::vector<ToneRecord> tones;
+unsigned exponent_histogram[16] = {};
+
+void check(bool ok, const std::string &what) {
+  ++checks;
+  if (!ok) {
+    ++failures;
+    if (failures < 20) std::printf("FAIL: %s\n", what.c_str());
+  }
+}
+
+void tick() {
+  dut->clk = 0;
+  dut->eval();
+  dut->clk = 1;
+  dut->eval();
+  ++cycle;
+  if (dut->out_valid) {
+    Vector v;
+    v.kind = dut->out_kind;
+    v.slot = dut->out_slot;
+    v.frame = dut->out_frame;
+    v.status = dut->out_status;
+    v.first = dut->out_first;
+    v.last = dut->out_last;
+    v.exponent = dut->out_exponent;
+    v.chan = dut->out_chan;
+    for (int lane = 0; lane < 4; ++lane) {
+      uint32_t word = dut->out_smp[lane];
+      v.smp[lane] = prs::pack_sample(word);
+    }
+    seen.push_back(v);
+    seen_cycle.push_back(cycle);
+  }
+  if (dut->ecc_event) check(false, "unexpected ecc event at cycle " + std::to_string(cycle));
+}
+
+void drive_idle() {
+  dut->in_valid = 0;
+  dut->cfg_valid = 0;
+}
+
+void drive(const Vector &v) {
+  dut->in_valid = 1;
+  dut->in_kind = v.kind;
+  dut->in_slot = v.slot;
+  dut->in_frame = v.frame;
+  dut->in_status = v.status;
+  dut->in_first = v.first;
+  dut->in_last = v.last;
+  dut->in_chan = v.chan;
+  for (int lane = 0; lane < 4; ++lane) dut->in_smp[lane] = prs::unpack_sample(v.smp[lane]);
+}
+
+void load_windows() {
+  for (unsigned slot = 0; slot < 4; ++slot) {
+    prs::Profile &p = profiles[slot];
+    p.range_log2 = kSlotLog2[slot];
+    p.R = 1u << p.range_log2;
+    for (unsigned n = 0; n < 1024; ++n) {
+      int32_t w;
+      if (slot == 3) {
+        w = int32_t(rng() % 65536) - 32768;   // random signed coefficients
+      } else {
+        double hann = 0.5 - 0.5 * std::cos(2.0 * M_PI * n / p.R);
+        w = n < p.R ? int32_t(std::lround(32767.0 * hann)) : 0;
+      }
+      p.range_window[n] = int16_t(w);
+    }
+    for (unsigned word = 0; word < 512; ++word) {
+      dut->cfg_valid = 1;
+      dut->cfg_slot = slot;
+      dut->cfg_addr = word;
+      dut->cfg_data = uint32_t(uint16_t(p.range_window[2 * word])) |
+                      (uint32_t(uint16_t(p.range_window[2 * word + 1])) << 16);
+      tick();
+    }
+  }
+  drive_idle();
+}
+
+enum class Shape { kRandom, kSmall, kTone, kZero };
+
+prs::Channels make_chirp(unsigned R, Shape shape, int amplitude) {
+  prs::Channels ch;
+  std::uniform_int_distribution<int> full(-32768, 32767);
+  std::uniform_int_distribution<int> small(-amplitude, amplitude);
+  double bin = 3.0 + double(rng() % (R / 2)) + 0.37;
+  for (unsigned rx = 0; rx < 16; ++rx) {
+    ch[rx].resize(R);
+    double phase = 0.4 * rx;
+    for (unsigned n = 0; n < R; ++n) {
+      prs::Sample s;
+      switch (shape) {
+        case Shape::kRandom:
+          s.i = int16_t(full(rng));
+          s.q = int16_t(full(rng));
+          break;
+        case Shape::kSmall:
+          s.i = int16_t(small(rng));
+          s.q = int16_t(small(rng));
+          break;
+        case Shape::kTone: {
+          double angle = 2.0 * M_PI * bin * n / R + phase;
+          s.i = int16_t(std::lround(32767.0 * std::cos(angle)));
+          s.q = int16_t(std::lround(32767.0 * std::sin(angle)));
+          break;
+        }
+        case Shape::kZero:
+          break;
+      }
+      ch[rx][n] = s;
+    }
+  }
+  return ch;
+}
+
+// queue one frame and its expected output
+void add_frame(unsigned slot, unsigned frame, const std::vector<Shape> &shapes, unsigned gap_in_chirp,
+               unsigned gap_between, unsigned gap_after, int partial_after = -1) {
+  const prs::Profile &p = profiles[slot];
+  const unsigned R = p.R;
+  Vector sof;
+  sof.kind = kKindSof;
+  sof.slot = slot;
+  sof.frame = frame;
+  inputs.push_back({gap_between, sof});
+  expected.push_back(sof);
+  bool aborted = false;
+  for (size_t c = 0; c < shapes.size(); ++c) {
+    ToneRecord tone;
+    prs::Channels in = make_chirp(R, shapes[c], 2);
+    const bool partial = partial_after >= 0 && c + 1 == shapes.size();
+    const unsigned vectors = partial ? unsigned(partial_after) : 4 * R;
+    for (unsigned k = 0; k < vectors; ++k) {
+      Vector v;
+      v.slot = slot;
+      v.frame = frame;
+      v.first = k == 0;
+      v.last = k == 4 * R - 1;
+      v.chan = k % 4;
+      for (int lane = 0; lane < 4; ++lane) v.smp[lane] = in[lane + 4 * v.chan][k / 4];
+      unsigned gap = 0;
+      if (k == 0) {
+        gap = gap_between;
+      } else if (gap_in_chirp) {
+        gap = rng() % (gap_in_chirp + 1);
+      }
+      inputs.push_back({gap, v});
+    }
+    if (partial) {
+      aborted = true;
+      break;
+    }
+    prs::Channels out;
+    const unsigned e = prs::rfft_chirp(p, in, out);
+    exponent_histogram[e]++;
+    if (shapes[c] == Shape::kTone) {
+      tone.log2 = p.range_log2;
+      tone.windowed.resize(16);
+      for (unsigned rx = 0; rx < 16; ++rx) {
+        for (unsigned n = 0; n < R; ++n) {
+          prs::Sample w;
+          w.i = int16_t(prs::sat16(prs::rnd(int64_t(in[rx][n].i) * p.range_window[n], 15)));
+          w.q = int16_t(prs::sat16(prs::rnd(int64_t(in[rx][n].q) * p.range_window[n], 15)));
+          tone.windowed[rx].push_back(w);
+        }
+      }
+      tone.first_output = expected.size();
+      tones.push_back(tone);
+    }
+    for (unsigned r = 0; r < R; ++r) {
+      for (unsigned chan = 0; chan < 4; ++chan) {
+        Vector v;
+        v.slot = slot;
+        v.frame = frame;
+        v.first = r == 0 && chan == 0;
+        v.last = r == R - 1 && chan == 3;
+        v.chan = chan;
+        v.exponent = e;
+        for (int lane = 0; lane < 4; ++lane) v.smp[lane] = out[lane + 4 * chan][r];
+        expected.push_back(v);
+      }
+    }
+  }
+  Vector eof;
+  eof.kind = kKindEof;
+  eof.slot = slot;
+  eof.frame = frame;
+  eof.status = aborted ? 1 : 0;
+  inputs.push_back({0, eof});
+  expected.push_back(eof);
+  if (gap_after) inputs.push_back({gap_after, Vector{-1}});
+}
+
+// run the queued input, then idle until the expected output is complete
+bool run_queue(uint64_t *last_input_cycle) {
+  while (!inputs.empty()) {
+    Input item = inputs.front();
+    inputs.pop_front();
+    for (unsigned g = 0; g < item.gap; ++g) {
+      drive_idle();
+      tick();
+    }
+    if (item.vec.kind < 0) continue;
+    drive(item.vec);
+    tick();
+    if (last_input_cycle) *last_input_cycle = cycle;
+  }
+  drive_idle();
+  const uint64_t start = cycle;
+  while (seen.size() < expected.size()) {
+    tick();
+    if (cycle - start > kWatchdogCycles) {
+      std::printf("FAIL: watchdog, %zu of %zu output vectors after %llu idle cycles\n", seen.size(),
+                  expected.size(), (unsigned long long)(cycle - start));
+      return false;
+    }
+  }
+  for (int i = 0; i < 64; ++i) tick();
+  return true;
+}
+
+bool same(const Vector &a, const Vector &b) {
+  if (a.kind != b.kind || a.slot != b.slot || a.frame != b.frame) return false;
+  if (a.kind != kKindData) return a.status == b.status;
+  if (a.first != b.first || a.last != b.last || a.chan != b.chan || a.exponent != b.exponent) return false;
+  for (int lane = 0; lane < 4; ++lane) {
+    if (a.smp[lane].i != b.smp[lane].i || a.smp[lane].q != b.smp[lane].q) return false;
+  }
+  return true;
+}
+
+void compare(const std::string &name) {
+  check(seen.size() == expected.size(), name + ": output count " + std::to_string(seen.size()) +
+                                            " expected " + std::to_string(expected.size()));
+  size_t mismatches = 0;
+  for (size_t k = 0; k < std::min(seen.size(), expected.size()); ++k) {
+    if (!same(seen[k], expected[k])) {
+      if (mismatches < 5) {
+        const Vector &a = seen[k], &b = expected[k];
+        std::printf("  %s vector %zu: seen kind %d frame %u chan %u exp %u smp0 (%d,%d) first %d last %d;"
+                    " expected kind %d frame %u chan %u exp %u smp0 (%d,%d) first %d last %d\n",
+                    name.c_str(), k, a.kind, a.frame, a.chan, a.exponent, a.smp[0].i, a.smp[0].q, a.first,
+                    a.last, b.kind, b.frame, b.chan, b.exponent, b.smp[0].i, b.smp[0].q, b.first, b.last);
+      }
+      ++mismatches;
+    }
+  }
+  check(mismatches == 0, name + ": " + std::to_string(mismatches) + " vectors differ from the model");
+  std::printf("check %-40s %zu vectors, %zu mismatches\n", name.c_str(), seen.size(), mismatches);
+}
+
+void dump_tones(const char *path) {
+  FILE *f = std::fopen(path, "w");
+  if (!f) {
+    check(false, std::string("cannot write ") + path);
+    return;
+  }
+  for (const ToneRecord &t : tones) {
+    const unsigned R = 1u << t.log2;
+    std::fprintf(f, "tone %u %u\n", R, seen[t.first_output].exponent);
+    for (unsigned rx = 0; rx < 16; ++rx) {
+      std::fprintf(f, "in %u", rx);
+      for (unsigned n = 0; n < R; ++n) std::fprintf(f, " %d %d", t.windowed[rx][n].i, t.windowed[rx][n].q);
+      std::fprintf(f, "\nout %u", rx);
+      for (unsigned r = 0; r < R; ++r) {
+        const Vector &v = seen[t.first_output + 4 * r + rx / 4];
+        std::fprintf(f, " %d %d", v.smp[rx % 4].i, v.smp[rx % 4].q);
+      }
+      std::fprintf(f, "\n");
+    }
+  }
+  std::fclose(f);
+}
+
+void reset_lists() {
+  expected.clear();
+  seen.clear();
+  seen_cycle.clear();
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  Verilated::commandArgs(argc, argv);
+  const char *tone_path = argc > 1 && argv[argc - 1][0] != '+' ? argv[argc - 1] : "rfft_tones.txt";
+  dut = std::make_unique<Vprs_rfft_tb>();
+  dut->prof_range_log2 = kSlotLog2[0] | (kSlotLog2[1] << 4) | (kSlotLog2[2] << 8) | (kSlotLog2[3] << 12);
+  dut->rst_n = 0;
+  drive_idle();
+  for (int i = 0; i < 5; ++i) tick();
+  dut->rst_n = 1;
+  tick();
+  load_windows();
+  for (int i = 0; i < 10; ++i) tick();
+  unsigned frame = 0;
+
+  // every size, random and tone chirps with random input gaps
+  for (unsigned slot : {1u, 3u, 2u, 0u}) {
+    add_frame(slot, frame++, {Shape::kRandom, Shape::kTone, Shape::kRandom}, 2, 3, 0);
+  }
+  if (!run_queue(nullptr)) return 1;
+  compare("sizes 128 256 512 1024 with gaps");
+
+  // back-to-back size changes at full rate, no gap between frames
+  for (unsigned slot : {0u, 1u, 0u, 2u, 3u, 1u, 2u, 0u}) {
+    std::vector<Shape> shapes(slot == 1 ? 9 : 2, Shape::kRandom);
+    shapes[0] = Shape::kTone;
+    add_frame(slot, frame++, shapes, 0, 0, 0);
+  }
+  if (!run_queue(nullptr)) return 1;
+  compare("back-to-back size changes, full rate");
+
+  // exponent: zero, tiny and full-scale chirps
+  add_frame(3, frame++, {Shape::kZero, Shape::kSmall, Shape::kRandom, Shape::kSmall}, 1, 5, 0);
+  add_frame(1, frame++, {Shape::kSmall, Shape::kZero, Shape::kTone}, 0, 0, 0);
+  if (!run_queue(nullptr)) return 1;
+  compare("exponent extremes");
+  std::printf("check exponent histogram:");
+  for (int e = 0; e < 16; ++e) {
+    if (exponent_histogram[e]) std::printf(" e%d=%u", e, exponent_histogram[e]);
+  }
+  std::printf("\n");
+  check(exponent_histogram[0] > 0, "no chirp with exponent 0");
+  check(exponent_histogram[9] + exponent_histogram[10] + exponent_histogram[11] > 0,
+        "no chirp with a full-scale exponent");
+
+  // a chirp cut short by an aborted frame leaves no trace in the next frame
+  add_frame(0, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 1500);
+  add_frame(2, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0);
+  add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 7);
+  add_frame(1, frame++, {Shape::kTone, Shape::kRandom}, 1, 0, 0);
+  if (!run_queue(nullptr)) return 1;
+  compare("partial chirps of aborted frames");
+
+  dump_tones(tone_path);
+
+  // drain: one chirp, then no input
+  for (unsigned slot : {1u, 3u, 2u, 0u}) {
+    reset_lists();
+    add_frame(slot, frame++, {Shape::kRandom}, 0, 0, 0);
+    uint64_t last_input = 0;
+    if (!run_queue(&last_input)) return 1;
+    compare("single chirp, then idle, R = " + std::to_string(profiles[slot].R));
+    const uint64_t drain = seen_cycle.back() - last_input;
+    const uint64_t bound = 4200 + 4 * uint64_t(profiles[slot].R);
+    std::printf("check drain R = %u: EOF out %llu cycles after EOF in, bound %llu\n", profiles[slot].R,
+                (unsigned long long)drain, (unsigned long long)bound);
+    check(drain <= bound, "drain bound exceeded");
+  }
+
+  dut->final();
+  dut.reset();
+  std::printf("rfft: %d checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)cycle);
+  return failures ? 1 : 0;
+}

@@ -1,0 +1,405 @@
+module prs_rfft
+  import prs_pkg::*;
+(
+    input  logic                         core_clk,
+    input  logic                         core_rst_n,
+    input  logic                         dfe_rfft_valid,
+    input  prs_cap_t                     dfe_rfft_data,
+    input  prs_prof_t    [NUM_SLOTS-1:0] seq_rfft_prof,
+    input  logic                         seq_rfft_cfg_valid,
+    input  prs_cfg_wr_t                  seq_rfft_cfg,
+    output logic                         rfft_cube_valid,
+    output prs_rng_t                     rfft_cube_data,
+    input  prs_ecc_inj_t                 regs_rfft_ecc_inj,
+    output logic                         rfft_regs_ecc_inj_done,
+    output prs_ecc_evt_t                 rfft_regs_ecc_evt
+);
+
+  localparam int POS_W = 12;
+  localparam int COUNT_W = 8;
+  localparam int WIDE_W = 27;
+  localparam int WINDOW_DEPTH = NUM_SLOTS * IMG_RWIN_WORDS;
+  localparam int WINDOW_ADDR_W = $clog2(WINDOW_DEPTH);
+  localparam int DELAY_RAMS = 5;
+
+  typedef struct packed {
+    logic sample;
+    logic         start;
+    logic         last;
+    logic [1:0]   size;
+    logic         odd;
+    prs_cap_t     cap;
+  } pipe_t;
+
+  function automatic logic [POS_W:0] chirp_entries(input logic [1:0] size);
+    return (POS_W + 1)'(512) << size;
+  endfunction
+
+  function automatic logic [1:0] size_code(input logic [3:0] range_log2);
+    if (range_log2 <= 4'd7) begin
+      return 2'd0;
+    end else if (range_log2 >= 4'd10) begin
+      return 2'd3;
+    end
+    return 2'(range_log2 - 4'd7);
+  endfunction
+
+  function automatic logic signed [SAMPLE_W-1:0] sat16(input logic signed [31:0] value);
+    if (value > 32'sd32767) begin
+      return 16'sd32767;
+    end else if (value < -32'sd32768) begin
+      return -16'sd32768;
+    end
+    return SAMPLE_W'(value);
+  endfunction
+
+  // input register and frame profile
+  logic           in_valid_q;
+  prs_cap_t       in_data_q;
+  logic     [1:0] frame_size_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      in_valid_q <= 1'b0;
+    end else begin
+      in_valid_q <= dfe_rfft_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (dfe_rfft_valid) begin
+      in_data_q <= dfe_rfft_data;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_size_q <= 2'd3;
+    end else if (dfe_rfft_valid && dfe_rfft_data.kind == KIND_SOF) begin
+      frame_size_q <= size_code(seq_rfft_prof[dfe_rfft_data.tag.slot].range_log2);
+    end
+  end
+
+  // chirp position, samples outside a chirp are dropped
+  logic              is_data;
+  logic              in_chirp_q;
+  logic  [POS_W-1:0] pos_q;
+  logic  [POS_W-1:0] pos;
+  logic              keep;
+  logic              chirp_done;
+  logic              stage_a_valid;
+  pipe_t             stage_a;
+
+  assign is_data    = in_valid_q && in_data_q.kind == KIND_DATA;
+  assign pos        = in_data_q.chirp_first ? '0 : pos_q;
+  assign keep       = is_data && (in_data_q.chirp_first || in_chirp_q);
+  assign chirp_done = keep && {1'b0, pos} == chirp_entries(frame_size_q) - 1'b1;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      in_chirp_q <= 1'b0;
+      pos_q      <= '0;
+    end else if (in_valid_q) begin
+      in_chirp_q <= keep && !chirp_done;
+      pos_q      <= keep ? pos + 1'b1 : '0;
+    end
+  end
+
+  assign stage_a_valid = keep || (in_valid_q && in_data_q.kind != KIND_DATA);
+
+  always_comb begin
+    stage_a        = '0;
+    stage_a.sample = keep;
+    stage_a.start  = keep && in_data_q.chirp_first;
+    stage_a.last   = chirp_done;
+    stage_a.size   = frame_size_q;
+    stage_a.odd    = pos[2];
+    stage_a.cap    = in_data_q;
+  end
+
+  // window table, one region per slot
+  logic                     window_we;
+  logic [WINDOW_ADDR_W-1:0] window_waddr;
+  logic [WINDOW_ADDR_W-1:0] window_raddr;
+  logic [             31:0] window_word;
+  logic                     window_corr;
+  logic                     window_uncorr;
+  logic [WINDOW_ADDR_W-1:0] window_ecc_addr;
+  logic                     window_inj_done;
+
+  assign window_we    = seq_rfft_cfg_valid && seq_rfft_cfg.table_id == TBL_RWIN;
+  assign window_waddr = {seq_rfft_cfg.slot, seq_rfft_cfg.addr};
+  assign window_raddr = {in_data_q.tag.slot, pos[POS_W-1:3]};
+
+  prs_ram_1r1w #(
+      .DEPTH (WINDOW_DEPTH),
+      .DATA_W(32)
+  ) u_window (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .we        (window_we),
+      .waddr     (window_waddr),
+      .wdata     (seq_rfft_cfg.data),
+      .re        (keep),
+      .raddr     (window_raddr),
+      .rdata     (window_word),
+      .ecc_corr  (window_corr),
+      .ecc_uncorr(window_uncorr),
+      .ecc_addr  (window_ecc_addr),
+      .inj_arm   (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RWIN),
+      .inj_double(regs_rfft_ecc_inj.double_bit),
+      .inj_done  (window_inj_done)
+  );
+
+  // x w, then sat16(rnd(., 15))
+  logic stage_b_valid_q;
+  logic stage_c_valid_q;
+  logic stage_d_valid_q;
+  pipe_t stage_b_q;
+  pipe_t stage_c_q;
+  pipe_t stage_d_q;
+  logic signed [SAMPLE_W-1:0] coefficient;
+  logic signed [31:0] product_i_q[NUM_LANES];
+  logic signed [31:0] product_q_q[NUM_LANES];
+  prs_cplx_t [NUM_LANES-1:0] windowed_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      stage_b_valid_q <= 1'b0;
+      stage_c_valid_q <= 1'b0;
+      stage_d_valid_q <= 1'b0;
+    end else begin
+      stage_b_valid_q <= stage_a_valid;
+      stage_c_valid_q <= stage_b_valid_q;
+      stage_d_valid_q <= stage_c_valid_q;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_a_valid) begin
+      stage_b_q <= stage_a;
+    end
+    if (stage_b_valid_q) begin
+      stage_c_q <= stage_b_q;
+    end
+    if (stage_c_valid_q) begin
+      stage_d_q <= stage_c_q;
+    end
+  end
+
+  assign coefficient = stage_b_q.odd ? window_word[31:16] : window_word[15:0];
+
+  always_ff @(posedge core_clk) begin
+    if (stage_b_valid_q && stage_b_q.sample) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        product_i_q[lane] <= stage_b_q.cap.smp[lane].i * coefficient;
+        product_q_q[lane] <= stage_b_q.cap.smp[lane].q * coefficient;
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_c_valid_q && stage_c_q.sample) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        windowed_q[lane].i <= sat16((product_i_q[lane] + 32'sd16384) >>> 15);
+        windowed_q[lane].q <= sat16((product_q_q[lane] + 32'sd16384) >>> 15);
+      end
+    end
+  end
+
+  // complete chirps ahead of each marker
+  logic               sdf_valid;
+  logic               sdf_in_chirp_q;
+  logic [COUNT_W-1:0] chirps_in_q;
+  logic               marker_valid;
+  logic               marker_full;
+
+  assign sdf_valid    = stage_d_valid_q && stage_d_q.sample;
+  assign marker_valid = stage_d_valid_q && !stage_d_q.sample;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sdf_in_chirp_q <= 1'b0;
+      chirps_in_q    <= '0;
+    end else if (stage_d_valid_q) begin
+      sdf_in_chirp_q <= stage_d_q.sample && !stage_d_q.last;
+      if (stage_d_q.last) begin
+        chirps_in_q <= chirps_in_q + 1'b1;
+      end
+    end
+  end
+
+  // four pipelines, lane p carries receivers p, p + 4, p + 8, p + 12
+  logic [NUM_LANES-1:0] lane_busy;
+  logic [NUM_LANES-1:0] lane_valid;
+  logic [NUM_LANES-1:0] lane_start;
+  logic [NUM_LANES-1:0][1:0] lane_size;
+  logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_i;
+  logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_q;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_corr;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
+  logic [NUM_LANES-1:0] delay_inj_done;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    prs_rfft_sdf u_sdf (
+        .clk        (core_clk),
+        .rst_n      (core_rst_n),
+        .in_valid   (sdf_valid),
+        .in_start   (stage_d_q.start),
+        .in_size    (stage_d_q.size),
+        .in_i       (windowed_q[lane].i),
+        .in_q       (windowed_q[lane].q),
+        .flush_allow(!sdf_in_chirp_q),
+        .busy       (lane_busy[lane]),
+        .out_valid  (lane_valid[lane]),
+        .out_start  (lane_start[lane]),
+        .out_size   (lane_size[lane]),
+        .out_i      (lane_i[lane]),
+        .out_q      (lane_q[lane]),
+        .ecc_corr   (delay_corr[lane]),
+        .ecc_uncorr (delay_uncorr[lane]),
+        .ecc_addr   (delay_addr[lane]),
+        .inj_arm    (lane == 0 && regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_DLY),
+        .inj_double (regs_rfft_ecc_inj.double_bit),
+        .inj_done   (delay_inj_done[lane])
+    );
+  end
+
+  // reorder, exponent and markers
+  logic            reorder_busy;
+  logic            reorder_overlap;
+  logic            reorder_corr;
+  logic            reorder_uncorr;
+  logic     [15:0] reorder_ecc_addr;
+  prs_tag_t        reorder_ecc_tag;
+  logic            reorder_inj_done;
+
+  prs_rfft_reorder #(
+      .WIDE_W (WIDE_W),
+      .COUNT_W(COUNT_W)
+  ) u_reorder (
+      .clk         (core_clk),
+      .rst_n       (core_rst_n),
+      .in_valid    (lane_valid[0]),
+      .in_start    (lane_start[0]),
+      .in_size     (lane_size[0]),
+      .in_i        (lane_i),
+      .in_q        (lane_q),
+      .marker_valid(marker_valid),
+      .marker      (stage_d_q.cap),
+      .marker_count(chirps_in_q),
+      .marker_full (marker_full),
+      .out_valid   (rfft_cube_valid),
+      .out_data    (rfft_cube_data),
+      .busy        (reorder_busy),
+      .overlap     (reorder_overlap),
+      .ecc_corr    (reorder_corr),
+      .ecc_uncorr  (reorder_uncorr),
+      .ecc_addr    (reorder_ecc_addr),
+      .ecc_tag     (reorder_ecc_tag),
+      .inj_arm     (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_REO),
+      .inj_double  (regs_rfft_ecc_inj.double_bit),
+      .inj_done    (reorder_inj_done)
+  );
+
+  // one ecc event per cycle, uncorrectable first
+  prs_tag_t window_tag_q;
+  prs_ecc_evt_t event_next;
+
+  always_ff @(posedge core_clk) begin
+    if (stage_a.sample) begin
+      window_tag_q <= in_data_q.tag;
+    end
+  end
+
+  always_comb begin
+    event_next = '0;
+    if (window_corr) begin
+      event_next = '{
+          corr: 1'b1,
+          uncorr: 1'b0,
+          ram: RAM_RWIN,
+          addr: 16'(window_ecc_addr),
+          tag_valid: 1'b1,
+          tag: window_tag_q
+      };
+    end
+    if (reorder_corr) begin
+      event_next = '{
+          corr: 1'b1,
+          uncorr: 1'b0,
+          ram: RAM_RFFT_REO,
+          addr: reorder_ecc_addr,
+          tag_valid: 1'b1,
+          tag: reorder_ecc_tag
+      };
+    end
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
+        if (delay_corr[lane][line] && !event_next.corr) begin
+          event_next = '{
+              corr: 1'b1,
+              uncorr: 1'b0,
+              ram: RAM_RFFT_DLY,
+              addr: delay_addr[lane][line],
+              tag_valid: 1'b0,
+              tag: '0
+          };
+        end
+      end
+    end
+    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
+      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
+        if (delay_uncorr[lane][line]) begin
+          event_next = '{
+              corr: 1'b0,
+              uncorr: 1'b1,
+              ram: RAM_RFFT_DLY,
+              addr: delay_addr[lane][line],
+              tag_valid: 1'b0,
+              tag: '0
+          };
+        end
+      end
+    end
+    if (reorder_uncorr) begin
+      event_next = '{
+          corr: 1'b0,
+          uncorr: 1'b1,
+          ram: RAM_RFFT_REO,
+          addr: reorder_ecc_addr,
+          tag_valid: 1'b1,
+          tag: reorder_ecc_tag
+      };
+    end
+    if (window_uncorr) begin
+      event_next = '{
+          corr: 1'b0,
+          uncorr: 1'b1,
+          ram: RAM_RWIN,
+          addr: 16'(window_ecc_addr),
+          tag_valid: 1'b1,
+          tag: window_tag_q
+      };
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rfft_regs_ecc_evt <= '0;
+    end else begin
+      rfft_regs_ecc_evt <= event_next;
+    end
+  end
+
+  assign rfft_regs_ecc_inj_done = window_inj_done || delay_inj_done[0] || reorder_inj_done;
+
+  // the other lanes mirror lane 0 and are checked by the bound checker
+  logic unused_lanes;
+  assign unused_lanes = ^{lane_valid[NUM_LANES-1:1], lane_start[NUM_LANES-1:1],
+                          lane_size[NUM_LANES-1:1], delay_inj_done[NUM_LANES-1:1],
+                          lane_busy, reorder_busy, reorder_overlap, marker_full,
+                          stage_d_q.odd, stage_d_q.cap.smp};
+
+endmodule

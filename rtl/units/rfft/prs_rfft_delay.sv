@@ -1,0 +1,114 @@
+module prs_rfft_delay #(
+    parameter  int DEPTH  = 64,
+    parameter  int WIDTH  = 40,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              advance,
+    input  logic [ WIDTH-1:0] write_entry,
+    output logic [ WIDTH-1:0] head_entry,
+    output logic              head_known,
+    output logic              ecc_corr,
+    output logic              ecc_uncorr,
+    output logic [ADDR_W-1:0] ecc_addr,
+    input  logic              inj_arm,
+    input  logic              inj_double,
+    output logic              inj_done
+);
+
+  localparam int FLOP_LIMIT_BITS = 4096;
+  localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
+
+  logic [ADDR_W-1:0] pointer_q;
+  logic [ADDR_W-1:0] pointer_next;
+  logic              primed_q;
+
+  assign pointer_next = (pointer_q == LAST) ? '0 : pointer_q + 1'b1;
+
+  // the head is the entry written DEPTH advances ago
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pointer_q <= '0;
+    end else if (advance) begin
+      pointer_q <= pointer_next;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      primed_q <= 1'b0;
+    end else if (advance && pointer_q == LAST) begin
+      primed_q <= 1'b1;
+    end
+  end
+
+  assign head_known = primed_q;
+
+  if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flop
+    logic [WIDTH-1:0] entries[DEPTH];
+
+    // pipeline storage, unknown contents are masked by head_known
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        entries[pointer_q] <= write_entry;
+      end
+    end
+
+    assign head_entry = entries[pointer_q];
+    assign ecc_corr   = 1'b0;
+    assign ecc_uncorr = 1'b0;
+    assign ecc_addr   = '0;
+    assign inj_done   = 1'b0;
+
+    // injection targets the first ram instance, which is never a flop line
+    logic unused_inj;
+    assign unused_inj = inj_arm ^ inj_double;
+  end else begin : g_ram
+    logic             read_enable;
+    logic             read_pending_q;
+    logic [WIDTH-1:0] read_data;
+    logic [WIDTH-1:0] hold_q;
+
+    // read the next head in the cycle of the advance, so it is ready one cycle later
+    assign read_enable = advance && (primed_q || pointer_q == LAST);
+
+    prs_ram_1r1w #(
+        .DEPTH (DEPTH),
+        .DATA_W(WIDTH)
+    ) u_ram (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .we        (advance),
+        .waddr     (pointer_q),
+        .wdata     (write_entry),
+        .re        (read_enable),
+        .raddr     (pointer_next),
+        .rdata     (read_data),
+        .ecc_corr  (ecc_corr),
+        .ecc_uncorr(ecc_uncorr),
+        .ecc_addr  (ecc_addr),
+        .inj_arm   (inj_arm),
+        .inj_double(inj_double),
+        .inj_done  (inj_done)
+    );
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pending_q <= 1'b0;
+      end else begin
+        read_pending_q <= read_enable;
+      end
+    end
+
+    // the macro output is valid for one cycle only
+    always_ff @(posedge clk) begin
+      if (read_pending_q) begin
+        hold_q <= read_data;
+      end
+    end
+
+    assign head_entry = read_pending_q ? read_data : hold_q;
+  end
+
+endmodule

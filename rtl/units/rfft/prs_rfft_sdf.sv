@@ -1,0 +1,169 @@
+module prs_rfft_sdf #(
+    localparam int SLOTS     = 10,
+    localparam int RAM_SLOTS = 5,
+    localparam int OUT_W     = 17 + SLOTS
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic                              in_start,
+    input  logic        [          1:0]       in_size,
+    input  logic signed [         15:0]       in_i,
+    input  logic signed [         15:0]       in_q,
+    input  logic                              flush_allow,
+    output logic                              busy,
+    output logic                              out_valid,
+    output logic                              out_start,
+    output logic        [          1:0]       out_size,
+    output logic signed [    OUT_W-1:0]       out_i,
+    output logic signed [    OUT_W-1:0]       out_q,
+    output logic        [RAM_SLOTS-1:0]       ecc_corr,
+    output logic        [RAM_SLOTS-1:0]       ecc_uncorr,
+    output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
+    input  logic                              inj_arm,
+    input  logic                              inj_double,
+    output logic                              inj_done
+);
+
+  // delay entries, one output register per slot and five per twiddle
+  localparam int TWIDDLE_LATENCY = 5;
+  localparam int LATENCY = 4092 + SLOTS + (SLOTS - 2) * TWIDDLE_LATENCY;
+  localparam int DRAIN_W = $clog2(LATENCY + 1);
+
+  logic                            advance;
+  logic                            advanced_q;
+  logic        [DRAIN_W-1:0]       drain_q;
+
+  // stage links, widest width everywhere, each stage uses its own share
+  logic                            link_valid     [SLOTS+1];
+  logic                            link_start     [SLOTS+1];
+  logic        [        1:0]       link_size      [SLOTS+1];
+  logic signed [  OUT_W-1:0]       link_i         [SLOTS+1];
+  logic signed [  OUT_W-1:0]       link_q         [SLOTS+1];
+  logic        [  SLOTS-1:0]       stage_corr;
+  logic        [  SLOTS-1:0]       stage_uncorr;
+  logic        [  SLOTS-1:0][15:0] stage_addr;
+  logic        [  SLOTS-1:0]       stage_inj_done;
+
+  // idle flush: keep the lines moving between chirps until the last sample is out
+  assign advance = in_valid || (flush_allow && drain_q != '0);
+  assign busy    = drain_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else if (in_valid) begin
+      drain_q <= DRAIN_W'(LATENCY);
+    end else if (advance) begin
+      drain_q <= drain_q - 1'b1;
+    end
+  end
+
+  // the last register holds its sample while the line stands still
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      advanced_q <= 1'b0;
+    end else begin
+      advanced_q <= advance;
+    end
+  end
+
+  assign link_valid[0] = in_valid;
+  assign link_start[0] = in_start;
+  assign link_size[0]  = in_size;
+  assign link_i[0]     = OUT_W'(in_i);
+  assign link_q[0]     = OUT_W'(in_q);
+
+  for (genvar slot = 1; slot <= SLOTS; slot++) begin : g_slot
+    localparam int IN_W = 16 + slot;
+    localparam int STAGE_W = IN_W + 1;
+
+    logic                      stage_valid;
+    logic                      stage_start;
+    logic        [        1:0] stage_size;
+    logic signed [STAGE_W-1:0] stage_i;
+    logic signed [STAGE_W-1:0] stage_q;
+
+    prs_rfft_stage #(
+        .SLOT(slot),
+        .IN_W(IN_W)
+    ) u_stage (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .advance    (advance),
+        .in_valid   (link_valid[slot-1]),
+        .in_start   (link_start[slot-1]),
+        .in_size    (link_size[slot-1]),
+        .in_i       (IN_W'(link_i[slot-1])),
+        .in_q       (IN_W'(link_q[slot-1])),
+        .out_valid_q(stage_valid),
+        .out_start_q(stage_start),
+        .out_size_q (stage_size),
+        .out_i_q    (stage_i),
+        .out_q_q    (stage_q),
+        .ecc_corr   (stage_corr[slot-1]),
+        .ecc_uncorr (stage_uncorr[slot-1]),
+        .ecc_addr   (stage_addr[slot-1]),
+        .inj_arm    (slot == 1 ? inj_arm : 1'b0),
+        .inj_double (inj_double),
+        .inj_done   (stage_inj_done[slot-1])
+    );
+
+    if (slot >= 2 && slot <= SLOTS - 1) begin : g_twiddle
+      logic                      twiddle_valid;
+      logic                      twiddle_start;
+      logic        [        1:0] twiddle_size;
+      logic signed [STAGE_W-1:0] twiddle_i;
+      logic signed [STAGE_W-1:0] twiddle_q;
+
+      prs_rfft_twiddle #(
+          .SLOT(slot),
+          .W   (STAGE_W)
+      ) u_twiddle (
+          .clk        (clk),
+          .rst_n      (rst_n),
+          .advance    (advance),
+          .in_valid   (stage_valid),
+          .in_start   (stage_start),
+          .in_size    (stage_size),
+          .in_i       (stage_i),
+          .in_q       (stage_q),
+          .out_valid_q(twiddle_valid),
+          .out_start_q(twiddle_start),
+          .out_size_q (twiddle_size),
+          .out_i_q    (twiddle_i),
+          .out_q_q    (twiddle_q)
+      );
+
+      assign link_valid[slot] = twiddle_valid;
+      assign link_start[slot] = twiddle_start;
+      assign link_size[slot]  = twiddle_size;
+      assign link_i[slot]     = OUT_W'(twiddle_i);
+      assign link_q[slot]     = OUT_W'(twiddle_q);
+    end else begin : g_direct
+      assign link_valid[slot] = stage_valid;
+      assign link_start[slot] = stage_start;
+      assign link_size[slot]  = stage_size;
+      assign link_i[slot]     = OUT_W'(stage_i);
+      assign link_q[slot]     = OUT_W'(stage_q);
+    end
+  end
+
+  assign out_valid  = link_valid[SLOTS] && advanced_q;
+  assign out_start  = link_start[SLOTS];
+  assign out_size   = link_size[SLOTS];
+  assign out_i      = link_i[SLOTS];
+  assign out_q      = link_q[SLOTS];
+
+  // the first five slots hold their lines in ram, the rest in flops
+  assign ecc_corr   = stage_corr[RAM_SLOTS-1:0];
+  assign ecc_uncorr = stage_uncorr[RAM_SLOTS-1:0];
+  assign ecc_addr   = stage_addr[RAM_SLOTS-1:0];
+  assign inj_done   = stage_inj_done[0];
+
+  // flop slots report nothing
+  logic unused_flop_slots;
+  assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr[SLOTS-1:RAM_SLOTS],
+                               stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:1]};
+
+endmodule

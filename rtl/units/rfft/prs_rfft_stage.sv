@@ -1,0 +1,159 @@
+module prs_rfft_stage #(
+    parameter  int SLOT  = 1,
+    parameter  int IN_W  = 16,
+    localparam int OUT_W = IN_W + 1,
+    localparam int DEPTH = 1 << (12 - SLOT)
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    advance,
+    input  logic                    in_valid,
+    input  logic                    in_start,
+    input  logic        [      1:0] in_size,
+    input  logic signed [ IN_W-1:0] in_i,
+    input  logic signed [ IN_W-1:0] in_q,
+    output logic                    out_valid_q,
+    output logic                    out_start_q,
+    output logic        [      1:0] out_size_q,
+    output logic signed [OUT_W-1:0] out_i_q,
+    output logic signed [OUT_W-1:0] out_q_q,
+    output logic                    ecc_corr,
+    output logic                    ecc_uncorr,
+    output logic        [     15:0] ecc_addr,
+    input  logic                    inj_arm,
+    input  logic                    inj_double,
+    output logic                    inj_done
+);
+
+  localparam int POS_W = 13;
+  localparam int HALF_BIT = 12 - SLOT;
+  localparam int ENTRY_W = 4 + 2 * OUT_W;
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  typedef struct packed {
+    logic                    valid;
+    logic                    start;
+    logic [1:0]              size;
+    logic signed [OUT_W-1:0] q;
+    logic signed [OUT_W-1:0] i;
+  } entry_t;
+
+  logic        [  POS_W-1:0] pos_q;
+  logic        [  POS_W-1:0] pos;
+  logic        [        3:0] log2_size;
+  logic                      used;
+  logic                      second_of_pair;
+  logic                      second_half;
+  logic                      rotate;
+  logic                      combine;
+  entry_t                    head;
+  entry_t                    head_raw;
+  logic                      head_known;
+  entry_t                    write_entry;
+  logic        [ENTRY_W-1:0] head_bits;
+  logic signed [  OUT_W-1:0] operand_i;
+  logic signed [  OUT_W-1:0] operand_q;
+  logic signed [  OUT_W-1:0] sum_i;
+  logic signed [  OUT_W-1:0] sum_q;
+  logic signed [  OUT_W-1:0] diff_i;
+  logic signed [  OUT_W-1:0] diff_q;
+  logic        [ ADDR_W-1:0] line_ecc_addr;
+
+  // position of the incoming sample in its block, channels interleaved
+  assign pos = in_start ? '0 : pos_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pos_q <= '0;
+    end else if (advance && in_valid) begin
+      pos_q <= pos + 1'b1;
+    end
+  end
+
+  // role of this slot for the size of the incoming sample
+  assign log2_size      = 4'd7 + {2'b00, in_size};
+  assign used           = (SLOT > 10 - int'(log2_size));
+  assign second_of_pair = used && (((SLOT + int'(log2_size)) % 2) == 0);
+  assign second_half    = pos[HALF_BIT];
+  assign combine        = in_valid && used && second_half;
+
+  if (SLOT == 1) begin : g_no_rotate
+    logic unused_pair;
+    assign unused_pair = second_of_pair;
+    assign rotate = 1'b0;
+  end else begin : g_rotate
+    assign rotate = second_of_pair && (pos[HALF_BIT+1:HALF_BIT] == 2'b11);
+  end
+
+  // multiply by -j ahead of the second butterfly of a pair
+  assign operand_i = rotate ? OUT_W'(in_q) : OUT_W'(in_i);
+  assign operand_q = rotate ? -OUT_W'(in_i) : OUT_W'(in_q);
+
+  assign head = head_raw;
+  assign sum_i = head.i + operand_i;
+  assign sum_q = head.q + operand_q;
+  assign diff_i = head.i - operand_i;
+  assign diff_q = head.q - operand_q;
+
+  always_comb begin
+    write_entry.valid = in_valid && !(used && !second_half);
+    write_entry.start = in_valid && !used && in_start;
+    write_entry.size  = in_size;
+    write_entry.i     = OUT_W'(in_i);
+    write_entry.q     = OUT_W'(in_q);
+    if (combine) begin
+      write_entry.valid = 1'b1;
+      write_entry.start = 1'b0;
+      write_entry.i     = diff_i;
+      write_entry.q     = diff_q;
+    end
+  end
+
+  prs_rfft_delay #(
+      .DEPTH(DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_line (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .advance    (advance),
+      .write_entry(write_entry),
+      .head_entry (head_bits),
+      .head_known (head_known),
+      .ecc_corr   (ecc_corr),
+      .ecc_uncorr (ecc_uncorr),
+      .ecc_addr   (line_ecc_addr),
+      .inj_arm    (inj_arm),
+      .inj_double (inj_double),
+      .inj_done   (inj_done)
+  );
+
+  assign head_raw = entry_t'(head_bits);
+  assign ecc_addr = 16'(line_ecc_addr);
+
+  // sum of a pair, or the delayed entry
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+      out_start_q <= 1'b0;
+      out_size_q  <= '0;
+    end else if (advance) begin
+      if (combine) begin
+        out_valid_q <= 1'b1;
+        out_start_q <= (pos == POS_W'(DEPTH));
+        out_size_q  <= in_size;
+      end else begin
+        out_valid_q <= head.valid && head_known;
+        out_start_q <= head.start && head_known;
+        out_size_q  <= head.size;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (advance) begin
+      out_i_q <= combine ? sum_i : head.i;
+      out_q_q <= combine ? sum_q : head.q;
+    end
+  end
+
+endmodule
