@@ -229,6 +229,7 @@ public:
     bool inj_seen = false;
     std::pair<uint64_t, int> p0_beat_prev{0, -1};
     std::pair<uint64_t, int> corrupt_beat{0, -1};
+    uint64_t table_full_cycles = 0;
     uint64_t ecc_corr_events = 0;
     uint64_t ecc_uncorr_events = 0;
     int ecc_expect_slot = -1;
@@ -574,6 +575,7 @@ public:
         }
 
         // in-flight table against the model
+        if (t.inflight_valid == (1u << ENTRIES) - 1) table_full_cycles++;
         std::map<int, int> seen;
         for (int e = 0; e < ENTRIES; e++) {
             if (!(t.inflight_valid >> e & 1)) continue;
@@ -891,6 +893,7 @@ bool run_phase(Bench& bench, const Phase& phase) {
     uint64_t reads0 = bench.reads_done;
     uint64_t writes0 = bench.writes_done;
     uint64_t errs0 = bench.err_pulses;
+    uint64_t full0 = bench.table_full_cycles;
     uint64_t measure_start = start + 2000;
     uint64_t mr = 0;
     uint64_t mw = 0;
@@ -951,7 +954,7 @@ bool run_phase(Bench& bench, const Phase& phase) {
     for (int p = 0; p < RD_PORTS; p++) std::printf(" %d", bench.rd_held_max[p]);
     std::printf(" wr");
     for (int p = 0; p < WR_PORTS; p++) std::printf(" %d", bench.wr_held_max[p]);
-    std::printf("\n");
+    std::printf(" table full %llu\n", (unsigned long long)(bench.table_full_cycles - full0));
     if (phase.measure) {
         std::printf("  throughput R %.3f W %.3f beats per cycle (target 0.9 each)\n", r_rate, w_rate);
         check(r_rate >= 0.9, "read throughput below 0.9 beats per cycle");
