@@ -239,7 +239,9 @@ module prs_axi_rd
   assign rd_rel_valid   = beat_retire;
   assign rd_rel_entry   = tab_entry_q[beat_id_q];
 
-  // error report, lowest pending id first
+  // error report, lowest pending id first. A burst with an error response keeps its id and its
+  // in-flight count until the report goes out, so no report is lost and the sequencer sees it
+  // before the frame's count can reach zero.
   logic err_any;
   logic [AXI_ID_W-1:0] err_id;
 

@@ -310,7 +310,8 @@ module prs_axi_wr
   assign m_axi_awqos   = aw_head.qos;
   assign m_axi_awuser  = aw_head.tag;
 
-  // write data order, one entry per granted burst
+  // write data order, one entry per granted burst. Data may leave ahead of its address, because
+  // the master must not wait for AWREADY before asserting WVALID.
   w_burst_t wq_in;
   w_burst_t wq_head;
   logic wq_empty;
@@ -473,7 +474,9 @@ module prs_axi_wr
   assign wr_rel_valid = resp_retire;
   assign wr_rel_entry = tab_entry_q[resp_id_q];
 
-  // error report, lowest pending id first
+  // error report, lowest pending id first. A burst with an error response keeps its id and its
+  // in-flight count until the report goes out, so no report is lost and the sequencer sees it
+  // before the frame's count can reach zero.
   logic err_any;
   logic [AXI_ID_W-1:0] err_id;
 
