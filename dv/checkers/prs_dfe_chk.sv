@@ -2,28 +2,28 @@ module prs_dfe_chk
   import prs_pkg::*;
   import prs_dfe_pkg::*;
 (
-    input logic                  core_clk,
-    input logic                  core_rst_n,
-    input logic                  ing_dfe_valid,
-    input prs_cap_t              ing_dfe_data,
-    input logic                  dfe_rfft_valid,
-    input prs_cap_t              dfe_rfft_data,
-    input logic                  dfe_seq_stats_valid,
-    input prs_tag_t              dfe_seq_stats_tag,
-    input logic [LOOK_PTR_W-1:0] occupancy,
-    input logic [LOOK_PTR_W-1:0] closed_q,
-    input logic                  seg_open_q,
-    input logic                  emit,
-    input dfe_step_t [ST_LAST:1] step_q
+    input logic                       core_clk,
+    input logic                       core_rst_n,
+    input logic                       ing_dfe_valid,
+    input prs_cap_t                   ing_dfe_data,
+    input logic                       dfe_rfft_valid,
+    input prs_cap_t                   dfe_rfft_data,
+    input logic                       dfe_seq_stats_valid,
+    input prs_tag_t                   dfe_seq_stats_tag,
+    input logic      [LOOK_PTR_W-1:0] occupancy,
+    input logic      [LOOK_PTR_W-1:0] closed_q,
+    input logic                       seg_open_q,
+    input logic                       emit,
+    input dfe_step_t [     ST_LAST:1] step_q
 );
 
-  logic       in_open_q;
-  prs_tag_t   in_tag_q;
-  logic [1:0] in_chan_q;
-  logic       out_open_q;
-  prs_tag_t   out_tag_q;
-  logic [1:0] out_chan_q;
-  logic [3:0] chan_gap_q[NUM_LANES];
+  logic           in_open_q;
+  prs_tag_t       in_tag_q;
+  logic     [1:0] in_chan_q;
+  logic           out_open_q;
+  prs_tag_t       out_tag_q;
+  logic     [1:0] out_chan_q;
+  logic     [3:0] chan_gap_q [NUM_LANES];
 
   // input: markers pair up, one tag between them, channels in order
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -134,11 +134,13 @@ module prs_dfe_chk
       dfe_seq_stats_valid |-> dfe_seq_stats_tag == dfe_rfft_data.tag);
 
   a_out_known :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !$isunknown({dfe_rfft_valid, dfe_seq_stats_valid}));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+      {dfe_rfft_valid, dfe_seq_stats_valid}
+  ));
 
   a_out_data_known :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      dfe_rfft_valid |-> !$isunknown(dfe_rfft_data));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) dfe_rfft_valid |-> !$isunknown(
+      dfe_rfft_data
+  ));
 
 endmodule

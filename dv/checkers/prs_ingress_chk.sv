@@ -1,29 +1,29 @@
 module prs_ingress_chk
   import prs_pkg::*;
 (
-    input logic           ing_clk,
-    input logic           ing_rst_n,
-    input logic           core_clk,
-    input logic           core_rst_n,
-    input logic           s_axis_tvalid,
-    input logic           s_axis_tready,
-    input logic           fifo_wr_side_ready,
-    input logic           fifo_rd_valid,
-    input logic           fifo_rd_ready,
-    input logic           ing_seq_start_req,
-    input logic [FRAME_W-1:0] ing_seq_start_frame,
-    input logic           seq_ing_start_done,
-    input logic           ing_dfe_valid,
-    input prs_cap_t       ing_dfe_data,
-    input prs_err_evt_t   ing_regs_err
+    input logic                       ing_clk,
+    input logic                       ing_rst_n,
+    input logic                       core_clk,
+    input logic                       core_rst_n,
+    input logic                       s_axis_tvalid,
+    input logic                       s_axis_tready,
+    input logic                       fifo_wr_side_ready,
+    input logic                       fifo_rd_valid,
+    input logic                       fifo_rd_ready,
+    input logic                       ing_seq_start_req,
+    input logic         [FRAME_W-1:0] ing_seq_start_frame,
+    input logic                       seq_ing_start_done,
+    input logic                       ing_dfe_valid,
+    input prs_cap_t                   ing_dfe_data,
+    input prs_err_evt_t               ing_regs_err
 );
 
-  logic             open_q;
-  prs_tag_t         open_tag_q;
-  logic [1:0]       next_chan_q;
-  logic             started_q;
-  logic [FRAME_W-1:0] last_frame_q;
-  logic             waiting_q;
+  logic                   open_q;
+  prs_tag_t               open_tag_q;
+  logic     [        1:0] next_chan_q;
+  logic                   started_q;
+  logic     [FRAME_W-1:0] last_frame_q;
+  logic                   waiting_q;
 
   // stream slave: ready follows the reset handshake only, the fifo never fills at the specified rates
   a_ready_outside_reset :
@@ -34,7 +34,9 @@ module prs_ingress_chk
   assert property (@(posedge ing_clk) !fifo_wr_side_ready |-> !s_axis_tready);
 
   a_stream_known :
-  assert property (@(posedge ing_clk) disable iff (!ing_rst_n) !$isunknown({s_axis_tvalid, s_axis_tready}));
+  assert property (@(posedge ing_clk) disable iff (!ing_rst_n) !$isunknown(
+      {s_axis_tvalid, s_axis_tready}
+  ));
 
   // core side pops at most every second cycle
   a_pop_spacing :
@@ -123,7 +125,8 @@ module prs_ingress_chk
       ing_regs_err.valid |-> ing_regs_err.sev == SEV_MINOR);
 
   a_core_known :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      !$isunknown({ing_dfe_valid, ing_seq_start_req, ing_regs_err.valid, fifo_rd_ready}));
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
+      {ing_dfe_valid, ing_seq_start_req, ing_regs_err.valid, fifo_rd_ready}
+  ));
 
 endmodule

@@ -4,17 +4,19 @@ DFE_FILELISTS := rtl/prim/prs_prim.f rtl/units/ingress/prs_ingress.f rtl/units/d
 DFE_CHECKERS := dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
     dv/checkers/prs_ingress_chk.sv dv/checkers/prs_ingress_bind.sv \
     dv/checkers/prs_dfe_chk.sv dv/checkers/prs_dfe_bind.sv
+DFE_MODEL := $(wildcard dv/model/prs_model*.cpp)
 DFE_SOURCES := $(DFE_FILELISTS) $(shell cat $(DFE_FILELISTS)) rtl/prs_pkg.sv $(DFE_CHECKERS) \
-    dv/tests/dfe/prs_dfe_tb.sv dv/tests/dfe/dfe_main.cpp dv/model/prs_dfe_coef.h
+    dv/tests/dfe/prs_dfe_tb.sv dv/tests/dfe/dfe_main.cpp dv/model/prs_dfe_coef.h dv/model/prs_model.h $(DFE_MODEL)
 
 # the checkers sample the asynchronous resets in disable iff
 $(DFE_SIM): $(DFE_SOURCES)
 	@mkdir -p $(DFE_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET --top-module prs_dfe_tb -Mdir $(DFE_BUILD) \
-	    -CFLAGS "-O2 -I$(CURDIR)/dv/model" \
+	    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv -f rtl/units/ingress/prs_ingress.f -f rtl/units/dfe/prs_dfe.f \
-	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(CURDIR)/dv/tests/dfe/dfe_main.cpp -o Vprs_dfe_tb \
+	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(CURDIR)/dv/tests/dfe/dfe_main.cpp \
+	    $(addprefix $(CURDIR)/,$(DFE_MODEL)) -o Vprs_dfe_tb \
 	    > $(DFE_BUILD)/build.log 2>&1 || (tail -40 $(DFE_BUILD)/build.log; exit 1)
 
 .PHONY: test-dfe

@@ -1,6 +1,8 @@
 // smoke test of prs_ingress and prs_dfe: an AXI4-Stream source with both
-// clocks, a sequencer stand-in, an independent per-channel reference of the
-// DFE formulas, framing errors, aborts and resets of each domain alone
+// clocks, a sequencer stand-in, framing errors, aborts and resets of each
+// domain alone; whole chirps are checked against the team's reference model
+// and against an own per-channel reference, cut chirps of aborted frames
+// against the own reference only, because the model takes whole chirps
 #include <algorithm>
 #include <cmath>
 #include <cstdint>
@@ -14,6 +16,7 @@
 
 #include "Vprs_dfe_tb.h"
 #include "prs_dfe_coef.h"
+#include "prs_model.h"
 #include "verilated.h"
 
 namespace {
@@ -437,15 +440,74 @@ unsigned dfe_frames_by_mode[3] = {};
 unsigned aborted_by_reason[32] = {};
 uint64_t total_sat = 0, total_blanked = 0;
 
+uint64_t model_chirps = 0, own_chirps = 0;
+
+prs::Profile model_profile(unsigned slot) {
+  const Profile &p = profiles[slot];
+  prs::Profile m;
+  m.range_log2 = p.range_log2;
+  m.dec = p.dec;
+  m.n_tx = p.n_tx;
+  m.loops = p.loops;
+  m.dc_shift = p.dc_shift;
+  m.blank_len = p.blank_len;
+  m.blank_thresh = p.blank_thresh;
+  m.R = p.R();
+  m.D = p.D();
+  m.L = p.loops;
+  m.Nc = p.Nc();
+  for (unsigned rx = 0; rx < 16; ++rx) {
+    m.iq_a[rx] = iq_a[slot][rx];
+    m.iq_b[rx] = iq_b[slot][rx];
+  }
+  return m;
+}
+
 void dfe_frame_done(const Vec &eof) {
   const unsigned slot = dfe.sof.slot;
   const Profile &p = profiles[slot];
+  const prs::Profile mp = model_profile(slot);
   Stats stats;
   int64_t notch[16][2] = {};
+  prs::DfeState state;
+  prs::dfe_frame_start(state);
   dfe.expected.push_back(dfe.sof);
   for (size_t c = 0; c < dfe.chirps.size(); ++c) {
     std::vector<Smp> out[16];
-    for (unsigned rx = 0; rx < 16; ++rx) out[rx] = reference_chirp(p, slot, rx, dfe.chirps[c][rx], notch[rx], stats);
+    Stats own;
+    for (unsigned rx = 0; rx < 16; ++rx) out[rx] = reference_chirp(p, slot, rx, dfe.chirps[c][rx], notch[rx], own);
+    bool whole = dfe.complete[c];
+    for (unsigned rx = 0; rx < 16; ++rx) whole = whole && dfe.chirps[c][rx].size() == size_t(p.R()) * p.D();
+    if (whole) {
+      prs::Channels in, model_out;
+      for (unsigned rx = 0; rx < 16; ++rx)
+        for (const Smp &x : dfe.chirps[c][rx]) in[rx].push_back(prs::Sample{int16_t(x.i), int16_t(x.q)});
+      prs::DfeStats model_stats;
+      prs::dfe_chirp(mp, state, in, model_out, model_stats);
+      bool agree = model_stats.full_scale == own.sat && model_stats.blanked == own.blanked;
+      for (unsigned rx = 0; rx < 16; ++rx) {
+        agree = agree && model_out[rx].size() == out[rx].size();
+        for (size_t m = 0; agree && m < out[rx].size(); ++m)
+          agree = model_out[rx][m].i == out[rx][m].i && model_out[rx][m].q == out[rx][m].q;
+        out[rx].resize(model_out[rx].size());
+        for (size_t m = 0; m < out[rx].size(); ++m) out[rx][m] = Smp{model_out[rx][m].i, model_out[rx][m].q};
+        notch[rx][0] = state.notch[rx][0];
+        notch[rx][1] = state.notch[rx][1];
+      }
+      check(agree, "own reference agrees with the model on frame " + std::to_string(dfe.sof.frame) + " chirp " +
+                       std::to_string(c));
+      stats.sat += model_stats.full_scale;
+      stats.blanked += model_stats.blanked;
+      ++model_chirps;
+    } else {
+      for (unsigned rx = 0; rx < 16; ++rx) {
+        state.notch[rx][0] = notch[rx][0];
+        state.notch[rx][1] = notch[rx][1];
+      }
+      stats.sat += own.sat;
+      stats.blanked += own.blanked;
+      ++own_chirps;
+    }
     size_t longest = 0;
     for (auto &o : out) longest = std::max(longest, o.size());
     for (size_t m = 0; m < longest; ++m) {
@@ -939,6 +1001,9 @@ int main(int argc, char **argv) {
               plans.size(), (unsigned long long)dfe.frames, dfe_frames_by_mode[0], dfe_frames_by_mode[1],
               dfe_frames_by_mode[2], (unsigned long long)dfe.vectors, (unsigned long long)dfe.data_vectors,
               (unsigned long long)dfe.discarded);
+  std::printf("dfe smoke: %llu whole chirps from the model, %llu cut chirps from the own reference\n",
+              (unsigned long long)model_chirps, (unsigned long long)own_chirps);
+  check(prs::dfe_filters_available(), "model coefficient table present");
   std::printf("dfe smoke: aborted frames by reason:");
   for (unsigned r = 0; r < 32; ++r)
     if (aborted_by_reason[r]) std::printf(" %u:%u", r, aborted_by_reason[r]);

@@ -1,84 +1,84 @@
 module prs_dfe_tb
   import prs_pkg::*;
 (
-    input  logic                      ing_clk,
-    input  logic                      ing_rst_n,
-    input  logic                      core_clk,
-    input  logic                      core_rst_n,
-    input  logic                      s_axis_tvalid,
-    output logic                      s_axis_tready,
-    input  logic [   AXIS_DATA_W-1:0] s_axis_tdata,
-    input  logic [   AXIS_USER_W-1:0] s_axis_tuser,
-    input  logic                      enable,
-    input  logic [   NUM_SLOTS*4-1:0] prof_range_log2,
-    input  logic [   NUM_SLOTS*2-1:0] prof_dec,
-    input  logic [   NUM_SLOTS*4-1:0] prof_n_tx,
+    input  logic                        ing_clk,
+    input  logic                        ing_rst_n,
+    input  logic                        core_clk,
+    input  logic                        core_rst_n,
+    input  logic                        s_axis_tvalid,
+    output logic                        s_axis_tready,
+    input  logic [     AXIS_DATA_W-1:0] s_axis_tdata,
+    input  logic [     AXIS_USER_W-1:0] s_axis_tuser,
+    input  logic                        enable,
+    input  logic [     NUM_SLOTS*4-1:0] prof_range_log2,
+    input  logic [     NUM_SLOTS*2-1:0] prof_dec,
+    input  logic [     NUM_SLOTS*4-1:0] prof_n_tx,
     input  logic [NUM_SLOTS*LOOP_W-1:0] prof_loops,
-    input  logic [   NUM_SLOTS*4-1:0] prof_dc_shift,
-    input  logic [   NUM_SLOTS*4-1:0] prof_blank_len,
-    input  logic [  NUM_SLOTS*16-1:0] prof_blank_thresh,
-    output logic                      start_req,
-    output logic [       FRAME_W-1:0] start_frame,
-    input  logic                      start_done,
-    input  logic                      start_accept,
-    input  logic [        SLOT_W-1:0] start_slot,
-    input  logic                      start_half,
-    input  logic                      abort_valid,
-    input  logic [       FRAME_W-1:0] abort_frame,
-    input  logic [               4:0] abort_reason,
-    input  logic                      cfg_valid,
-    input  logic [        SLOT_W-1:0] cfg_slot,
-    input  logic [               8:0] cfg_addr,
-    input  logic [              31:0] cfg_data,
-    output logic                      evt_valid,
-    output logic [               3:0] evt_flags,
-    output logic [       FRAME_W-1:0] evt_frame,
-    output logic                      err_valid,
-    output logic [               4:0] err_reason,
-    output logic [       FRAME_W-1:0] err_frame,
-    output logic                      cap_valid,
-    output logic [               1:0] cap_kind,
-    output logic [        SLOT_W-1:0] cap_slot,
-    output logic [       FRAME_W-1:0] cap_frame,
-    output logic [               1:0] cap_status,
-    output logic [               4:0] cap_reason,
-    output logic                      cap_half,
-    output logic                      cap_first,
-    output logic                      cap_last,
-    output logic [               1:0] cap_chan,
-    output logic [             127:0] cap_smp,
-    output logic                      out_valid,
-    output logic [               1:0] out_kind,
-    output logic [        SLOT_W-1:0] out_slot,
-    output logic [       FRAME_W-1:0] out_frame,
-    output logic [               1:0] out_status,
-    output logic [               4:0] out_reason,
-    output logic                      out_half,
-    output logic                      out_first,
-    output logic                      out_last,
-    output logic [               1:0] out_chan,
-    output logic [             127:0] out_smp,
-    output logic                      stats_valid,
-    output logic [        SLOT_W-1:0] stats_slot,
-    output logic [       FRAME_W-1:0] stats_frame,
-    output logic [              23:0] stats_sat,
-    output logic [              23:0] stats_blank,
-    output logic                      ecc_event
+    input  logic [     NUM_SLOTS*4-1:0] prof_dc_shift,
+    input  logic [     NUM_SLOTS*4-1:0] prof_blank_len,
+    input  logic [    NUM_SLOTS*16-1:0] prof_blank_thresh,
+    output logic                        start_req,
+    output logic [         FRAME_W-1:0] start_frame,
+    input  logic                        start_done,
+    input  logic                        start_accept,
+    input  logic [          SLOT_W-1:0] start_slot,
+    input  logic                        start_half,
+    input  logic                        abort_valid,
+    input  logic [         FRAME_W-1:0] abort_frame,
+    input  logic [                 4:0] abort_reason,
+    input  logic                        cfg_valid,
+    input  logic [          SLOT_W-1:0] cfg_slot,
+    input  logic [                 8:0] cfg_addr,
+    input  logic [                31:0] cfg_data,
+    output logic                        evt_valid,
+    output logic [                 3:0] evt_flags,
+    output logic [         FRAME_W-1:0] evt_frame,
+    output logic                        err_valid,
+    output logic [                 4:0] err_reason,
+    output logic [         FRAME_W-1:0] err_frame,
+    output logic                        cap_valid,
+    output logic [                 1:0] cap_kind,
+    output logic [          SLOT_W-1:0] cap_slot,
+    output logic [         FRAME_W-1:0] cap_frame,
+    output logic [                 1:0] cap_status,
+    output logic [                 4:0] cap_reason,
+    output logic                        cap_half,
+    output logic                        cap_first,
+    output logic                        cap_last,
+    output logic [                 1:0] cap_chan,
+    output logic [               127:0] cap_smp,
+    output logic                        out_valid,
+    output logic [                 1:0] out_kind,
+    output logic [          SLOT_W-1:0] out_slot,
+    output logic [         FRAME_W-1:0] out_frame,
+    output logic [                 1:0] out_status,
+    output logic [                 4:0] out_reason,
+    output logic                        out_half,
+    output logic                        out_first,
+    output logic                        out_last,
+    output logic [                 1:0] out_chan,
+    output logic [               127:0] out_smp,
+    output logic                        stats_valid,
+    output logic [          SLOT_W-1:0] stats_slot,
+    output logic [         FRAME_W-1:0] stats_frame,
+    output logic [                23:0] stats_sat,
+    output logic [                23:0] stats_blank,
+    output logic                        ecc_event
 );
 
-  prs_prof_t [NUM_SLOTS-1:0] prof;
-  prs_start_rsp_t            start_rsp;
-  prs_abort_t                abort;
-  prs_cfg_wr_t               cfg;
-  prs_ing_evt_t              evt;
-  prs_err_evt_t              err;
-  logic                      ing_dfe_valid;
-  prs_cap_t                  ing_dfe_data;
-  prs_cap_t                  dfe_data;
-  prs_tag_t                  stats_tag;
-  prs_cap_stats_t            stats;
-  prs_ecc_evt_t              ecc_evt;
-  logic                      inj_done;
+  prs_prof_t      [NUM_SLOTS-1:0] prof;
+  prs_start_rsp_t                 start_rsp;
+  prs_abort_t                     abort;
+  prs_cfg_wr_t                    cfg;
+  prs_ing_evt_t                   evt;
+  prs_err_evt_t                   err;
+  logic                           ing_dfe_valid;
+  prs_cap_t                       ing_dfe_data;
+  prs_cap_t                       dfe_data;
+  prs_tag_t                       stats_tag;
+  prs_cap_stats_t                 stats;
+  prs_ecc_evt_t                   ecc_evt;
+  logic                           inj_done;
 
   always_comb begin
     prof = '0;
@@ -93,7 +93,12 @@ module prs_dfe_tb
     end
   end
 
-  assign start_rsp = '{accept: start_accept, slot: start_slot, half: start_half, reason: RSN_NO_SLOT};
+  assign start_rsp = '{
+          accept: start_accept,
+          slot: start_slot,
+          half: start_half,
+          reason: RSN_NO_SLOT
+      };
   assign abort = '{valid: abort_valid, frame: abort_frame, reason: prs_reason_e'(abort_reason)};
   assign cfg = '{table_id: TBL_IQ, slot: cfg_slot, addr: cfg_addr, data: cfg_data};
 
