@@ -421,7 +421,6 @@ struct IngressCheck {
   size_t open = SIZE_MAX;
   size_t seen_beats = 0;
   bool half_beat = false;
-  uint32_t low_words[4] = {};
   std::vector<std::pair<unsigned, unsigned>> seen_log;
 } ingress;
 
