@@ -1,0 +1,21 @@
+bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
+    .clk             (core_clk),
+    .rst_n           (core_rst_n),
+    .in_valid        (rfft_cube_valid),
+    .in_data         (rfft_cube_data),
+    .range_log2      (sof_prof.range_log2),
+    .hold            (seq_cube_hold),
+    .wr_valid        (cube_axi_wr_valid),
+    .wr_ready        (axi_cube_wr_ready),
+    .wr              (cube_axi_wr),
+    .wdat_valid      (cube_axi_wdat_valid),
+    .wdat_ready      (axi_cube_wdat_ready),
+    .wdat            (cube_axi_wdat),
+    .wrsp_valid      (axi_cube_wrsp_valid),
+    .is_data         (is_data),
+    .beat_push       (beat_push),
+    .overflow        (overflow),
+    .discard         (discard_q),
+    .frame_table_full(frame_table_full),
+    .buffered        (8'(buf_wr_q - buf_free_q))
+);

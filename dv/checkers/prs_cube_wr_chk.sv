@@ -1,0 +1,138 @@
+module prs_cube_wr_chk
+  import prs_pkg::*;
+(
+    input logic              clk,
+    input logic              rst_n,
+    input logic              in_valid,
+    input prs_rng_t          in_data,
+    input logic        [3:0] range_log2,
+    input logic              hold,
+    input logic              wr_valid,
+    input logic              wr_ready,
+    input prs_wr_req_t       wr,
+    input logic              wdat_valid,
+    input logic              wdat_ready,
+    input prs_wr_dat_t       wdat,
+    input logic              wrsp_valid,
+    input logic              is_data,
+    input logic              beat_push,
+    input logic              overflow,
+    input logic              discard,
+    input logic              frame_table_full,
+    input logic        [7:0] buffered
+);
+
+  // tag held between the markers at the input
+  logic           open_q;
+  prs_tag_t       tag_q;
+  logic     [3:0] frame_log2_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q       <= 1'b0;
+      tag_q        <= '0;
+      frame_log2_q <= '0;
+    end else if (in_valid && in_data.kind == KIND_SOF) begin
+      open_q       <= 1'b1;
+      tag_q        <= in_data.tag;
+      frame_log2_q <= range_log2;
+    end else if (in_valid && in_data.kind == KIND_EOF) begin
+      open_q <= 1'b0;
+    end
+  end
+
+  in_tag_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && open_q && in_data.kind != KIND_SOF |-> in_data.tag == tag_q);
+
+  frame_table_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_data.kind == KIND_SOF |-> !frame_table_full);
+
+  // every vector of a kept chirp goes into exactly one tile beat half
+  logic [12:0] vectors_q;
+  logic [12:0] beats_q;
+  logic [12:0] vectors;
+  logic [12:0] beats;
+
+  assign vectors = (in_data.chirp_first ? 13'd0 : vectors_q) + 13'd1;
+  assign beats   = (in_data.chirp_first ? 13'd0 : beats_q) + 13'(beat_push && !overflow);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vectors_q <= '0;
+      beats_q   <= '0;
+    end else if (is_data) begin
+      vectors_q <= vectors;
+      beats_q   <= beats;
+    end
+  end
+
+  chirp_samples_into_tiles :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      is_data && in_data.chirp_last && !overflow && !discard |->
+      vectors == (13'd4 << frame_log2_q) && beats == (13'd2 << frame_log2_q));
+
+  elastic_buffer_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) buffered <= 8'd128);
+
+  // handshakes
+  request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr
+  ));
+
+  data_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdat_valid && !wdat_ready |=> wdat_valid && $stable(
+      wdat
+  ));
+
+  logic wr_shown_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_shown_q <= 1'b0;
+    end else begin
+      wr_shown_q <= wr_valid && !wr_ready;
+    end
+  end
+
+  no_new_request_on_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_shown_q |-> !hold);
+
+  // data never ahead of its request, responses never ahead of requests
+  logic [15:0] request_beats_q;
+  logic [15:0] data_beats_q;
+  logic [15:0] requests_q;
+  logic [15:0] responses_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_beats_q <= '0;
+      data_beats_q    <= '0;
+      requests_q      <= '0;
+      responses_q     <= '0;
+    end else begin
+      if (wr_valid && wr_ready) begin
+        request_beats_q <= request_beats_q + 16'(wr.len) + 16'd1;
+        requests_q      <= requests_q + 16'd1;
+      end
+      if (wdat_valid && wdat_ready) begin
+        data_beats_q <= data_beats_q + 16'd1;
+      end
+      if (wrsp_valid) begin
+        responses_q <= responses_q + 16'd1;
+      end
+    end
+  end
+
+  data_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wdat_valid |-> data_beats_q != request_beats_q);
+
+  response_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> responses_q != requests_q);
+
+endmodule

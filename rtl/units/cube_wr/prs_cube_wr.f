@@ -1,0 +1,1 @@
+rtl/units/cube_wr/prs_cube_wr.sv
