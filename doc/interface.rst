@@ -274,10 +274,13 @@ A passed commit moves the slot to LOADING, copies its tables into the units'
 working RAMs over the configuration bus, and moves it to ARMED.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
-after arming, or with ``AT_FRAME`` at the first frame start after arming
-whose number is ``COMMIT_FRAME`` or later (by the sign of the 16-bit
-difference). ``COMMIT_FRAME`` is checked against the next frame number when
-the ``COMMIT`` write arrives, after the busy and pending checks. The slot that was running is then superseded and returns
+after arming, or with ``AT_FRAME`` at the frame start whose number is
+``COMMIT_FRAME``. ``COMMIT_FRAME`` is checked against the next frame number
+when the ``COMMIT`` write arrives, after the busy and pending checks, and
+again when loading ends: a number that has passed by then rejects the commit
+with ``COMMIT_FRAME``, so a front end that switches its waveform at that
+frame never runs a frame with the wrong profile. The host can therefore wait
+for ``COMMIT_STATUS`` armed before it switches the front end. The slot that was running is then superseded and returns
 to IDLE when its count of frames in flight reaches zero. A frame is in flight
 from its start until ``prs_post`` closes it.
 

@@ -534,7 +534,7 @@ package prs_pkg;
     logic [FRAME_W-1:0] frame;
   } prs_ing_evt_t;
 
-  // frame start decision from prs_seq, answered in the cycle of the request
+  // frame start decision from prs_seq, answered one or more cycles after the request
   typedef struct packed {
     logic              accept;
     logic [SLOT_W-1:0] slot;
