@@ -14,7 +14,7 @@ bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
     .wrsp_valid      (axi_cube_wrsp_valid),
     .is_data         (is_data),
     .beat_push       (beat_push),
-    .overflow        (overflow),
+    .overflow        (drop),
     .discard         (discard_q),
     .frame_table_full(frame_table_full),
     .buffered        (8'(buf_wr_q - buf_free_q))

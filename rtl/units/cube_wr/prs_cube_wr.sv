@@ -98,6 +98,7 @@ module prs_cube_wr
   logic                  buf_room;
   logic                  burst_room;
   logic                  overflow;
+  logic                  drop;
   logic [  BUF_ADDR_W:0] buf_wr_q;
   logic [  BUF_ADDR_W:0] buf_commit_q;
   logic [  BUF_ADDR_W:0] buf_free_q;
@@ -110,7 +111,7 @@ module prs_cube_wr
   assign beat_data = {rfft_cube_data.smp, low_half_q};
   assign tile_done = beat_push && beat_in_tile_q == 3'(TILE_BEATS - 1);
   assign exp_trigger   = (exp_beat_full || (is_eof && open_q && !discard_q && exp_strb_q != '0))
-                         && !overflow;
+                         && !drop;
 
   // one beat of room for a tile beat, and one more when the chirp also closes an exponent beat
   logic [BURST_W:0] burst_wr_q;
@@ -118,6 +119,7 @@ module prs_cube_wr
 
   assign buf_room = (buf_wr_q - buf_free_q) <= (BUF_ADDR_W + 1)'(BUF_DEPTH - 2);
   assign burst_room = (burst_wr_q - burst_free_q) <= (BURST_W + 1)'(BURSTS - 2);
+  assign drop = overflow || abort_open;
   assign overflow   = (is_data || (is_eof && open_q && !discard_q && exp_strb_q != '0))
                       && (!buf_room || !burst_room);
 
@@ -156,14 +158,14 @@ module prs_cube_wr
       if (overflow || abort_open) begin
         discard_q <= 1'b1;
       end
-      if (beat_push && !overflow) begin
+      if (beat_push && !drop) begin
         beat_in_tile_q <= beat_in_tile_q + 1'b1;
       end
-      if (tile_done && !overflow) begin
+      if (tile_done && !drop) begin
         tile_addr_q <= rfft_cube_data.chirp_last ? chirp_addr_q + AXI_ADDR_W'(TILE_BYTES)
                                                  : tile_addr_q + stride_q;
       end
-      if (chirp_end && !overflow) begin
+      if (chirp_end && !drop) begin
         chirp_q                       <= chirp_q + 1'b1;
         chirp_addr_q                  <= chirp_addr_q + AXI_ADDR_W'(TILE_BYTES);
         exp_data_q[chirp_q[4:0]*8+:8] <= {4'd0, rfft_cube_data.exponent};
@@ -212,12 +214,12 @@ module prs_cube_wr
     end
   end
 
-  // beat buffer, a tile becomes visible once complete, an overflow drops the partial tile
+  // beat buffer, a tile becomes visible once complete, a drop or an end marker discards a partial tile
   logic                  buf_we;
   logic [BUF_ADDR_W-1:0] buf_waddr;
   logic [AXI_DATA_W-1:0] buf_wdata;
 
-  assign buf_we    = (beat_push && !overflow) || exp_push;
+  assign buf_we    = (beat_push && !drop) || exp_push;
   assign buf_waddr = BUF_ADDR_W'(buf_wr_q);
   assign buf_wdata = exp_push ? exp_hold_data_q : beat_data;
 
@@ -225,8 +227,10 @@ module prs_cube_wr
     if (!core_rst_n) begin
       buf_wr_q     <= '0;
       buf_commit_q <= '0;
-    end else if (overflow) begin
-      buf_wr_q <= buf_commit_q;
+    end else if (drop || is_eof) begin
+      // a deferred exponent beat always follows a complete tile, so it lands on the commit point
+      buf_wr_q     <= buf_commit_q + (BUF_ADDR_W + 1)'(exp_push);
+      buf_commit_q <= buf_commit_q + (BUF_ADDR_W + 1)'(exp_push);
     end else if (beat_push || exp_push) begin
       buf_wr_q <= buf_wr_q + 1'b1;
       if (tile_done || exp_push) begin
@@ -242,7 +246,7 @@ module prs_cube_wr
   logic [BURST_W:0] burst_data_q;
   logic tile_push;
 
-  assign tile_push = tile_done && !overflow;
+  assign tile_push = tile_done && !drop;
 
   always_ff @(posedge core_clk) begin
     if (tile_push) begin
