@@ -232,7 +232,7 @@ release, is at most
    * - Term
      - Cycles
    * - *T*\ :sub:`drain`, capture pipeline and last write responses
-     - 2 *R* x 4 + 2,000
+     - 4 *R* + 6,200
    * - *T*\ :sub:`dop`, Doppler FFTs
      - max(*R* x *C* x *N*\ :sub:`d` / 4 + 200 x *R* / 4,
        *R* x *C* x *N*\ :sub:`d` / 8 / *B*\ :sub:`w`)

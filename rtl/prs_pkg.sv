@@ -1,12 +1,9 @@
 package prs_pkg;
 
   // block sizes
-  localparam int unsigned NUM_RX = 16;
   localparam int unsigned NUM_LANES = 4;
-  localparam int unsigned NUM_GROUPS = 2;
   localparam int unsigned NUM_SLOTS = 4;
   localparam int unsigned MAX_TX = 12;
-  localparam int unsigned MAX_VCH = NUM_RX * MAX_TX;
 
   localparam int unsigned SLOT_W = 2;
   localparam int unsigned FRAME_W = 16;
@@ -15,7 +12,6 @@ package prs_pkg;
 
   localparam int unsigned RANGE_LOG2_MIN = 7;
   localparam int unsigned RANGE_LOG2_MAX = 10;
-  localparam int unsigned RANGE_MAX = 1 << RANGE_LOG2_MAX;
   localparam int unsigned RANGE_W = RANGE_LOG2_MAX;
   localparam int unsigned DOP_LOG2_MIN = 5;
   localparam int unsigned DOP_LOG2_MAX = 9;
@@ -63,10 +59,8 @@ package prs_pkg;
   localparam int unsigned APB_DATA_W = 32;
   localparam int unsigned IMAGE_WORDS = 2048;
   localparam int unsigned IMAGE_ADDR_W = 11;
-  localparam int unsigned SCALAR_WORDS = 32;
 
   // slot image regions (word offsets)
-  localparam int unsigned IMG_SCALARS = 0;
   localparam int unsigned IMG_RWIN = 64;
   localparam int unsigned IMG_RWIN_WORDS = 512;
   localparam int unsigned IMG_DWIN = 576;
@@ -79,7 +73,6 @@ package prs_pkg;
   localparam int unsigned IMG_BAND_WORDS = 16;
 
   // ring and records
-  localparam int unsigned RECORD_BYTES = 32;
   localparam int unsigned RING_IDX_W = 20;
   localparam int unsigned RING_MIN_RECORDS = 64;
   localparam logic [7:0] REC_TYPE_FRAME = 8'hF1;
@@ -398,7 +391,6 @@ package prs_pkg;
     RAM_DFE_DLY   = 5'd19
   } prs_ram_id_e;
 
-  localparam int unsigned NUM_RAM_IDS = 20;
 
   typedef struct packed {
     logic              corr;
