@@ -135,4 +135,17 @@ module prs_cube_wr_chk
   response_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> responses_q != requests_q);
 
+  // peak fill of the elastic buffer, reported at the end of a run
+  logic [7:0] peak_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      peak_q <= '0;
+    end else if (buffered > peak_q) begin
+      peak_q <= buffered;
+    end
+  end
+
+  final $display("cube_wr elastic peak fill: %0d beats", peak_q);
+
 endmodule
