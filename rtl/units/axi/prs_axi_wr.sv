@@ -165,7 +165,7 @@ module prs_axi_wr
         unclaimed_q[port] <= '0;
       end else if (write_beat || claim[port]) begin
         unclaimed_q[port] <= unclaimed_q[port] + BUF_PTR_W'(write_beat) -
-            (claim[port] ? BUF_PTR_W'(grant_len) + BUF_PTR_W'(1) : '0);
+            (claim[port] ? BUF_PTR_W'(queue_head[port].req.len) + BUF_PTR_W'(1) : '0);
       end
     end
 
