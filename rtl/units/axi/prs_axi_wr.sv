@@ -144,7 +144,10 @@ module prs_axi_wr
   logic [WR_PORTS-1:0] buf_inj_done;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [WR_PORTS-1:0] claim;
+  // named for the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AXI_LEN_W-1:0] grant_len;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_buf
     logic write_beat;
