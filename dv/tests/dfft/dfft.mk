@@ -1,7 +1,7 @@
 DFFT_BUILD := $(BUILD)/dfft
 DFFT_SEED ?= 1
 DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
-  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/dfft/prs_dfft.f) \
+  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/dfft/prs_dfft.f) $(shell cat rtl/units/cfar/prs_cfar.f) \
   dv/tests/dfft/prs_dfft_tb.sv
 
 .PHONY: test-dfft
@@ -18,4 +18,4 @@ test-dfft: $(DFFT_BUILD)/Vprs_dfft_tb
 	timeout 120 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
 
 TEST_TARGETS += test-dfft
-LINT_FILELISTS += rtl/units/dfft/prs_dfft.f
+LINT_FILELISTS += rtl/units/dfft/prs_dfft.f rtl/units/cfar/prs_cfar.f

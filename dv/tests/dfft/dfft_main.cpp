@@ -26,6 +26,14 @@ struct Case {
   unsigned status;          // job status, 0 good
   long abort_after;         // cycles after the job is taken, -1 for none
   unsigned amplitude;
+  uint32_t cfar0, cfar1;    // slot image words 5 and 6
+  double det_ready;         // chance that the detection consumer is ready
+};
+
+struct Det {
+  unsigned kind, frame, status, reason, r, d;
+  uint32_t m, z, rlo, rhi, dlo, dhi;
+  unsigned count, drops, drop_fifo, drop_max;
 };
 
 struct ReadBurst {
@@ -92,7 +100,7 @@ class Bench {
     top_->wr_ready = 0;
     top_->wdat_ready = 0;
     top_->wrsp_valid = 0;
-    top_->cfar_ready = 0;
+    top_->det_ready = 0;
     top_->cube_base0 = kBase0;
     top_->cube_base1 = kBase1;
   }
@@ -120,6 +128,8 @@ class Bench {
   std::deque<WriteBurst> write_requests_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
+  std::vector<Det> dets_;
+  double det_ready_ = 1.0;
 
   // expectations of the running job
   std::vector<std::array<uint32_t, 4>> stream_expect_;
@@ -189,7 +199,7 @@ void Bench::drive_memory() {
   top_->rd_ready = chance(0.8);
   top_->wr_ready = chance(0.8);
   top_->wdat_ready = chance(0.8);
-  top_->cfar_ready = chance(0.9);
+  top_->det_ready = chance(det_ready_);
 }
 
 void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCube &expected) {
@@ -268,6 +278,28 @@ void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCu
     }
   }
 
+  // detections
+  if (top_->det_valid && top_->det_ready) {
+    Det d;
+    d.kind = top_->det_kind;
+    d.frame = top_->det_frame;
+    d.status = top_->det_status;
+    d.reason = top_->det_reason;
+    d.r = top_->det_range;
+    d.d = top_->det_dop;
+    d.m = top_->det_power;
+    d.z = top_->det_noise;
+    d.rlo = top_->det_range_lo;
+    d.rhi = top_->det_range_hi;
+    d.dlo = top_->det_dop_lo;
+    d.dhi = top_->det_dop_hi;
+    d.count = top_->det_count;
+    d.drops = top_->det_drop_count;
+    d.drop_fifo = top_->det_drop_fifo;
+    d.drop_max = top_->det_drop_max;
+    dets_.push_back(d);
+  }
+
   // watermark never ahead of the write responses
   if (top_->mark_valid) {
     unsigned f = top_->mark_frame, b = top_->mark_bin;
@@ -301,6 +333,10 @@ void Bench::run_case(const Case &c) {
   prs::Image image(prs::kImageWords, 0);
   image[0] = c.range_log2 | (c.n_tx << 12) | (c.loops << 16);
   image[4] = c.dop_log2 | (c.dop_shift << 4);
+  image[5] = c.cfar0;
+  image[6] = c.cfar1;
+  det_ready_ = c.det_ready;
+  dets_.clear();
   for (unsigned n = 0; n < 512; n += 2) {
     auto coef = [&](unsigned i) -> uint32_t {
       return uint16_t(int16_t(pick(0, 1) ? 32767 - int(pick(0, 20000)) : -int(pick(0, 32768))));
@@ -368,7 +404,8 @@ void Bench::run_case(const Case &c) {
   uint64_t taken = 0;
   bool job_taken = false;
   uint64_t start = cycle_;
-  while (!eof_seen_) {
+  auto det_done = [&]() { return !dets_.empty() && dets_.back().kind == 2; };
+  while (!eof_seen_ || !det_done()) {
     drive_memory();
     top_->abort_valid = 0;
     if (job_taken && c.abort_after >= 0 && cycle_ == taken + uint64_t(c.abort_after)) {
@@ -393,6 +430,38 @@ void Bench::run_case(const Case &c) {
     top_->eval();
     sample_outputs(c, p, expected);
     tick();
+  }
+
+  // detection stream: start marker, detections, end marker
+  check(dets_.size() >= 2 && dets_.front().kind == 1 && dets_.back().kind == 2, "detection stream markers");
+  for (const Det &d : dets_) check(d.frame == c.frame, "detection frame");
+  if (c.status == 0 && c.abort_after < 0 && dets_.size() >= 2) {
+    prs::RdCube expected_cube = expected;
+    prs::CfarResult cfar = prs::cfar_frame(p, expected_cube);
+    size_t got = dets_.size() - 2;
+    check(got == cfar.detections.size(), "detection count",
+          std::to_string(got) + " against " + std::to_string(cfar.detections.size()));
+    size_t bad = 0;
+    for (size_t i = 0; i < std::min(got, cfar.detections.size()); ++i) {
+      const Det &g = dets_[i + 1];
+      const prs::Detection &e = cfar.detections[i];
+      bool ok = g.kind == 0 && g.r == e.r && g.d == e.d && g.m == e.m && g.z == e.z && g.rlo == e.range_lo &&
+                g.rhi == e.range_hi && g.dlo == e.dop_lo && g.dhi == e.dop_hi;
+      if (!ok && bad < 4)
+        std::printf("  detection %zu: got r %u d %u m %u z %u (%u %u %u %u), expected r %u d %u m %u z %u (%u %u %u %u)\n",
+                    i, g.r, g.d, g.m, g.z, g.rlo, g.rhi, g.dlo, g.dhi, e.r, e.d, e.m, e.z, e.range_lo, e.range_hi,
+                    e.dop_lo, e.dop_hi);
+      bad += !ok;
+    }
+    check(bad == 0, "detections match the model");
+    const Det &end = dets_.back();
+    check(end.count == cfar.detections.size() && end.drops == cfar.over_max &&
+              end.drop_max == (cfar.over_max > 0) && end.drop_fifo == 0 &&
+              end.status == (cfar.over_max > 0 ? 2u : 0u),
+          "detection end marker counts and status");
+    std::printf("  %zu detections, %u over max_dets\n", got, cfar.over_max);
+  } else if (dets_.size() >= 1) {
+    check(dets_.back().status == (c.status ? c.status : 1u), "detection end marker status");
   }
 
   if (c.status != 0) {
@@ -430,13 +499,18 @@ int main(int argc, char **argv) {
   Bench bench(seed);
   bench.reset();
 
+  // cfar words: mode, combine, guards and training, then alpha, int_shift and max_dets
+  auto cfar0 = [](unsigned mode, unsigned comb, unsigned gr, unsigned tr, unsigned gd, unsigned td) {
+    return mode | (comb << 2) | (gr << 4) | (tr << 8) | (gd << 12) | (td << 16);
+  };
+  auto cfar1 = [](unsigned alpha, unsigned shift, unsigned max_dets) { return alpha | (shift << 16) | (max_dets << 20); };
   std::vector<Case> cases = {
-      {"nd32_tx1", 0, 1, 0, 7, 1, 17, 5, 2, 0, -1, 3000},
-      {"nd64_tx3_l37", 1, 2, 1, 7, 3, 37, 6, 3, 0, -1, 2000},
-      {"skipped", 0, 3, 0, 7, 1, 17, 5, 2, 3, -1, 1000},
-      {"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000},
-      {"nd512_tx1_l300", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500},
-      {"nd128_tx2_l100", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500},
+      {"nd32_tx1", 0, 1, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024), 0.9},
+      {"nd64_tx3_l37", 1, 2, 1, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(1, 2, 4, 3, 4, 4), cfar1(384, 6, 1024), 0.5},
+      {"skipped", 0, 3, 0, 7, 1, 17, 5, 2, 3, -1, 1000, cfar0(0, 0, 1, 1, 1, 1), cfar1(400, 4, 1024), 0.9},
+      {"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000, cfar0(0, 0, 2, 2, 2, 2), cfar1(300, 6, 1024), 0.9},
+      {"nd512_tx1_l300", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3), cfar1(512, 2, 1024), 0.05},
+      {"nd128_tx2_l100", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40), 0.9},
   };
   for (const Case &c : cases) bench.run_case(c);
 

@@ -70,7 +70,28 @@ module prs_dfft_tb
     output logic [  EXP_W-1:0] rd_stream_max_exp,
     output logic [       47:0] rd_stream_stats,
     output logic [      127:0] rd_stream_smp,
-    input  logic               cfar_ready,
+
+    // detections
+    output logic               det_valid,
+    input  logic               det_ready,
+    output logic [        1:0] det_kind,
+    output logic [FRAME_W-1:0] det_frame,
+    output logic [        1:0] det_status,
+    output logic [        4:0] det_reason,
+    output logic [RANGE_W-1:0] det_range,
+    output logic [  DOP_W-1:0] det_dop,
+    output logic [       31:0] det_power,
+    output logic [       31:0] det_noise,
+    output logic [       31:0] det_range_lo,
+    output logic [       31:0] det_range_hi,
+    output logic [       31:0] det_dop_lo,
+    output logic [       31:0] det_dop_hi,
+    output logic [  DET_W-1:0] det_count,
+    output logic [       15:0] det_drop_count,
+    output logic               det_drop_fifo,
+    output logic               det_drop_max,
+    output logic [  EXP_W-1:0] det_max_exp,
+    output logic [       47:0] det_stats,
 
     // watermark
     output logic               mark_valid,
@@ -191,7 +212,48 @@ module prs_dfft_tb
       .dfft_regs_ecc_evt     (ecc_evt)
   );
 
-  assign rd_stream_ready = cfar_ready;
+  prs_det_t det;
+  prs_err_evt_t cfar_err;
+  prs_ecc_evt_t cfar_ecc_evt;
+  logic cfar_inj_done;
+
+  prs_cfar u_cfar (
+      .core_clk              (core_clk),
+      .core_rst_n            (core_rst_n),
+      .dfft_cfar_valid       (rd_stream_valid),
+      .cfar_dfft_ready       (rd_stream_ready),
+      .dfft_cfar_data        (stream),
+      .seq_cfar_prof         (prof),
+      .seq_cfar_cfg_valid    (cfg_valid),
+      .seq_cfar_cfg          (cfg),
+      .seq_cfar_abort        (abort_in),
+      .cfar_angle_valid      (det_valid),
+      .angle_cfar_ready      (det_ready),
+      .cfar_angle_data       (det),
+      .cfar_regs_err         (cfar_err),
+      .regs_cfar_ecc_inj     (ecc_inj),
+      .cfar_regs_ecc_inj_done(cfar_inj_done),
+      .cfar_regs_ecc_evt     (cfar_ecc_evt)
+  );
+
+  assign det_kind = det.kind;
+  assign det_frame = det.tag.frame;
+  assign det_status = det.status;
+  assign det_reason = det.reason;
+  assign det_range = det.range_bin;
+  assign det_dop = det.dop_bin;
+  assign det_power = det.power;
+  assign det_noise = det.noise;
+  assign det_range_lo = det.range_lo;
+  assign det_range_hi = det.range_hi;
+  assign det_dop_lo = det.dop_lo;
+  assign det_dop_hi = det.dop_hi;
+  assign det_count = det.det_count;
+  assign det_drop_count = det.drop_count;
+  assign det_drop_fifo = det.drop_fifo;
+  assign det_drop_max = det.drop_max;
+  assign det_max_exp = det.max_exp;
+  assign det_stats = det.stats;
 
   assign rd_addr = rd.addr;
   assign rd_len = rd.len;
@@ -216,7 +278,7 @@ module prs_dfft_tb
   assign mark_valid = mark.valid;
   assign mark_frame = mark.frame;
   assign mark_bin = mark.range_bin;
-  assign ecc_corr = ecc_evt.corr;
-  assign ecc_uncorr = ecc_evt.uncorr;
+  assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
+  assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
 
 endmodule

@@ -1,0 +1,479 @@
+module prs_cfar
+  import prs_pkg::*;
+(
+    input logic core_clk,
+    input logic core_rst_n,
+
+    // range-doppler stream
+    input  logic    dfft_cfar_valid,
+    output logic    cfar_dfft_ready,
+    input  prs_rd_t dfft_cfar_data,
+
+    // profiles, tables and aborts
+    input prs_prof_t   [NUM_SLOTS-1:0] seq_cfar_prof,
+    input logic                        seq_cfar_cfg_valid,
+    input prs_cfg_wr_t                 seq_cfar_cfg,
+    input prs_abort_t                  seq_cfar_abort,
+
+    // detections
+    output logic     cfar_angle_valid,
+    input  logic     angle_cfar_ready,
+    output prs_det_t cfar_angle_data,
+
+    // errors and ecc
+    output prs_err_evt_t cfar_regs_err,
+    input  prs_ecc_inj_t regs_cfar_ecc_inj,
+    output logic         cfar_regs_ecc_inj_done,
+    output prs_ecc_evt_t cfar_regs_ecc_evt
+);
+
+  localparam int FIFO_DEPTH = 64;
+  localparam int LINE_BANKS = 26;
+  localparam int PAYLOAD_W = RANGE_W + DOP_W + 6 * 32;
+  localparam int ENTRY_W = 2 + $bits(prs_tag_t) + 1 + PAYLOAD_W;
+  localparam int MAP_LATENCY = 8;
+
+  typedef struct packed {
+    prs_fstat_e       status;
+    prs_reason_e      reason;
+    logic [DET_W-1:0] det_count;
+    logic [15:0]      drop_count;
+    logic             drop_fifo;
+    logic             drop_max;
+    logic [EXP_W-1:0] max_exp;
+    prs_cap_stats_t   stats;
+  } marker_t;
+
+  typedef struct packed {
+    logic [RANGE_W-1:0] range_bin;
+    logic [DOP_W-1:0]   dop_bin;
+    logic [31:0]        power;
+    logic [31:0]        noise;
+    logic [31:0]        range_lo;
+    logic [31:0]        range_hi;
+    logic [31:0]        dop_lo;
+    logic [31:0]        dop_hi;
+  } hit_t;
+
+  typedef struct packed {
+    prs_kind_e            kind;
+    prs_tag_t             tag;
+    logic                 half;
+    logic [PAYLOAD_W-1:0] payload;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_START,
+    ST_FRAME,
+    ST_DRAIN,
+    ST_END
+  } state_e;
+
+  state_e state_q;
+  prs_tag_t tag_q;
+  logic half_q;
+  prs_prof_t prof_q;
+  prs_fstat_e in_status_q;
+  prs_reason_e in_reason_q;
+  logic [EXP_W-1:0] max_exp_q;
+  prs_cap_stats_t stats_q;
+  logic aborted_q;
+  prs_reason_e abort_reason_q;
+  logic [DET_W-1:0] kept_q;
+  logic [15:0] dropped_q;
+  logic drop_fifo_q;
+  logic drop_max_q;
+  logic [3:0] drain_q;
+
+  logic in_sof;
+  logic in_eof;
+  logic in_data;
+  logic in_fire;
+  logic data_room;
+  logic marker_push;
+  logic fifo_push;
+  entry_t fifo_in;
+  logic fifo_out_valid;
+  entry_t fifo_out;
+  logic [$clog2(FIFO_DEPTH):0] fifo_count;
+  logic fifo_full;
+  logic frame_start;
+  logic eval_done;
+  logic [RANGE_W:0] eval_line;
+  logic abort_hit;
+
+  assign in_sof = dfft_cfar_data.kind == KIND_SOF;
+  assign in_eof = dfft_cfar_data.kind == KIND_EOF;
+  assign in_data = dfft_cfar_data.kind == KIND_DATA;
+  assign fifo_full = fifo_count >= ($clog2(FIFO_DEPTH) + 1)'(FIFO_DEPTH);
+
+  // a new line may only overwrite a bank that the evaluation no longer reads
+  logic [4:0] range_reach;
+  assign range_reach = 5'(prof_q.rg_guard) + (5'd1 << prof_q.rg_train_log2);
+  assign data_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) + (RANGE_W + 1)'(range_reach) <
+      eval_line + (RANGE_W + 1)'(LINE_BANKS);
+
+  always_comb begin
+    cfar_dfft_ready = 1'b0;
+    unique case (state_q)
+      ST_IDLE:  cfar_dfft_ready = in_sof && !fifo_full;
+      ST_FRAME: cfar_dfft_ready = in_data ? (aborted_q || data_room) : 1'b1;
+      default:  cfar_dfft_ready = 1'b0;
+    endcase
+  end
+
+  assign in_fire = dfft_cfar_valid && cfar_dfft_ready;
+  assign abort_hit = seq_cfar_abort.valid && seq_cfar_abort.frame == tag_q.frame &&
+      state_q != ST_IDLE && state_q != ST_END;
+
+  // frame sequence
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      state_q        <= ST_IDLE;
+      tag_q          <= '0;
+      half_q         <= 1'b0;
+      prof_q         <= '0;
+      in_status_q    <= FST_GOOD;
+      in_reason_q    <= RSN_NONE;
+      max_exp_q      <= '0;
+      stats_q        <= '0;
+      aborted_q      <= 1'b0;
+      abort_reason_q <= RSN_NONE;
+      drain_q        <= '0;
+    end else begin
+      if (abort_hit) begin
+        aborted_q      <= 1'b1;
+        abort_reason_q <= seq_cfar_abort.reason;
+      end
+      unique case (state_q)
+        ST_IDLE: begin
+          if (in_fire) begin
+            state_q     <= ST_START;
+            tag_q       <= dfft_cfar_data.tag;
+            half_q      <= dfft_cfar_data.half;
+            prof_q      <= seq_cfar_prof[dfft_cfar_data.tag.slot];
+            in_status_q <= dfft_cfar_data.status;
+            in_reason_q <= dfft_cfar_data.reason;
+            aborted_q   <= 1'b0;
+          end
+        end
+        ST_START: begin
+          state_q <= ST_FRAME;
+        end
+        ST_FRAME: begin
+          if (in_fire && in_eof) begin
+            state_q     <= ST_DRAIN;
+            in_status_q <= dfft_cfar_data.status;
+            in_reason_q <= dfft_cfar_data.reason;
+            max_exp_q   <= dfft_cfar_data.max_exp;
+            stats_q     <= dfft_cfar_data.stats;
+            drain_q     <= 4'(MAP_LATENCY);
+          end
+        end
+        ST_DRAIN: begin
+          if (drain_q != '0) begin
+            drain_q <= drain_q - 1'b1;
+          end else if (eval_done) begin
+            state_q <= ST_END;
+          end
+        end
+        ST_END: begin
+          if (!fifo_full) begin
+            state_q <= ST_IDLE;
+          end
+        end
+        default: begin
+          state_q <= ST_IDLE;
+        end
+      endcase
+    end
+  end
+
+  assign frame_start = state_q == ST_START;
+
+  // map cells
+  logic cell_valid;
+  logic [RANGE_W-1:0] cell_range;
+  logic [DOP_W-1:0] cell_dop;
+  logic [31:0] cell_power;
+
+  prs_cfar_map u_map (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .beat_valid(in_fire && in_data && state_q == ST_FRAME && !aborted_q),
+      .beat      (dfft_cfar_data),
+      .int_shift (prof_q.int_shift),
+      .cell_valid(cell_valid),
+      .cell_range(cell_range),
+      .cell_dop  (cell_dop),
+      .cell_power(cell_power)
+  );
+
+  // line store and evaluation; a frame that ends without status good is not evaluated further
+  logic eval_stop;
+  logic step_allow;
+  logic cand_valid;
+  hit_t hit;
+  logic [25:0] line_ecc_corr;
+  logic [25:0] line_ecc_uncorr;
+  logic [25:0][DOP_W-1:0] line_ecc_addr;
+  logic line_inj_done;
+
+  assign eval_stop  = aborted_q || (state_q == ST_DRAIN && in_status_q != FST_GOOD);
+  assign step_allow = prof_q.policy == POLICY_DROP || !fifo_full;
+
+  prs_cfar_eval u_eval (
+      .clk          (core_clk),
+      .rst_n        (core_rst_n),
+      .frame_start  (frame_start),
+      .stop         (eval_stop),
+      .range_log2   (prof_q.range_log2),
+      .dop_log2     (prof_q.dop_log2),
+      .mode         (prof_q.cfar_mode),
+      .comb         (prof_q.cfar_comb),
+      .rg_guard     (prof_q.rg_guard),
+      .rg_train_log2(prof_q.rg_train_log2),
+      .dp_guard     (prof_q.dp_guard),
+      .dp_train_log2(prof_q.dp_train_log2),
+      .alpha        (prof_q.alpha),
+      .eval_line    (eval_line),
+      .done         (eval_done),
+      .cell_valid   (cell_valid),
+      .cell_range   (cell_range),
+      .cell_dop     (cell_dop),
+      .cell_power   (cell_power),
+      .step_allow   (step_allow),
+      .cand_valid   (cand_valid),
+      .cand_range   (hit.range_bin),
+      .cand_dop     (hit.dop_bin),
+      .cand_power   (hit.power),
+      .cand_noise   (hit.noise),
+      .cand_range_lo(hit.range_lo),
+      .cand_range_hi(hit.range_hi),
+      .cand_dop_lo  (hit.dop_lo),
+      .cand_dop_hi  (hit.dop_hi),
+      .ecc_corr     (line_ecc_corr),
+      .ecc_uncorr   (line_ecc_uncorr),
+      .ecc_addr     (line_ecc_addr),
+      .inj_arm      (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE),
+      .inj_double   (regs_cfar_ecc_inj.double_bit),
+      .inj_done     (line_inj_done)
+  );
+
+  // detection limits and overflow policy
+  logic over_max;
+  logic hit_push;
+  logic hit_drop_fifo;
+
+  assign over_max      = cand_valid && kept_q >= prof_q.max_dets;
+  assign hit_drop_fifo = cand_valid && !over_max && fifo_full;
+  assign hit_push      = cand_valid && !over_max && !fifo_full;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      kept_q      <= '0;
+      dropped_q   <= '0;
+      drop_fifo_q <= 1'b0;
+      drop_max_q  <= 1'b0;
+    end else if (frame_start) begin
+      kept_q      <= '0;
+      dropped_q   <= '0;
+      drop_fifo_q <= 1'b0;
+      drop_max_q  <= 1'b0;
+    end else begin
+      if (hit_push) begin
+        kept_q <= kept_q + 1'b1;
+      end
+      if ((over_max || hit_drop_fifo) && dropped_q != '1) begin
+        dropped_q <= dropped_q + 1'b1;
+      end
+      if (over_max) begin
+        drop_max_q <= 1'b1;
+      end
+      if (hit_drop_fifo) begin
+        drop_fifo_q <= 1'b1;
+      end
+    end
+  end
+
+  // first drop of each kind in a frame is logged
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfar_regs_err <= '0;
+    end else begin
+      cfar_regs_err.valid  <= (over_max && !drop_max_q) || (hit_drop_fifo && !drop_fifo_q);
+      cfar_regs_err.sev    <= SEV_MINOR;
+      cfar_regs_err.reason <= over_max ? RSN_DET_MAX : RSN_DET_FIFO;
+      cfar_regs_err.frame  <= tag_q.frame;
+    end
+  end
+
+  // fifo entries
+  marker_t marker;
+  prs_fstat_e end_status;
+  prs_reason_e end_reason;
+
+  always_comb begin
+    end_status = in_status_q;
+    end_reason = in_reason_q;
+    if (aborted_q) begin
+      end_status = FST_ABORTED;
+      end_reason = abort_reason_q;
+    end else if (in_status_q == FST_GOOD && (drop_fifo_q || drop_max_q)) begin
+      end_status = FST_TRUNCATED;
+    end
+    marker            = '0;
+    marker.status     = state_q == ST_END ? end_status : in_status_q;
+    marker.reason     = state_q == ST_END ? end_reason : in_reason_q;
+    marker.det_count  = state_q == ST_END ? kept_q : '0;
+    marker.drop_count = state_q == ST_END ? dropped_q : '0;
+    marker.drop_fifo  = state_q == ST_END && drop_fifo_q;
+    marker.drop_max   = state_q == ST_END && drop_max_q;
+    marker.max_exp    = max_exp_q;
+    marker.stats      = stats_q;
+  end
+
+  assign marker_push = (state_q == ST_IDLE && in_fire) || (state_q == ST_END && !fifo_full);
+  assign fifo_push   = marker_push || hit_push;
+
+  always_comb begin
+    fifo_in = '0;
+    if (state_q == ST_IDLE) begin
+      fifo_in.kind = KIND_SOF;
+      fifo_in.tag = dfft_cfar_data.tag;
+      fifo_in.half = dfft_cfar_data.half;
+      fifo_in.payload = PAYLOAD_W'({
+        dfft_cfar_data.status,
+        dfft_cfar_data.reason,
+        DET_W'(0),
+        16'd0,
+        2'b00,
+        dfft_cfar_data.max_exp,
+        dfft_cfar_data.stats
+      });
+    end else if (state_q == ST_END) begin
+      fifo_in.kind    = KIND_EOF;
+      fifo_in.tag     = tag_q;
+      fifo_in.half    = half_q;
+      fifo_in.payload = PAYLOAD_W'(marker);
+    end else begin
+      fifo_in.kind    = KIND_DATA;
+      fifo_in.tag     = tag_q;
+      fifo_in.half    = half_q;
+      fifo_in.payload = hit;
+    end
+  end
+
+  logic fifo_ecc_corr;
+  logic fifo_ecc_uncorr;
+  logic [5:0] fifo_ecc_addr;
+  logic fifo_inj_done;
+
+  prs_cfar_fifo #(
+      .DEPTH(FIFO_DEPTH),
+      .WIDTH(ENTRY_W)
+  ) u_fifo (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .push      (fifo_push),
+      .push_data (fifo_in),
+      .out_valid (fifo_out_valid),
+      .out_ready (angle_cfar_ready),
+      .out_data  (fifo_out),
+      .count     (fifo_count),
+      .ecc_corr  (fifo_ecc_corr),
+      .ecc_uncorr(fifo_ecc_uncorr),
+      .ecc_addr  (fifo_ecc_addr),
+      .inj_arm   (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET),
+      .inj_double(regs_cfar_ecc_inj.double_bit),
+      .inj_done  (fifo_inj_done)
+  );
+
+  // output record
+  marker_t out_marker;
+  hit_t out_hit;
+
+  assign out_marker = marker_t'(fifo_out.payload[$bits(marker_t)-1:0]);
+  assign out_hit = hit_t'(fifo_out.payload);
+
+  always_comb begin
+    cfar_angle_data      = '0;
+    cfar_angle_data.kind = fifo_out.kind;
+    cfar_angle_data.tag  = fifo_out.tag;
+    cfar_angle_data.half = fifo_out.half;
+    if (fifo_out.kind == KIND_DATA) begin
+      cfar_angle_data.status    = FST_GOOD;
+      cfar_angle_data.reason    = RSN_NONE;
+      cfar_angle_data.range_bin = out_hit.range_bin;
+      cfar_angle_data.dop_bin   = out_hit.dop_bin;
+      cfar_angle_data.power     = out_hit.power;
+      cfar_angle_data.noise     = out_hit.noise;
+      cfar_angle_data.range_lo  = out_hit.range_lo;
+      cfar_angle_data.range_hi  = out_hit.range_hi;
+      cfar_angle_data.dop_lo    = out_hit.dop_lo;
+      cfar_angle_data.dop_hi    = out_hit.dop_hi;
+    end else begin
+      cfar_angle_data.status     = out_marker.status;
+      cfar_angle_data.reason     = out_marker.reason;
+      cfar_angle_data.det_count  = out_marker.det_count;
+      cfar_angle_data.drop_count = out_marker.drop_count;
+      cfar_angle_data.drop_fifo  = out_marker.drop_fifo;
+      cfar_angle_data.drop_max   = out_marker.drop_max;
+      cfar_angle_data.max_exp    = out_marker.max_exp;
+      cfar_angle_data.stats      = out_marker.stats;
+    end
+  end
+
+  assign cfar_angle_valid = fifo_out_valid;
+
+  // ecc events, one per cycle, uncorrectable first
+  prs_ecc_evt_t event_next;
+
+  always_comb begin
+    event_next = '0;
+    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
+      if (line_ecc_corr[i]) begin
+        event_next.corr = 1'b1;
+        event_next.ram  = RAM_CFAR_LINE;
+        event_next.addr = 16'(line_ecc_addr[i]);
+      end
+    end
+    if (fifo_ecc_corr) begin
+      event_next.corr = 1'b1;
+      event_next.ram  = RAM_CFAR_DET;
+      event_next.addr = 16'(fifo_ecc_addr);
+    end
+    if (fifo_ecc_uncorr) begin
+      event_next.corr   = 1'b0;
+      event_next.uncorr = 1'b1;
+      event_next.ram    = RAM_CFAR_DET;
+      event_next.addr   = 16'(fifo_ecc_addr);
+    end
+    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
+      if (line_ecc_uncorr[i]) begin
+        event_next.corr   = 1'b0;
+        event_next.uncorr = 1'b1;
+        event_next.ram    = RAM_CFAR_LINE;
+        event_next.addr   = 16'(line_ecc_addr[i]);
+      end
+    end
+    event_next.tag_valid = state_q != ST_IDLE;
+    event_next.tag       = tag_q;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cfar_regs_ecc_evt      <= '0;
+      cfar_regs_ecc_inj_done <= 1'b0;
+    end else begin
+      cfar_regs_ecc_evt      <= event_next;
+      cfar_regs_ecc_inj_done <= line_inj_done || fifo_inj_done;
+    end
+  end
+
+  // no table of this unit is loaded over the configuration bus in this release
+  logic unused_cfg;
+  assign unused_cfg = ^{seq_cfar_cfg_valid, seq_cfar_cfg, prof_q};
+
+endmodule

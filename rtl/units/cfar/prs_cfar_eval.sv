@@ -1,0 +1,608 @@
+module prs_cfar_eval
+  import prs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // frame
+    input  logic                       frame_start,
+    input  logic                       stop,
+    input  logic           [      3:0] range_log2,
+    input  logic           [      3:0] dop_log2,
+    input  prs_cfar_mode_e             mode,
+    input  prs_comb_e                  comb,
+    input  logic           [      2:0] rg_guard,
+    input  logic           [      1:0] rg_train_log2,
+    input  logic           [      2:0] dp_guard,
+    input  logic           [      2:0] dp_train_log2,
+    input  logic           [     15:0] alpha,
+    output logic           [RANGE_W:0] eval_line,
+    output logic                       done,
+
+    // map cells
+    input logic               cell_valid,
+    input logic [RANGE_W-1:0] cell_range,
+    input logic [  DOP_W-1:0] cell_dop,
+    input logic [       31:0] cell_power,
+
+    // detection candidates, one per step at most
+    input  logic               step_allow,
+    output logic               cand_valid,
+    output logic [RANGE_W-1:0] cand_range,
+    output logic [  DOP_W-1:0] cand_dop,
+    output logic [       31:0] cand_power,
+    output logic [       31:0] cand_noise,
+    output logic [       31:0] cand_range_lo,
+    output logic [       31:0] cand_range_hi,
+    output logic [       31:0] cand_dop_lo,
+    output logic [       31:0] cand_dop_hi,
+
+    // ecc of the line store
+    output logic [25:0]            ecc_corr,
+    output logic [25:0]            ecc_uncorr,
+    output logic [25:0][DOP_W-1:0] ecc_addr,
+    input  logic                   inj_arm,
+    input  logic                   inj_double,
+    output logic                   inj_done
+);
+
+  localparam int BANKS = 26;
+  localparam int REACH = 12;
+  localparam int OFFSETS = 2 * REACH + 1;
+  localparam int HIST = 28;
+  localparam int RANGE_TAPS = 8;
+
+  // frame constants
+  logic [RANGE_W:0] range_bins;
+  logic [DOP_W:0] dop_bins;
+  logic [3:0] range_train;
+  logic [4:0] dop_train;
+  logic [3:0] range_reach;
+  logic [4:0] dop_reach;
+  logic [DOP_W+1:0] line_steps;
+
+  assign range_bins  = (RANGE_W + 1)'(1) << range_log2;
+  assign dop_bins    = (DOP_W + 1)'(1) << dop_log2;
+  assign range_train = 4'd1 << rg_train_log2;
+  assign dop_train   = 5'd1 << dp_train_log2;
+  assign range_reach = 4'(rg_guard) + range_train;
+  assign dop_reach   = 5'(dp_guard) + dop_train;
+  assign line_steps  = (DOP_W + 2)'(dop_bins) + (DOP_W + 2)'({dop_reach, 1'b0}) + (DOP_W + 2)'(12);
+
+  // line store, line r in bank r mod 26
+  logic [4:0] write_bank_q;
+  logic [RANGE_W:0] lines_written_q;
+  logic cell_line_end;
+
+  assign cell_line_end = cell_valid && cell_dop == DOP_W'(dop_bins - 1'b1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      write_bank_q    <= '0;
+      lines_written_q <= '0;
+    end else if (frame_start) begin
+      write_bank_q    <= '0;
+      lines_written_q <= '0;
+    end else if (cell_line_end) begin
+      write_bank_q    <= (write_bank_q == 5'(BANKS - 1)) ? '0 : write_bank_q + 1'b1;
+      lines_written_q <= lines_written_q + 1'b1;
+    end
+  end
+
+  // line sequencing
+  typedef enum logic [1:0] {
+    ST_IDLE,
+    ST_WAIT,
+    ST_LINE,
+    ST_DONE
+  } state_e;
+
+  state_e state_q;
+  logic [RANGE_W:0] line_q;
+  logic [4:0] line_bank_q;
+  logic [DOP_W+1:0] step_count_q;
+  logic [DOP_W-1:0] column_q;
+  logic line_ready;
+  logic step;
+  logic last_step;
+  logic [RANGE_W:0] line_need;
+
+  assign line_need  = (line_q + (RANGE_W + 1)'(range_reach) + 1'b1 > range_bins) ? range_bins :
+      line_q + (RANGE_W + 1)'(range_reach) + 1'b1;
+  assign line_ready = lines_written_q >= line_need;
+  assign step = state_q == ST_LINE && step_allow && !stop;
+  assign last_step = step_count_q == line_steps - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= ST_IDLE;
+      line_q       <= '0;
+      line_bank_q  <= '0;
+      step_count_q <= '0;
+      column_q     <= '0;
+    end else if (frame_start) begin
+      state_q      <= ST_WAIT;
+      line_q       <= '0;
+      line_bank_q  <= '0;
+      step_count_q <= '0;
+    end else if (stop) begin
+      state_q <= ST_DONE;
+    end else begin
+      unique case (state_q)
+        ST_WAIT: begin
+          if (line_q == range_bins) begin
+            state_q <= ST_DONE;
+          end else if (line_ready) begin
+            state_q      <= ST_LINE;
+            step_count_q <= '0;
+            column_q     <= DOP_W'(dop_bins - (DOP_W + 1)'(dop_reach));
+          end
+        end
+        ST_LINE: begin
+          if (step) begin
+            step_count_q <= step_count_q + 1'b1;
+            column_q     <= (column_q == DOP_W'(dop_bins - 1'b1)) ? '0 : column_q + 1'b1;
+            if (last_step) begin
+              state_q     <= ST_WAIT;
+              line_q      <= line_q + 1'b1;
+              line_bank_q <= (line_bank_q == 5'(BANKS - 1)) ? '0 : line_bank_q + 1'b1;
+            end
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign eval_line = line_q;
+  assign done      = state_q == ST_DONE;
+
+  // banks and availability of the lines around the one under test
+  logic [OFFSETS-1:0][4:0] offset_bank;
+  logic [OFFSETS-1:0] offset_valid;
+  logic [BANKS-1:0] bank_read;
+  logic read_issue;
+
+  always_comb begin
+    bank_read = '0;
+    for (int o = 0; o < OFFSETS; o++) begin
+      int bank;
+      int line;
+      bank = int'(line_bank_q) + o - REACH;
+      if (bank < 0) begin
+        bank = bank + BANKS;
+      end else if (bank >= BANKS) begin
+        bank = bank - BANKS;
+      end
+      line = int'(line_q) + o - REACH;
+      offset_bank[o] = 5'(bank);
+      offset_valid[o] = line >= 0 && line < int'(range_bins) &&
+          (o - REACH <= int'(range_reach)) && (REACH - o <= int'(range_reach));
+      if (offset_valid[o]) begin
+        bank_read[bank] = 1'b1;
+      end
+    end
+  end
+
+  assign read_issue = step && step_count_q < (DOP_W + 2)'(dop_bins) + (DOP_W + 2)'({dop_reach, 1'b0});
+
+  logic [BANKS-1:0][31:0] bank_rdata;
+  logic [BANKS-1:0] bank_inj_done;
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    prs_ram_1r1w #(
+        .DEPTH (DOP_MAX),
+        .DATA_W(32)
+    ) u_line (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .we        (cell_valid && write_bank_q == 5'(b)),
+        .waddr     (cell_dop),
+        .wdata     (cell_power),
+        .re        (read_issue && bank_read[b]),
+        .raddr     (column_q),
+        .rdata     (bank_rdata[b]),
+        .ecc_corr  (ecc_corr[b]),
+        .ecc_uncorr(ecc_uncorr[b]),
+        .ecc_addr  (ecc_addr[b]),
+        .inj_arm   (b == 0 ? inj_arm : 1'b0),
+        .inj_double(inj_double),
+        .inj_done  (bank_inj_done[b])
+    );
+  end
+
+  assign inj_done = bank_inj_done[0];
+
+  // column of the lines around the one under test; ram data lasts one cycle, so it is held for a stalled step
+  logic read_valid_q;
+  logic [OFFSETS-1:0][31:0] column_read;
+  logic [OFFSETS-1:0][31:0] column_hold_q;
+  logic [OFFSETS-1:0][31:0] column_value;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= read_issue;
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < OFFSETS; o++) begin
+      column_read[o] = offset_valid[o] ? bank_rdata[offset_bank[o]] : '0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column_hold_q <= '0;
+    end else if (read_valid_q) begin
+      column_hold_q <= column_read;
+    end
+  end
+
+  assign column_value = read_valid_q ? column_read : column_hold_q;
+
+  // history of the line and its neighbours, newest column first
+  logic [HIST-1:0][31:0] hist_line_q;
+  logic [HIST-1:0][31:0] hist_below_q;
+  logic [HIST-1:0][31:0] hist_above_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hist_line_q  <= '0;
+      hist_below_q <= '0;
+      hist_above_q <= '0;
+    end else if (step) begin
+      hist_line_q  <= {hist_line_q[HIST-2:0], column_value[REACH]};
+      hist_below_q <= {hist_below_q[HIST-2:0], column_value[REACH-1]};
+      hist_above_q <= {hist_above_q[HIST-2:0], column_value[REACH+1]};
+    end
+  end
+
+  // range arm sums of the newest column
+  logic lead_ok;
+  logic trail_ok;
+  logic [RANGE_TAPS-1:0][31:0] lead_sel_q;
+  logic [RANGE_TAPS-1:0][31:0] trail_sel_q;
+  logic [3:0][32:0] lead_l1_q;
+  logic [3:0][32:0] trail_l1_q;
+  logic [1:0][33:0] lead_l2_q;
+  logic [1:0][33:0] trail_l2_q;
+  logic [34:0] lead_sum_q;
+  logic [34:0] trail_sum_q;
+
+  assign lead_ok  = line_q >= (RANGE_W + 1)'(range_reach);
+  assign trail_ok = line_q + (RANGE_W + 1)'(range_reach) < range_bins;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_sel_q  <= '0;
+      trail_sel_q <= '0;
+      lead_l1_q   <= '0;
+      trail_l1_q  <= '0;
+      lead_l2_q   <= '0;
+      trail_l2_q  <= '0;
+      lead_sum_q  <= '0;
+      trail_sum_q <= '0;
+    end else if (step) begin
+      for (int k = 0; k < RANGE_TAPS; k++) begin
+        int gap;
+        gap = int'(rg_guard) + 1 + k;
+        lead_sel_q[k]  <= (k < int'(range_train) && gap <= REACH) ? column_value[REACH-gap] : '0;
+        trail_sel_q[k] <= (k < int'(range_train) && gap <= REACH) ? column_value[REACH+gap] : '0;
+      end
+      for (int k = 0; k < 4; k++) begin
+        lead_l1_q[k]  <= 33'(lead_sel_q[2*k]) + 33'(lead_sel_q[2*k+1]);
+        trail_l1_q[k] <= 33'(trail_sel_q[2*k]) + 33'(trail_sel_q[2*k+1]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        lead_l2_q[k]  <= 34'(lead_l1_q[2*k]) + 34'(lead_l1_q[2*k+1]);
+        trail_l2_q[k] <= 34'(trail_l1_q[2*k]) + 34'(trail_l1_q[2*k+1]);
+      end
+      lead_sum_q  <= 35'(lead_l2_q[0]) + 35'(lead_l2_q[1]);
+      trail_sum_q <= 35'(trail_l2_q[0]) + 35'(trail_l2_q[1]);
+    end
+  end
+
+  logic [HIST-1:0][34:0] lead_hist_q;
+  logic [HIST-1:0][34:0] trail_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_hist_q  <= '0;
+      trail_hist_q <= '0;
+    end else if (step) begin
+      lead_hist_q  <= {lead_hist_q[HIST-2:0], lead_sum_q};
+      trail_hist_q <= {trail_hist_q[HIST-2:0], trail_sum_q};
+    end
+  end
+
+  // sum of the newest doppler training window of the line
+  logic [7:0][32:0] dop_l1_q;
+  logic [3:0][33:0] dop_l2_q;
+  logic [1:0][34:0] dop_l3_q;
+  logic [35:0] dop_sum_q;
+  logic [HIST-1:0][35:0] dop_hist_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dop_l1_q   <= '0;
+      dop_l2_q   <= '0;
+      dop_l3_q   <= '0;
+      dop_sum_q  <= '0;
+      dop_hist_q <= '0;
+    end else if (step) begin
+      for (int k = 0; k < 8; k++) begin
+        dop_l1_q[k] <= ((2 * k < int'(dop_train)) ? 33'(hist_line_q[2*k]) : '0) +
+            ((2 * k + 1 < int'(dop_train)) ? 33'(hist_line_q[2*k+1]) : '0);
+      end
+      for (int k = 0; k < 4; k++) begin
+        dop_l2_q[k] <= 34'(dop_l1_q[2*k]) + 34'(dop_l1_q[2*k+1]);
+      end
+      for (int k = 0; k < 2; k++) begin
+        dop_l3_q[k] <= 35'(dop_l2_q[2*k]) + 35'(dop_l2_q[2*k+1]);
+      end
+      dop_sum_q  <= 36'(dop_l3_q[0]) + 36'(dop_l3_q[1]);
+      dop_hist_q <= {dop_hist_q[HIST-2:0], dop_sum_q};
+    end
+  end
+
+  // gather the cell under test: its column is dop_reach + 6 behind the newest read
+  logic [DOP_W+1:0] cell_step;
+  logic gather_valid;
+  int center;
+  int below_tap;
+
+  assign cell_step = step_count_q - (DOP_W + 2)'(7) - (DOP_W + 2)'({dop_reach, 1'b0});
+  assign gather_valid = step_count_q >= (DOP_W + 2)'(7) + (DOP_W + 2)'({dop_reach, 1'b0}) &&
+      cell_step < (DOP_W + 2)'(dop_bins);
+  assign center = int'(dop_reach) + 5;
+  assign below_tap = 2 * int'(dp_guard) + int'(dop_train);
+
+  logic f1_valid_q;
+  logic [DOP_W-1:0] f1_dop_q;
+  logic [31:0] f1_power_q;
+  logic [7:0][31:0] f1_neighbour_q;
+  logic [35:0] f1_dop_above_q;
+  logic [35:0] f1_dop_below_q;
+  logic [34:0] f1_lead_q;
+  logic [34:0] f1_trail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f1_valid_q     <= 1'b0;
+      f1_dop_q       <= '0;
+      f1_power_q     <= '0;
+      f1_neighbour_q <= '0;
+      f1_dop_above_q <= '0;
+      f1_dop_below_q <= '0;
+      f1_lead_q      <= '0;
+      f1_trail_q     <= '0;
+    end else if (step) begin
+      f1_valid_q        <= gather_valid;
+      f1_dop_q          <= DOP_W'(cell_step);
+      f1_power_q        <= hist_line_q[center];
+      // range below and above, doppler below and above, then the corners
+      f1_neighbour_q[0] <= hist_below_q[center];
+      f1_neighbour_q[1] <= hist_above_q[center];
+      f1_neighbour_q[2] <= hist_line_q[center+1];
+      f1_neighbour_q[3] <= hist_line_q[center-1];
+      f1_neighbour_q[4] <= hist_below_q[center+1];
+      f1_neighbour_q[5] <= hist_below_q[center-1];
+      f1_neighbour_q[6] <= hist_above_q[center+1];
+      f1_neighbour_q[7] <= hist_above_q[center-1];
+      f1_dop_above_q    <= dop_hist_q[0];
+      f1_dop_below_q    <= dop_hist_q[below_tap+1];
+      f1_lead_q         <= lead_hist_q[center-4];
+      f1_trail_q        <= trail_hist_q[center-4];
+    end
+  end
+
+  // arm estimates and the local maximum
+  // a mean of 32-bit cells never needs more than 32 bits
+  logic [31:0] range_estimate;
+  logic [31:0] dop_estimate;
+  logic f1_peak;
+  logic f1_has_below;
+  logic f1_has_above;
+
+  assign f1_has_below = line_q != '0;
+  assign f1_has_above = line_q + 1'b1 < range_bins;
+
+  always_comb begin
+    f1_peak = f1_power_q >= f1_neighbour_q[2] && f1_power_q >= f1_neighbour_q[3];
+    if (f1_has_below) begin
+      f1_peak = f1_peak && f1_power_q >= f1_neighbour_q[0] && f1_power_q >= f1_neighbour_q[4] &&
+          f1_power_q >= f1_neighbour_q[5];
+    end
+    if (f1_has_above) begin
+      f1_peak = f1_peak && f1_power_q >= f1_neighbour_q[1] && f1_power_q >= f1_neighbour_q[6] &&
+          f1_power_q >= f1_neighbour_q[7];
+    end
+  end
+
+  assign range_estimate = 32'(arm_estimate(
+      lead_ok, trail_ok, 36'(f1_lead_q), 36'(f1_trail_q), 3'(rg_train_log2)
+  ));
+  assign dop_estimate = 32'(arm_estimate(1'b1, 1'b1, f1_dop_below_q, f1_dop_above_q, dp_train_log2));
+
+  logic f2_valid_q;
+  logic f2_peak_q;
+  logic [DOP_W-1:0] f2_dop_q;
+  logic [31:0] f2_power_q;
+  logic [3:0][31:0] f2_neighbour_q;
+  logic [31:0] f2_range_est_q;
+  logic [31:0] f2_dop_est_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_valid_q     <= 1'b0;
+      f2_peak_q      <= 1'b0;
+      f2_dop_q       <= '0;
+      f2_power_q     <= '0;
+      f2_neighbour_q <= '0;
+      f2_range_est_q <= '0;
+      f2_dop_est_q   <= '0;
+    end else if (step) begin
+      f2_valid_q        <= f1_valid_q;
+      f2_peak_q         <= f1_peak;
+      f2_dop_q          <= f1_dop_q;
+      f2_power_q        <= f1_power_q;
+      f2_neighbour_q[0] <= f1_has_below ? f1_neighbour_q[0] : '0;
+      f2_neighbour_q[1] <= f1_has_above ? f1_neighbour_q[1] : '0;
+      f2_neighbour_q[2] <= f1_neighbour_q[2];
+      f2_neighbour_q[3] <= f1_neighbour_q[3];
+      f2_range_est_q    <= range_estimate;
+      f2_dop_est_q      <= dop_estimate;
+    end
+  end
+
+  // combine
+  logic [31:0] combined;
+  logic [32:0] arm_total;
+
+  assign arm_total = 33'(f2_range_est_q) + 33'(f2_dop_est_q);
+
+  always_comb begin
+    unique case (comb)
+      COMB_MAX:  combined = (f2_range_est_q > f2_dop_est_q) ? f2_range_est_q : f2_dop_est_q;
+      COMB_MIN:  combined = (f2_range_est_q < f2_dop_est_q) ? f2_range_est_q : f2_dop_est_q;
+      COMB_MEAN: combined = arm_total[32:1];
+      default:   combined = f2_range_est_q;
+    endcase
+  end
+
+  logic f3_valid_q;
+  logic f3_peak_q;
+  logic [DOP_W-1:0] f3_dop_q;
+  logic [31:0] f3_power_q;
+  logic [3:0][31:0] f3_neighbour_q;
+  logic [31:0] f3_noise_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f3_valid_q     <= 1'b0;
+      f3_peak_q      <= 1'b0;
+      f3_dop_q       <= '0;
+      f3_power_q     <= '0;
+      f3_neighbour_q <= '0;
+      f3_noise_q     <= '0;
+    end else if (step) begin
+      f3_valid_q     <= f2_valid_q;
+      f3_peak_q      <= f2_peak_q;
+      f3_dop_q       <= f2_dop_q;
+      f3_power_q     <= f2_power_q;
+      f3_neighbour_q <= f2_neighbour_q;
+      f3_noise_q     <= combined;
+    end
+  end
+
+  // threshold product alpha x Z in two halves
+  logic f4_valid_q;
+  logic f4_peak_q;
+  logic [DOP_W-1:0] f4_dop_q;
+  logic [31:0] f4_power_q;
+  logic [3:0][31:0] f4_neighbour_q;
+  logic [31:0] f4_noise_q;
+  logic [31:0] f4_low_product_q;
+  logic [31:0] f4_high_product_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f4_valid_q        <= 1'b0;
+      f4_peak_q         <= 1'b0;
+      f4_dop_q          <= '0;
+      f4_power_q        <= '0;
+      f4_neighbour_q    <= '0;
+      f4_noise_q        <= '0;
+      f4_low_product_q  <= '0;
+      f4_high_product_q <= '0;
+    end else if (step) begin
+      f4_valid_q        <= f3_valid_q;
+      f4_peak_q         <= f3_peak_q;
+      f4_dop_q          <= f3_dop_q;
+      f4_power_q        <= f3_power_q;
+      f4_neighbour_q    <= f3_neighbour_q;
+      f4_noise_q        <= f3_noise_q;
+      f4_low_product_q  <= alpha * f3_noise_q[15:0];
+      f4_high_product_q <= alpha * f3_noise_q[31:16];
+    end
+  end
+
+  logic f5_valid_q;
+  logic f5_peak_q;
+  logic [DOP_W-1:0] f5_dop_q;
+  logic [31:0] f5_power_q;
+  logic [3:0][31:0] f5_neighbour_q;
+  logic [31:0] f5_noise_q;
+  logic [15:0] f5_product_low_q;
+  logic [32:0] f5_product_high_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f5_valid_q        <= 1'b0;
+      f5_peak_q         <= 1'b0;
+      f5_dop_q          <= '0;
+      f5_power_q        <= '0;
+      f5_neighbour_q    <= '0;
+      f5_noise_q        <= '0;
+      f5_product_low_q  <= '0;
+      f5_product_high_q <= '0;
+    end else if (step) begin
+      f5_valid_q        <= f4_valid_q;
+      f5_peak_q         <= f4_peak_q;
+      f5_dop_q          <= f4_dop_q;
+      f5_power_q        <= f4_power_q;
+      f5_neighbour_q    <= f4_neighbour_q;
+      f5_noise_q        <= f4_noise_q;
+      f5_product_low_q  <= f4_low_product_q[15:0];
+      f5_product_high_q <= 33'(f4_high_product_q) + 33'(f4_low_product_q[31:16]);
+    end
+  end
+
+  // M x 256 against alpha x Z, compared as high and low parts
+  logic [23:0] scaled_high;
+  logic [15:0] scaled_low;
+  logic above_threshold;
+
+  assign scaled_high = f5_power_q[31:8];
+  assign scaled_low = {f5_power_q[7:0], 8'h00};
+  assign above_threshold = 33'(scaled_high) > f5_product_high_q ||
+      (33'(scaled_high) == f5_product_high_q && scaled_low > f5_product_low_q);
+
+  assign cand_valid = step && f5_valid_q && f5_peak_q && above_threshold;
+  assign cand_range = RANGE_W'(line_q);
+  assign cand_dop = f5_dop_q;
+  assign cand_power = f5_power_q;
+  assign cand_noise = f5_noise_q;
+  assign cand_range_lo = f5_neighbour_q[0];
+  assign cand_range_hi = f5_neighbour_q[1];
+  assign cand_dop_lo = f5_neighbour_q[2];
+  assign cand_dop_hi = f5_neighbour_q[3];
+
+  // one arm; greatest-of and smallest-of are built, ordered statistic falls back to cell averaging
+  function automatic logic [35:0] arm_estimate(input logic first_ok, input logic second_ok,
+                                               input logic [35:0] first, input logic [35:0] second,
+                                               input logic [2:0] train_log2);
+    logic [36:0] both;
+    if (first_ok && second_ok) begin
+      unique case (mode)
+        CFAR_GO: return ((first > second) ? first : second) >> train_log2;
+        CFAR_SO: return ((first < second) ? first : second) >> train_log2;
+        default: begin
+          both = 37'(first) + 37'(second);
+          return 36'(both >> (train_log2 + 3'd1));
+        end
+      endcase
+    end else if (first_ok) begin
+      return first >> train_log2;
+    end
+    return second >> train_log2;
+  endfunction
+
+  logic unused_inj;
+  assign unused_inj = ^{bank_inj_done, cell_range, arm_total[0]};
+
+endmodule
