@@ -199,6 +199,7 @@ struct Frame {
   int keep_unread = -1;             // host tail setting before the frame
   int abort_after = -1;             // seq abort cycles after the first detection
   bool expect_crc_abort = false;
+  bool full_scale = false;          // cube samples at full scale saturate the beams
   // expectations
   std::vector<prs::BeamResult> beams;
   std::vector<prs::Record> records;
@@ -258,12 +259,15 @@ void prepare_frame(Frame &f) {
   const Slot &s = slots[f.slot];
   const prs::Profile &p = s.profile;
   const uint64_t half = kCubeBase[f.frame & 1];
-  const int amplitude = int(uniform(500, 6000));
+  const int amplitude = f.full_scale ? 32767 : int(uniform(500, 6000));
+  unsigned index = 0;
   for (prs::Detection &det : f.dets) {
     std::vector<prs::Sample> channels(p.C);
+    // an all-zero cell ties every beam, so the lowest beam must win
+    const bool silent = (index++ % 7) == 3;
     for (unsigned v = 0; v < p.C; ++v) {
-      channels[v].i = int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
-      channels[v].q = int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      channels[v].i = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      channels[v].q = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
       if (uniform(0, 999) == 0) channels[v].i = -32768;
       put_word(half + prs::rd_cube_offset(p, det.r, det.d, v), prs::unpack_sample(channels[v]));
     }
@@ -711,6 +715,8 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 4); f.keep_unread = 0; }           // record counts the frame without one
   add(0, 33);
   { Frame &f = add(2, 2); f.wait_before = false; }
+  { Frame &f = add(0, 20); f.full_scale = true; }
+  { Frame &f = add(1, 9); f.full_scale = true; }
   for (Frame &f : frames) prepare_frame(f);
 
   // run
