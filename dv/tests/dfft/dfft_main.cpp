@@ -168,6 +168,7 @@ void Bench::drive_memory() {
     top_->rdat_valid = 1;
     top_->rdat_offset = (b.offset + b.sent) & 0xffff;
     top_->rdat_last = (b.sent + 1 == b.beats);
+    if (getenv("DFFT_DEBUG") && b.sent + 1 == b.beats) std::printf("cycle %llu last beat of burst at %llx offset %x, tb outstanding %u\n", (unsigned long long)cycle_, (unsigned long long)b.addr, b.offset, outstanding_reads_);
     ++b.sent;
   }
   for (size_t i = 0; i < reads_.size();) {
@@ -196,8 +197,9 @@ void Bench::drive_memory() {
     responses_.erase(responses_.begin() + i);
   }
 
-  top_->rd_ready = chance(0.8);
-  top_->wr_ready = chance(0.8);
+  // the AXI port has 16 read and 16 write IDs
+  top_->rd_ready = chance(0.8) && reads_.size() < 16;
+  top_->wr_ready = chance(0.8) && outstanding_writes_ < 16;
   top_->wdat_ready = chance(0.8);
   top_->det_ready = chance(det_ready_);
 }

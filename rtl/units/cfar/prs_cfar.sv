@@ -276,7 +276,7 @@ module prs_cfar
       dropped_q   <= '0;
       drop_fifo_q <= 1'b0;
       drop_max_q  <= 1'b0;
-    end else if (frame_start) begin
+    end else if (state_q == ST_IDLE && in_fire) begin
       kept_q      <= '0;
       dropped_q   <= '0;
       drop_fifo_q <= 1'b0;

@@ -1,0 +1,174 @@
+module prs_dfft_chk
+  import prs_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // job and stream
+    input logic     job_valid,
+    input logic     job_ready,
+    input prs_job_t job,
+    input logic     job_active,
+    input prs_tag_t job_tag,
+    input logic     cfar_valid,
+    input logic     cfar_ready,
+    input prs_rd_t  cfar_data,
+
+    // memory ports
+    input logic        rd_valid,
+    input logic        rd_ready,
+    input prs_rd_req_t rd,
+    input logic        rdat_valid,
+    input prs_rd_dat_t rdat,
+    input logic        wr_valid,
+    input logic        wr_ready,
+    input prs_wr_req_t wr,
+    input logic        wdat_valid,
+    input logic        wdat_ready,
+    input prs_wr_dat_t wdat,
+    input logic        wrsp_valid,
+    input prs_mark_t   mark,
+
+    // internal counters and buffers
+    input logic [ 7:0] read_outstanding,
+    input logic [ 5:0] write_outstanding,
+    input logic [ 2:0] feed_queue_count,
+    input logic [ 2:0] stream_count,
+    input logic [19:0] wbuf_level,
+    input logic        step,
+    input logic        pair_valid,
+    input logic        pair_take,
+    input logic [ 7:0] pair_k,
+    input logic [ 7:0] step_k,
+    input logic [ 1:0] ct_we,
+    input logic [ 7:0] ct_read_en,
+    input logic        ct_read_side,
+    input logic [ 1:0] tr_we,
+    input logic [ 1:0] tr_side_free
+);
+
+  // requests hold until taken
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid && !rd_ready |=> rd_valid && $stable(rd));
+
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_ready |=> wr_valid && $stable(wr));
+
+  a_wdat_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wdat_valid && !wdat_ready |=> wdat_valid && $stable(
+      wdat
+  ));
+
+  a_cfar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && !cfar_ready |=> cfar_valid && $stable(
+      cfar_data
+  ));
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid && !job_ready |=> job_valid && $stable(job));
+
+  // bursts
+  a_rd_page :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> 8'(rd.addr[11:5]) + 8'(rd.len) < 8'd128);
+
+  a_rd_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> rd.tag == job_tag);
+
+  a_wr_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> wr.len == AXI_LEN_W'(15) && wr.addr[8:0] == '0 && wr.tag == job_tag);
+
+  a_wdat_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wdat_valid |-> &wdat.strb);
+
+  // no response without a request in flight
+  a_rdat_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rdat_valid && rdat.last |-> read_outstanding != '0);
+
+  a_wrsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> write_outstanding != '0);
+
+  // queue bounds
+  a_feed_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) feed_queue_count <= 3'd4);
+
+  a_stream_queue :
+  assert property (@(posedge clk) disable iff (!rst_n) stream_count <= 3'd4);
+
+  a_wbuf_level :
+  assert property (@(posedge clk) disable iff (!rst_n) wbuf_level <= 20'd32);
+
+  a_write_ids :
+  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= 6'(AXI_NUM_IDS));
+
+  // pipelines take a pair only when one is there, and the pair index follows the step count
+  a_pair_take :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_take |-> step);
+
+  a_pair_index :
+  assert property (@(posedge clk) disable iff (!rst_n) step && pair_valid |-> pair_k == step_k);
+
+  // ping-pong sides are never written and read at once
+  a_ct_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ct_we[ct_read_side] && |ct_read_en));
+
+  a_tr_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (tr_we & ~tr_side_free) == '0);
+
+  // stream: one tag between start and end, markers in order
+  logic open_q;
+  prs_tag_t open_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q     <= 1'b0;
+      open_tag_q <= '0;
+    end else if (cfar_valid && cfar_ready) begin
+      if (cfar_data.kind == KIND_SOF) begin
+        open_q     <= 1'b1;
+        open_tag_q <= cfar_data.tag;
+      end else if (cfar_data.kind == KIND_EOF) begin
+        open_q <= 1'b0;
+      end
+    end
+  end
+
+  a_stream_sof :
+  assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && cfar_data.kind == KIND_SOF |-> !open_q);
+
+  a_stream_open :
+  assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && cfar_data.kind != KIND_SOF |-> open_q);
+
+  a_stream_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && open_q |-> cfar_data.tag == open_tag_q);
+
+  // the watermark moves to another frame only with every write answered, and never backwards in a frame
+  a_mark_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
+      mark.valid
+  ) && mark.frame != $past(
+      mark.frame
+  ) |-> $past(
+      write_outstanding
+  ) == '0);
+
+  a_mark_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
+      mark.valid
+  ) && mark.frame == $past(
+      mark.frame
+  ) |-> mark.range_bin >= $past(
+      mark.range_bin
+  ));
+
+  a_mark_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) mark.valid && !$stable(
+      mark
+  ) |-> $past(
+      write_outstanding
+  ) == '0);
+
+  logic unused;
+  assign unused = ^{job_active, rdat, wdat.last};
+
+endmodule
