@@ -233,6 +233,13 @@ uint64_t mark_next = 0;
 bool mark_valid = false;
 unsigned mark_limit = 0;
 
+// batch occupancy of the engine beyond beams x C cycles
+bool engine_was_busy = false;
+uint64_t engine_start = 0;
+unsigned engine_slot = 0;
+uint64_t overhead_max = 0;
+unsigned batches = 0;
+
 // scheduled seq aborts
 std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
 
@@ -573,6 +580,18 @@ void tick() {
     std::printf("post error %u for frame %u\n", unsigned(dut->post_err_reason), unsigned(dut->post_err_frame));
   }
   check(!dut->ecc_event, "unexpected ecc event");
+  if (dut->engine_busy && !engine_was_busy) {
+    engine_start = cycle;
+    engine_slot = dut->engine_slot;
+  } else if (!dut->engine_busy && engine_was_busy) {
+    const prs::Profile &p = slots[engine_slot].profile;
+    if (!slots[engine_slot].corrupt && !dut->engine_aborted) {
+      uint64_t overhead = cycle - engine_start - uint64_t(p.beams) * p.C;
+      overhead_max = std::max(overhead_max, overhead);
+      ++batches;
+    }
+  }
+  engine_was_busy = dut->engine_busy;
 
   dut->clk = 1;
   dut->eval();
@@ -748,6 +767,8 @@ int main(int argc, char **argv) {
   check(write_requests.empty() && write_beats.empty() && write_responses.empty(), "writes left at the end");
   std::printf("angle: %u gather bursts, %u steering bursts, %u ring bursts, %llu cycles\n", gather_port.requests,
               steer_port.requests, write_bursts, (unsigned long long)cycle);
+  std::printf("angle: %u batches, engine time from vectors ready above beams x C at most %llu cycles\n", batches,
+              (unsigned long long)overhead_max);
   std::printf("angle: %d checks, %d failures\n", checks, failures);
   dut->final();
   dut.reset();

@@ -133,7 +133,10 @@ module prs_angle_tb
     output logic        post_err_valid,
     output logic [ 4:0] post_err_reason,
     output logic [15:0] post_err_frame,
-    output logic        ecc_event
+    output logic        ecc_event,
+    output logic        engine_busy,
+    output logic [ 1:0] engine_slot,
+    output logic        engine_aborted
 );
 
   prs_det_t                      det;
@@ -346,5 +349,10 @@ module prs_angle_tb
   assign post_err_frame = post_err.frame;
   assign ecc_event        = angle_ecc.corr | angle_ecc.uncorr | post_ecc.corr | post_ecc.uncorr
                             | angle_inj_done | post_inj_done;
+
+  // engine occupancy from the vectors being ready, for the batch overhead figure
+  assign engine_busy = !u_angle.u_engine.engine_angle_idle && u_angle.u_engine.ready_q;
+  assign engine_slot = u_angle.u_engine.engine_angle_tag.slot;
+  assign engine_aborted = u_angle.u_engine.engine_angle_aborted;
 
 endmodule
