@@ -28,9 +28,9 @@ foreach m $macros {
 read_slang --top prs_top {*}$bbox {*}$macros {*}$files
 
 hierarchy -check -top prs_top
-proc
+yosys proc
 opt_clean
 
 # no latch, loop, undriven or multiply driven net
-select -assert-none t:$dlatch t:$adlatch t:$dlatchsr t:$sr
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 check -assert

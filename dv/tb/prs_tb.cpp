@@ -59,6 +59,7 @@ void AxiMemory::protocol_error(const std::string& what) {
 
 void AxiMemory::reset() {
   aw_pending_.clear();
+  w_queue_.clear();
   b_pending_.clear();
   r_pending_.clear();
   read_ids_.clear();
@@ -100,26 +101,29 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     aw_pending_.push_back(b);
     stats.write_bursts++;
   }
-  // write data, in address order
+  // write data, in address order; AXI4 lets data run ahead of its address
   if (top->m_axi_wvalid && wready_) {
-    if (aw_pending_.empty()) {
-      protocol_error("write data before its address");
-    } else {
-      Burst& b = aw_pending_.front();
-      uint32_t data[8];
-      for (int w = 0; w < 8; ++w) data[w] = wide_word(top->m_axi_wdata, w);
-      if (!b.resp) mem_.write_beat(b.addr + 32ull * b.beat, data, top->m_axi_wstrb);
-      bool last = b.beat == b.len;
-      if (bool(top->m_axi_wlast) != last) protocol_error("WLAST does not match AWLEN");
-      b.beat++;
-      stats.write_beats++;
-      if (last) {
-        std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
-        b.due = cycle + lat(rng_);
-        if (on_write) on_write(b.addr, b.len + 1, b.user);
-        b_pending_.push_back(b);
-        aw_pending_.pop_front();
-      }
+    WBeat w;
+    for (int k = 0; k < 8; ++k) w.data[k] = wide_word(top->m_axi_wdata, k);
+    w.strb = top->m_axi_wstrb;
+    w.last = top->m_axi_wlast;
+    w_queue_.push_back(w);
+    stats.write_beats++;
+  }
+  while (!w_queue_.empty() && !aw_pending_.empty()) {
+    Burst& b = aw_pending_.front();
+    WBeat& w = w_queue_.front();
+    if (!b.resp) mem_.write_beat(b.addr + 32ull * b.beat, w.data, w.strb);
+    bool last = b.beat == b.len;
+    if (w.last != last) protocol_error("WLAST does not match AWLEN");
+    b.beat++;
+    w_queue_.pop_front();
+    if (last) {
+      std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
+      b.due = cycle + lat(rng_);
+      if (on_write) on_write(b.addr, b.len + 1, b.user);
+      b_pending_.push_back(b);
+      aw_pending_.pop_front();
     }
   }
   // write response

@@ -108,7 +108,13 @@ class AxiMemory {
 
   Memory& mem_;
   std::mt19937_64& rng_;
+  struct WBeat {
+    uint32_t data[8];
+    uint32_t strb;
+    bool last;
+  };
   std::deque<Burst> aw_pending_;            // addresses waiting for data
+  std::deque<WBeat> w_queue_;               // data waiting for its address
   std::vector<Burst> b_pending_;            // waiting to respond
   std::vector<Burst> r_pending_;            // waiting to return data
   std::map<unsigned, bool> read_ids_, write_ids_;
