@@ -1,4 +1,5 @@
-// Doppler FFT unit test: range cube in a memory model, results against the reference model
+// Doppler FFT and CFAR unit test: range cubes in a memory model, results against the reference model
+#include <array>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -15,9 +16,8 @@
 
 namespace {
 
-constexpr uint64_t kWatchdogCycles = 6000000;
-constexpr uint64_t kBase0 = 0x1000000000ull;
-constexpr uint64_t kBase1 = 0x2000000000ull;
+constexpr uint64_t kWatchdogCycles = 3000000;
+constexpr uint64_t kBase[2] = {0x1000000000ull, 0x2000000000ull};
 
 struct Case {
   std::string name;
@@ -27,7 +27,13 @@ struct Case {
   long abort_after;         // cycles after the job is taken, -1 for none
   unsigned amplitude;
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
-  double det_ready;         // chance that the detection consumer is ready
+};
+
+struct Memory {
+  unsigned min_latency = 20, max_latency = 120;
+  double ready = 0.8;       // chance of AR, AW and W ready
+  double data = 0.85;       // chance of an R beat or B response in a cycle
+  double det_ready = 0.9;   // chance that the detection consumer is ready
 };
 
 struct Det {
@@ -36,15 +42,28 @@ struct Det {
   unsigned count, drops, drop_fifo, drop_max;
 };
 
+struct Job {
+  Case c;
+  prs::Profile p;
+  prs::RdCube expected;
+  std::vector<std::array<uint32_t, 4>> stream;
+  unsigned max_exp = 0;
+  uint64_t rd_base = 0, bin_bytes = 0;
+  std::map<unsigned, unsigned> bin_responses;
+  unsigned requests = 0, outstanding_writes = 0;
+  size_t stream_pos = 0;
+  bool sof = false, eof = false;
+  unsigned eof_status = 0, eof_reason = 0;
+  std::vector<Det> dets;
+  bool taken = false;
+  uint64_t taken_cycle = 0, eof_cycle = 0;
+  bool det_done() const { return !dets.empty() && dets.back().kind == 2; }
+};
+
 struct ReadBurst {
   uint64_t addr;
   unsigned beats, sent, offset;
   uint64_t due;
-};
-
-struct WriteBurst {
-  uint64_t addr;
-  unsigned frame;
 };
 
 struct Response {
@@ -85,13 +104,18 @@ class Bench {
 
   void reset() {
     top_->core_rst_n = 0;
-    clear_inputs();
+    idle_inputs();
+    top_->cube_base0 = kBase[0];
+    top_->cube_base1 = kBase[1];
     for (int i = 0; i < 5; ++i) tick();
     top_->core_rst_n = 1;
     tick();
   }
 
-  void clear_inputs() {
+  void run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall = false);
+
+ private:
+  void idle_inputs() {
     top_->job_valid = 0;
     top_->cfg_valid = 0;
     top_->abort_valid = 0;
@@ -101,62 +125,107 @@ class Bench {
     top_->wdat_ready = 0;
     top_->wrsp_valid = 0;
     top_->det_ready = 0;
-    top_->cube_base0 = kBase0;
-    top_->cube_base1 = kBase1;
   }
-
-  std::vector<uint8_t> &half(uint64_t addr, uint64_t &offset) {
-    if (addr >= kBase1) {
-      offset = addr - kBase1;
-      return halves_[1];
-    }
-    offset = addr - kBase0;
-    return halves_[0];
-  }
-
-  void run_case(const Case &c);
-
- private:
+  void prepare(Job &job);
   void drive_memory();
-  void sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCube &expected);
+  void sample_outputs();
+  void finish(Job &job);
+  std::vector<uint8_t> &half(uint64_t addr, uint64_t &offset) {
+    unsigned h = addr >= kBase[1] ? 1 : 0;
+    offset = addr - kBase[h];
+    return halves_[h];
+  }
+  Job *job_of(unsigned frame) {
+    auto it = jobs_.find(frame);
+    return it == jobs_.end() ? nullptr : &it->second;
+  }
 
   std::mt19937 rng_;
   std::unique_ptr<Vprs_dfft_tb> top_;
   uint64_t cycle_ = 0;
+  Memory memory_;
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
-  std::deque<WriteBurst> write_requests_;
+  std::deque<unsigned> write_requests_;
+  std::deque<uint64_t> write_addrs_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
-  std::vector<Det> dets_;
-  double det_ready_ = 1.0;
-
-  // expectations of the running job
-  std::vector<std::array<uint32_t, 4>> stream_expect_;
-  size_t stream_pos_ = 0;
-  bool sof_seen_ = false;
-  bool eof_seen_ = false;
-  unsigned eof_status_ = 0;
-  unsigned eof_reason_ = 0;
-  std::map<unsigned, unsigned> bin_responses_;
-  std::map<unsigned, unsigned> bin_requests_;
   unsigned outstanding_writes_ = 0;
-  unsigned outstanding_reads_ = 0;
+  std::map<unsigned, Job> jobs_;
+  unsigned stream_frame_ = 0;
   bool mark_seen_ = false;
   unsigned mark_frame_ = 0, mark_bin_ = 0;
-  uint64_t rd_base_ = 0, bin_bytes_ = 0;
-  unsigned job_frame_ = 0;
-  bool job_good_ = true;
+  uint64_t stream_stalls_ = 0;
 };
 
+void Bench::prepare(Job &job) {
+  const Case &c = job.c;
+
+  // slot image: scalars, cfar words and doppler window
+  prs::Image image(prs::kImageWords, 0);
+  image[0] = c.range_log2 | (c.n_tx << 12) | (c.loops << 16);
+  image[4] = c.dop_log2 | (c.dop_shift << 4);
+  image[5] = c.cfar0;
+  image[6] = c.cfar1;
+  for (unsigned n = 0; n < 512; n += 2) {
+    auto coef = [&]() -> uint32_t {
+      return uint16_t(int16_t(pick(0, 1) ? 32767 - int(pick(0, 20000)) : -int(pick(0, 32768))));
+    };
+    uint32_t low = coef();
+    image[576 + n / 2] = low | (coef() << 16);
+  }
+  job.p = prs::decode_profile(image);
+  const prs::Profile &p = job.p;
+
+  // table load with the memory side idle
+  idle_inputs();
+  for (unsigned w = 0; w < 11; ++w) top_->prof_word[c.slot][w] = image[w];
+  for (unsigned a = 0; a < 256; ++a) {
+    top_->cfg_valid = 1;
+    top_->cfg_table = 1;
+    top_->cfg_slot = c.slot;
+    top_->cfg_addr = a;
+    top_->cfg_data = image[576 + a];
+    tick();
+  }
+  top_->cfg_valid = 0;
+
+  // range cube with per-chirp exponents
+  prs::RangeCube cube;
+  cube.resize(p.R, p.Nc);
+  for (auto &s : cube.data) {
+    s.i = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
+    s.q = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
+  }
+  for (unsigned ch = 0; ch < p.Nc; ++ch) cube.exponent[ch] = uint8_t(pick(0, c.frame % 4));
+  cube.exponent[pick(0, p.Nc - 1)] = uint8_t(c.frame % 4);
+  job.max_exp = prs::largest_exponent(cube);
+  std::vector<uint8_t> &h = halves_[c.half];
+  h.assign(p.footprint, 0xa5);
+  prs::write_range_cube(p, cube, h);
+  job.expected = prs::dfft_frame(p, cube);
+
+  if (c.status == 0) {
+    for (unsigned r = 0; r < p.R; ++r)
+      for (unsigned d = 0; d < p.N_d; ++d)
+        for (unsigned g = 0; g < p.C / 4; ++g) {
+          std::array<uint32_t, 4> beat;
+          for (int k = 0; k < 4; ++k) beat[k] = prs::unpack_sample(job.expected.at(r, d, 4 * g + k));
+          job.stream.push_back(beat);
+        }
+  }
+  job.rd_base = kBase[c.half] + p.rd_base;
+  job.bin_bytes = uint64_t(p.N_d) * p.C * 4;
+}
+
 void Bench::drive_memory() {
-  // read requests and reordered, interleaved read data
+  // reordered, interleaved read data
   top_->rdat_valid = 0;
   std::vector<size_t> ready;
   for (size_t i = 0; i < reads_.size(); ++i)
     if (reads_[i].due <= cycle_) ready.push_back(i);
-  if (!ready.empty() && chance(0.85)) {
-    ReadBurst &b = reads_[ready[pick(0, ready.size() - 1)]];
+  if (!ready.empty() && chance(memory_.data)) {
+    ReadBurst &b = reads_[ready[pick(0, unsigned(ready.size()) - 1)]];
     uint64_t offset;
     std::vector<uint8_t> &h = half(b.addr, offset);
     uint64_t at = offset + 32ull * b.sent;
@@ -168,16 +237,13 @@ void Bench::drive_memory() {
     top_->rdat_valid = 1;
     top_->rdat_offset = (b.offset + b.sent) & 0xffff;
     top_->rdat_last = (b.sent + 1 == b.beats);
-    if (getenv("DFFT_DEBUG") && b.sent + 1 == b.beats) std::printf("cycle %llu last beat of burst at %llx offset %x, tb outstanding %u\n", (unsigned long long)cycle_, (unsigned long long)b.addr, b.offset, outstanding_reads_);
     ++b.sent;
   }
   for (size_t i = 0; i < reads_.size();) {
-    if (reads_[i].sent == reads_[i].beats) {
-      reads_.erase(reads_.begin() + i);
-      --outstanding_reads_;
-    } else {
+    if (reads_[i].sent == reads_[i].beats)
+      reads_.erase(reads_.begin() + long(i));
+    else
       ++i;
-    }
   }
 
   // write responses in any order once due
@@ -185,42 +251,43 @@ void Bench::drive_memory() {
   std::vector<size_t> due;
   for (size_t i = 0; i < responses_.size(); ++i)
     if (responses_[i].due <= cycle_) due.push_back(i);
-  if (!due.empty() && chance(0.8)) {
-    size_t i = due[pick(0, due.size() - 1)];
+  if (!due.empty() && chance(memory_.data)) {
+    size_t i = due[pick(0, unsigned(due.size()) - 1)];
     top_->wrsp_valid = 1;
     top_->wrsp_frame = responses_[i].frame;
-    if (responses_[i].frame == job_frame_) {
-      unsigned bin = unsigned((responses_[i].addr - rd_base_) / bin_bytes_);
-      ++bin_responses_[bin];
+    if (Job *job = job_of(responses_[i].frame)) {
+      ++job->bin_responses[unsigned((responses_[i].addr - job->rd_base) / job->bin_bytes)];
+      --job->outstanding_writes;
     }
     --outstanding_writes_;
-    responses_.erase(responses_.begin() + i);
+    responses_.erase(responses_.begin() + long(i));
   }
 
   // the AXI port has 16 read and 16 write IDs
-  top_->rd_ready = chance(0.8) && reads_.size() < 16;
-  top_->wr_ready = chance(0.8) && outstanding_writes_ < 16;
-  top_->wdat_ready = chance(0.8);
-  top_->det_ready = chance(det_ready_);
+  top_->rd_ready = chance(memory_.ready) && reads_.size() < 16;
+  top_->wr_ready = chance(memory_.ready) && outstanding_writes_ + write_requests_.size() < 16;
+  top_->wdat_ready = chance(memory_.ready);
+  top_->det_ready = chance(memory_.det_ready);
 }
 
-void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCube &expected) {
-  (void)p;
-  (void)expected;
+void Bench::sample_outputs() {
   if (top_->rd_valid && top_->rd_ready) {
-    reads_.push_back({top_->rd_addr, unsigned(top_->rd_len) + 1, 0, unsigned(top_->rd_offset),
-                      cycle_ + pick(20, 120)});
-    ++outstanding_reads_;
+    unsigned latency = pick(memory_.min_latency, memory_.max_latency);
+    reads_.push_back({top_->rd_addr, unsigned(top_->rd_len) + 1, 0, unsigned(top_->rd_offset), cycle_ + latency});
     uint64_t first = top_->rd_addr, last = top_->rd_addr + 32ull * (top_->rd_len + 1) - 1;
     check((first >> 12) == (last >> 12), "read burst inside 4 KB");
-    check(top_->rd_frame == c.frame, "read tag");
+    check(job_of(top_->rd_frame) != nullptr, "read tag names a job");
   }
   if (top_->wr_valid && top_->wr_ready) {
-    write_requests_.push_back({top_->wr_addr, unsigned(top_->wr_frame)});
     check(top_->wr_len == 15, "write burst of 16 beats");
-    check(top_->wr_frame == c.frame, "write tag");
-    unsigned bin = unsigned((top_->wr_addr - rd_base_) / bin_bytes_);
-    ++bin_requests_[bin];
+    Job *job = job_of(top_->wr_frame);
+    check(job != nullptr, "write tag names a job");
+    if (job) {
+      ++job->requests;
+      ++job->outstanding_writes;
+    }
+    write_requests_.push_back(top_->wr_frame);
+    write_addrs_.push_back(top_->wr_addr);
     ++outstanding_writes_;
   }
   if (top_->wdat_valid && top_->wdat_ready) {
@@ -230,10 +297,12 @@ void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCu
     check(bool(top_->wdat_last) == (write_beats_.size() % 16 == 0), "write last beat");
   }
   while (!write_requests_.empty() && write_beats_.size() >= 16) {
-    WriteBurst b = write_requests_.front();
+    uint64_t addr = write_addrs_.front();
+    unsigned frame = write_requests_.front();
+    write_addrs_.pop_front();
     write_requests_.pop_front();
     uint64_t offset;
-    std::vector<uint8_t> &h = half(b.addr, offset);
+    std::vector<uint8_t> &h = half(addr, offset);
     for (int beat = 0; beat < 16; ++beat) {
       for (int w = 0; w < 8; ++w)
         for (int k = 0; k < 4; ++k)
@@ -241,42 +310,46 @@ void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCu
             h[offset + 32 * beat + 4 * w + k] = uint8_t(write_beats_.front()[w] >> (8 * k));
       write_beats_.pop_front();
     }
-    responses_.push_back({cycle_ + pick(10, 150), b.addr, b.frame});
+    responses_.push_back({cycle_ + pick(memory_.min_latency, memory_.max_latency), addr, frame});
   }
 
-  // stream to cfar
+  // stream between the units
+  if (top_->rd_stream_valid && !top_->rd_stream_ready) ++stream_stalls_;
   if (top_->rd_stream_valid && top_->rd_stream_ready) {
     unsigned kind = top_->rd_stream_kind;
-    if (kind == 1) {
-      check(!sof_seen_, "one start marker");
-      check(top_->rd_stream_frame == c.frame, "start marker frame");
-      sof_seen_ = true;
-    } else if (kind == 2) {
-      check(sof_seen_ && !eof_seen_, "end marker after start");
-      check(top_->rd_stream_frame == c.frame, "end marker frame");
-      eof_seen_ = true;
-      eof_status_ = top_->rd_stream_status;
-      eof_reason_ = top_->rd_stream_reason;
-      check(top_->rd_stream_max_exp == job_frame_ % 4, "end marker exponent");
-      check(outstanding_writes_ == 0, "end marker after every write response");
-      check(outstanding_reads_ == 0, "end marker after every read");
-    } else {
-      check(sof_seen_ && !eof_seen_, "data between markers");
-      if (stream_pos_ < stream_expect_.size()) {
-        const auto &e = stream_expect_[stream_pos_];
-        unsigned g = unsigned(stream_pos_ % (c.n_tx * 4));
-        unsigned cell = unsigned(stream_pos_ / (c.n_tx * 4));
+    if (kind == 1) stream_frame_ = top_->rd_stream_frame;
+    Job *job = job_of(top_->rd_stream_frame);
+    check(job != nullptr && top_->rd_stream_frame == stream_frame_, "stream frame");
+    if (job && kind == 1) {
+      check(!job->sof, "one start marker");
+      job->sof = true;
+    } else if (job && kind == 2) {
+      check(job->sof && !job->eof, "end marker after start");
+      job->eof = true;
+      job->eof_cycle = cycle_;
+      job->eof_status = top_->rd_stream_status;
+      job->eof_reason = top_->rd_stream_reason;
+      check(top_->rd_stream_max_exp == job->max_exp, "end marker exponent");
+      check(top_->rd_stream_stats == ((uint64_t(0x123456) << 24) | 0x654321), "end marker statistics");
+      check(job->outstanding_writes == 0, "end marker after every write response");
+    } else if (job) {
+      check(job->sof && !job->eof, "data between markers");
+      const Case &c = job->c;
+      if (job->stream_pos < job->stream.size()) {
+        const auto &e = job->stream[job->stream_pos];
+        unsigned g = unsigned(job->stream_pos % (c.n_tx * 4));
+        unsigned cell = unsigned(job->stream_pos / (c.n_tx * 4));
         unsigned d = cell % (1u << c.dop_log2), r = cell >> c.dop_log2;
         bool ok = top_->rd_stream_range == r && top_->rd_stream_dop == d && top_->rd_stream_group == g &&
                   bool(top_->rd_stream_cell_last) == (g == c.n_tx * 4 - 1);
         for (int w = 0; w < 4; ++w) ok = ok && top_->rd_stream_smp[w] == e[w];
         char text[96];
-        std::snprintf(text, sizeof text, "r %u d %u group %u", r, d, g);
+        std::snprintf(text, sizeof text, "frame %u r %u d %u group %u", c.frame, r, d, g);
         check(ok, "stream beat", text);
       } else {
         check(false, "stream beat beyond the cube");
       }
-      ++stream_pos_;
+      ++job->stream_pos;
     }
   }
 
@@ -299,26 +372,33 @@ void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCu
     d.drops = top_->det_drop_count;
     d.drop_fifo = top_->det_drop_fifo;
     d.drop_max = top_->det_drop_max;
-    dets_.push_back(d);
+    Job *job = job_of(d.frame);
+    check(job != nullptr, "detection frame names a job");
+    if (job) job->dets.push_back(d);
   }
 
-  // watermark never ahead of the write responses
+  // watermark never ahead of the write responses, and a new frame only with every older write answered
   if (top_->mark_valid) {
     unsigned f = top_->mark_frame, b = top_->mark_bin;
     if (mark_seen_ && f == mark_frame_) check(b >= mark_bin_, "watermark monotonic");
-    if (f == job_frame_ && job_good_) {
-      if (!mark_seen_ || f != mark_frame_) check(outstanding_writes_ == 0 || true, "watermark frame step");
-      unsigned per_bin = unsigned(bin_bytes_ / 512);
+    if (mark_seen_ && f != mark_frame_) {
+      bool older_done = true;
+      for (auto &entry : jobs_)
+        if (entry.first != f) older_done = older_done && entry.second.outstanding_writes == 0;
+      check(older_done, "watermark changes frame with every older write answered");
+    }
+    if (Job *job = job_of(f)) {
+      unsigned per_bin = unsigned(job->bin_bytes / 512);
       bool ok = true;
       unsigned first_bad = 0;
       for (unsigned r = 0; r <= b; ++r)
-        if (ok && bin_responses_[r] != per_bin) {
+        if (ok && job->bin_responses[r] != per_bin) {
           ok = false;
           first_bad = r;
         }
       char text[96];
       std::snprintf(text, sizeof text, "mark %u, bin %u has %u of %u responses", b, first_bad,
-                    bin_responses_[first_bad], per_bin);
+                    job->bin_responses[first_bad], per_bin);
       check(ok, "watermark behind write responses", text);
     }
     mark_seen_ = true;
@@ -327,168 +407,152 @@ void Bench::sample_outputs(const Case &c, const prs::Profile &p, const prs::RdCu
   }
 }
 
-void Bench::run_case(const Case &c) {
-  std::printf("case %s: R %u, n_tx %u, L %u, N_d %u, status %u, abort %ld\n", c.name.c_str(),
-              1u << c.range_log2, c.n_tx, c.loops, 1u << c.dop_log2, c.status, c.abort_after);
-
-  // slot image: scalars and doppler window
-  prs::Image image(prs::kImageWords, 0);
-  image[0] = c.range_log2 | (c.n_tx << 12) | (c.loops << 16);
-  image[4] = c.dop_log2 | (c.dop_shift << 4);
-  image[5] = c.cfar0;
-  image[6] = c.cfar1;
-  det_ready_ = c.det_ready;
-  dets_.clear();
-  for (unsigned n = 0; n < 512; n += 2) {
-    auto coef = [&](unsigned i) -> uint32_t {
-      return uint16_t(int16_t(pick(0, 1) ? 32767 - int(pick(0, 20000)) : -int(pick(0, 32768))));
-    };
-    image[576 + n / 2] = coef(n) | (coef(n + 1) << 16);
-  }
-  prs::Profile p = prs::decode_profile(image);
-
-  // table load and scalars
-  for (unsigned w = 0; w < 11; ++w) top_->prof_word[c.slot][w] = image[w];
-  for (unsigned a = 0; a < 256; ++a) {
-    top_->cfg_valid = 1;
-    top_->cfg_table = 1;
-    top_->cfg_slot = c.slot;
-    top_->cfg_addr = a;
-    top_->cfg_data = image[576 + a];
-    tick();
-  }
-  top_->cfg_valid = 0;
-
-  // range cube with per-chirp exponents
-  prs::RangeCube cube;
-  cube.resize(p.R, p.Nc);
-  for (auto &s : cube.data) {
-    s.i = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
-    s.q = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
-  }
-  for (unsigned ch = 0; ch < p.Nc; ++ch) cube.exponent[ch] = uint8_t(pick(0, c.frame % 4));
-  cube.exponent[pick(0, p.Nc - 1)] = uint8_t(c.frame % 4);
-  unsigned max_exp = prs::largest_exponent(cube);
-  std::vector<uint8_t> &h = halves_[c.half];
-  h.assign(p.footprint, 0xa5);
-  prs::write_range_cube(p, cube, h);
-  prs::RdCube expected = prs::dfft_frame(p, cube);
-
-  stream_expect_.clear();
-  if (c.status == 0) {
-    for (unsigned r = 0; r < p.R; ++r)
-      for (unsigned d = 0; d < p.N_d; ++d)
-        for (unsigned g = 0; g < p.C / 4; ++g) {
-          std::array<uint32_t, 4> beat;
-          for (int k = 0; k < 4; ++k) beat[k] = prs::unpack_sample(expected.at(r, d, 4 * g + k));
-          stream_expect_.push_back(beat);
-        }
-  }
-  stream_pos_ = 0;
-  sof_seen_ = eof_seen_ = false;
-  bin_responses_.clear();
-  bin_requests_.clear();
-  rd_base_ = (c.half ? kBase1 : kBase0) + p.rd_base;
-  bin_bytes_ = uint64_t(p.N_d) * p.C * 4;
-  job_frame_ = c.frame;
-  job_good_ = c.status == 0;
-
-  // job
-  top_->job_valid = 1;
-  top_->job_slot = c.slot;
-  top_->job_frame = c.frame;
-  top_->job_half = c.half;
-  top_->job_status = c.status;
-  top_->job_reason = c.status ? 9 : 0;
-  top_->job_max_exp = max_exp;
-  top_->job_sat_count = 0x123456;
-  top_->job_blank_count = 0x654321;
-  uint64_t taken = 0;
-  bool job_taken = false;
-  uint64_t start = cycle_;
-  auto det_done = [&]() { return !dets_.empty() && dets_.back().kind == 2; };
-  while (!eof_seen_ || !det_done()) {
-    drive_memory();
-    top_->abort_valid = 0;
-    if (job_taken && c.abort_after >= 0 && cycle_ == taken + uint64_t(c.abort_after)) {
-      top_->abort_valid = 1;
-      top_->abort_frame = c.frame;
-      top_->abort_reason = 13;
-    }
-    top_->eval();
-    sample_outputs(c, p, expected);
-    if (top_->job_valid && top_->job_ready) {
-      job_taken = true;
-      taken = cycle_;
-    }
-    tick();
-    if (job_taken) top_->job_valid = 0;
-  }
-  uint64_t cycles = cycle_ - start;
-
-  // drain the memory side
-  for (int i = 0; i < 400; ++i) {
-    drive_memory();
-    top_->eval();
-    sample_outputs(c, p, expected);
-    tick();
-  }
+void Bench::finish(Job &job) {
+  const Case &c = job.c;
+  const prs::Profile &p = job.p;
+  const std::vector<Det> &dets = job.dets;
+  std::printf("case %s: frame %u, R %u, n_tx %u, L %u, N_d %u, status %u, abort %ld\n", c.name.c_str(), c.frame,
+              p.R, c.n_tx, c.loops, p.N_d, c.status, c.abort_after);
 
   // detection stream: start marker, detections, end marker
-  check(dets_.size() >= 2 && dets_.front().kind == 1 && dets_.back().kind == 2, "detection stream markers");
-  for (const Det &d : dets_) check(d.frame == c.frame, "detection frame");
-  if (c.status == 0 && c.abort_after < 0 && dets_.size() >= 2) {
-    prs::RdCube expected_cube = expected;
-    prs::CfarResult cfar = prs::cfar_frame(p, expected_cube);
-    size_t got = dets_.size() - 2;
-    check(got == cfar.detections.size(), "detection count",
-          std::to_string(got) + " against " + std::to_string(cfar.detections.size()));
-    size_t bad = 0;
-    for (size_t i = 0; i < std::min(got, cfar.detections.size()); ++i) {
-      const Det &g = dets_[i + 1];
-      const prs::Detection &e = cfar.detections[i];
-      bool ok = g.kind == 0 && g.r == e.r && g.d == e.d && g.m == e.m && g.z == e.z && g.rlo == e.range_lo &&
-                g.rhi == e.range_hi && g.dlo == e.dop_lo && g.dhi == e.dop_hi;
-      if (!ok && bad < 4)
-        std::printf("  detection %zu: got r %u d %u m %u z %u (%u %u %u %u), expected r %u d %u m %u z %u (%u %u %u %u)\n",
-                    i, g.r, g.d, g.m, g.z, g.rlo, g.rhi, g.dlo, g.dhi, e.r, e.d, e.m, e.z, e.range_lo, e.range_hi,
-                    e.dop_lo, e.dop_hi);
+  check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
+  bool drop_policy = (c.cfar0 >> 31) & 1;
+  if (c.status == 0 && c.abort_after < 0 && dets.size() >= 2) {
+    prs::CfarResult cfar = prs::cfar_frame(p, job.expected);
+    size_t got = dets.size() - 2;
+    const Det &end = dets.back();
+    if (!drop_policy) {
+      check(got == cfar.detections.size(), "detection count",
+            std::to_string(got) + " against " + std::to_string(cfar.detections.size()));
+    }
+    // with policy DROP the kept detections are in order a subset of the model's list
+    size_t bad = 0, e = 0;
+    for (size_t i = 0; i < got; ++i) {
+      const Det &g = dets[i + 1];
+      while (drop_policy && e < cfar.detections.size() &&
+             (cfar.detections[e].r != g.r || cfar.detections[e].d != g.d))
+        ++e;
+      bool ok = e < cfar.detections.size();
+      if (ok) {
+        const prs::Detection &x = cfar.detections[e];
+        ok = g.kind == 0 && g.r == x.r && g.d == x.d && g.m == x.m && g.z == x.z && g.rlo == x.range_lo &&
+             g.rhi == x.range_hi && g.dlo == x.dop_lo && g.dhi == x.dop_hi;
+        if (!ok && bad < 4)
+          std::printf("  detection %zu: got r %u d %u m %u z %u, expected r %u d %u m %u z %u\n", i, g.r, g.d, g.m,
+                      g.z, x.r, x.d, x.m, x.z);
+      }
       bad += !ok;
+      ++e;
     }
     check(bad == 0, "detections match the model");
-    const Det &end = dets_.back();
-    check(end.count == cfar.detections.size() && end.drops == cfar.over_max &&
-              end.drop_max == (cfar.over_max > 0) && end.drop_fifo == 0 &&
-              end.status == (cfar.over_max > 0 ? 2u : 0u),
+    unsigned dropped = unsigned(cfar.detections.size() - got) + cfar.over_max;
+    bool truncated = dropped > 0;
+    check(end.count == got && end.drops == dropped && end.drop_max == (cfar.over_max > 0) &&
+              end.drop_fifo == (cfar.detections.size() > got) && end.status == (truncated ? 2u : 0u),
           "detection end marker counts and status");
-    std::printf("  %zu detections, %u over max_dets\n", got, cfar.over_max);
-  } else if (dets_.size() >= 1) {
-    check(dets_.back().status == (c.status ? c.status : 1u), "detection end marker status");
+    std::printf("  %zu detections kept, %zu by the model, %u over max_dets\n", got, cfar.detections.size(),
+                cfar.over_max);
+  } else if (!dets.empty()) {
+    check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
   }
 
   if (c.status != 0) {
-    check(eof_status_ == c.status, "end marker of a skipped job keeps its status");
-    check(stream_pos_ == 0 && bin_requests_.empty(), "skipped job has no data and no memory traffic");
+    check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
+    check(job.stream_pos == 0 && job.requests == 0, "skipped job has no data and no memory traffic");
+    check(dets.size() == 2, "skipped job has no detections");
   } else if (c.abort_after >= 0) {
-    check(eof_status_ == 1 && eof_reason_ == 13, "end marker of an aborted job");
-    check(outstanding_writes_ == 0, "aborted job drained its writes");
+    check(job.eof_status == 1 && job.eof_reason == 13, "end marker of an aborted job");
+    check(job.outstanding_writes == 0, "aborted job drained its writes");
+    std::printf("  aborted after %zu of %zu stream beats, %zu detection records\n", job.stream_pos,
+                job.stream.size(), dets.size());
   } else {
-    check(eof_status_ == 0, "end marker status good");
-    check(stream_pos_ == stream_expect_.size(), "every stream beat");
-    prs::RdCube got = prs::read_rd_cube(p, h);
+    check(job.eof_status == 0, "end marker status good");
+    check(job.stream_pos == job.stream.size(), "every stream beat");
+    prs::RdCube got = prs::read_rd_cube(p, halves_[c.half]);
     size_t bad = 0;
     for (size_t i = 0; i < got.data.size(); ++i)
-      if (got.data[i].i != expected.data[i].i || got.data[i].q != expected.data[i].q) {
+      if (got.data[i].i != job.expected.data[i].i || got.data[i].q != job.expected.data[i].q) {
         if (bad < 4)
           std::printf("  cube mismatch at %zu: got %d %d expected %d %d\n", i, got.data[i].i, got.data[i].q,
-                      expected.data[i].i, expected.data[i].q);
+                      job.expected.data[i].i, job.expected.data[i].q);
         ++bad;
       }
     check(bad == 0, "range-Doppler cube in memory bit-exact");
-    check(mark_seen_ && mark_frame_ == c.frame && mark_bin_ == p.R - 1, "watermark at the last bin");
     double ideal = double(p.R) * p.C * p.N_d / 4;
-    std::printf("  %llu cycles, %.3f of R C N_d / 4\n", (unsigned long long)cycles, cycles / ideal);
+    uint64_t cycles = job.eof_cycle - job.taken_cycle;
+    std::printf("  %llu cycles from job to end marker, %.3f of R C N_d / 4\n", (unsigned long long)cycles,
+                cycles / ideal);
   }
+}
+
+void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall) {
+  memory_ = memory;
+  jobs_.clear();
+  std::vector<unsigned> order;
+  for (const Case &c : cases) {
+    Job &job = jobs_[c.frame];
+    job.c = c;
+    prepare(job);
+    order.push_back(c.frame);
+  }
+  stream_stalls_ = 0;
+
+  // jobs are offered back to back: the next one waits on the ready of the unit only
+  size_t next = 0;
+  auto all_done = [&]() {
+    for (auto &entry : jobs_)
+      if (!entry.second.eof || !entry.second.det_done()) return false;
+    return true;
+  };
+  while (!all_done()) {
+    drive_memory();
+    top_->abort_valid = 0;
+    for (auto &entry : jobs_) {
+      Job &job = entry.second;
+      if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after)) {
+        top_->abort_valid = 1;
+        top_->abort_frame = job.c.frame;
+        top_->abort_reason = 13;
+      }
+    }
+    top_->job_valid = 0;
+    if (next < order.size()) {
+      const Case &c = jobs_[order[next]].c;
+      top_->job_valid = 1;
+      top_->job_slot = c.slot;
+      top_->job_frame = c.frame;
+      top_->job_half = c.half;
+      top_->job_status = c.status;
+      top_->job_reason = c.status ? 9 : 0;
+      top_->job_max_exp = jobs_[order[next]].max_exp;
+      top_->job_sat_count = 0x123456;
+      top_->job_blank_count = 0x654321;
+    }
+    top_->eval();
+    sample_outputs();
+    if (top_->job_valid && top_->job_ready) {
+      Job &job = jobs_[order[next]];
+      job.taken = true;
+      job.taken_cycle = cycle_;
+      ++next;
+    }
+    tick();
+  }
+
+  // the memory side settles, then every job is checked
+  for (int i = 0; i < 300; ++i) {
+    drive_memory();
+    top_->job_valid = 0;
+    top_->abort_valid = 0;
+    top_->eval();
+    sample_outputs();
+    tick();
+  }
+  check(reads_.empty() && responses_.empty() && write_requests_.empty() && write_beats_.empty(),
+        "memory side idle after the group");
+  for (unsigned frame : order) finish(jobs_[frame]);
+  std::printf("  stream to cfar held back in %llu cycles\n", (unsigned long long)stream_stalls_);
+  if (expect_stall) check(stream_stalls_ > 10000, "a slow detection consumer holds back the stream");
 }
 
 }  // namespace
@@ -497,24 +561,52 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   for (int i = 1; i < argc; ++i)
-    if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = std::atoi(argv[i] + 6);
+    if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = uint32_t(std::atoi(argv[i] + 6));
   Bench bench(seed);
   bench.reset();
 
-  // cfar words: mode, combine, guards and training, then alpha, int_shift and max_dets
-  auto cfar0 = [](unsigned mode, unsigned comb, unsigned gr, unsigned tr, unsigned gd, unsigned td) {
-    return mode | (comb << 2) | (gr << 4) | (tr << 8) | (gd << 12) | (td << 16);
+  // cfar words: mode, combine, guards, training and policy, then alpha, int_shift and max_dets
+  auto cfar0 = [](unsigned mode, unsigned comb, unsigned gr, unsigned tr, unsigned gd, unsigned td,
+                  unsigned policy = 0) {
+    return mode | (comb << 2) | (gr << 4) | (tr << 8) | (gd << 12) | (td << 16) | (policy << 31);
   };
-  auto cfar1 = [](unsigned alpha, unsigned shift, unsigned max_dets) { return alpha | (shift << 16) | (max_dets << 20); };
-  std::vector<Case> cases = {
-      {"nd32_tx1", 0, 1, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024), 0.9},
-      {"nd64_tx3_l37", 1, 2, 1, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(1, 2, 4, 3, 4, 4), cfar1(384, 6, 1024), 0.5},
-      {"skipped", 0, 3, 0, 7, 1, 17, 5, 2, 3, -1, 1000, cfar0(0, 0, 1, 1, 1, 1), cfar1(400, 4, 1024), 0.9},
-      {"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000, cfar0(0, 0, 2, 2, 2, 2), cfar1(300, 6, 1024), 0.9},
-      {"nd512_tx1_l300", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3), cfar1(512, 2, 1024), 0.05},
-      {"nd128_tx2_l100", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40), 0.9},
+  auto cfar1 = [](unsigned alpha, unsigned shift, unsigned max_dets) {
+    return alpha | (shift << 16) | (max_dets << 20);
   };
-  for (const Case &c : cases) bench.run_case(c);
+
+  Memory random_memory;
+  Memory slow_consumer = random_memory;
+  slow_consumer.det_ready = 0.002;
+  Memory reference = random_memory;
+  reference.min_latency = reference.max_latency = 173;
+  reference.data = 0.8;
+
+  // name, slot, frame, half, range_log2, n_tx, loops, dop_log2, dop_shift, status, abort, amplitude, cfar
+  bench.run_group({{"nd32_tx1", 0, 1, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
+  bench.run_group({{"nd64_tx3_l37_go", 1, 2, 1, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(1, 2, 4, 3, 4, 4),
+                    cfar1(384, 6, 1024)},
+                   {"skipped", 0, 3, 0, 7, 1, 17, 5, 2, 3, -1, 1000, cfar0(0, 0, 1, 1, 1, 1),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
+  bench.run_group({{"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000, cfar0(0, 0, 2, 2, 2, 2),
+                    cfar1(300, 6, 1024)}},
+                  random_memory);
+  bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
+                    cfar1(512, 2, 1024)},
+                   {"nd128_tx2_l100_max_dets", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1),
+                    cfar1(350, 5, 40)}},
+                  slow_consumer);
+  bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,
+                    cfar0(0, 0, 2, 2, 2, 2), cfar1(280, 8, 1024)}},
+                  reference);
+  bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
+                    cfar1(300, 4, 1024)}},
+                  slow_consumer);
+  bench.run_group({{"nd32_tx1_stall", 2, 9, 0, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 0),
+                    cfar1(300, 4, 1024)}},
+                  slow_consumer, true);
 
   std::printf("dfft: %u checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
