@@ -289,6 +289,8 @@ void prepare_frame(Frame &f) {
 void queue_frame(size_t index) {
   Frame &f = frames[index];
   f.started = true;
+  // the cube is written only now, because frames two apart share a half
+  prepare_frame(f);
   if (f.keep_unread >= 0) set_unread(unsigned(f.keep_unread));
   items.push_back({kKindSof, index, 0});
   for (size_t k = 0; k < f.dets.size(); ++k) items.push_back({kKindData, index, k});
@@ -537,6 +539,9 @@ void tick() {
       bool allowed = mark_valid && (int16_t(mark_frame - frame) > 0 || (mark_frame == frame && r <= mark_bin));
       check(allowed, "gather of range bin " + std::to_string(r) + " above the watermark");
     }
+    if (std::getenv("ANGLE_DEBUG"))
+      std::printf("gather cycle %llu frame %u addr %llx len %u offset %x\n", (unsigned long long)cycle, frame,
+                  (unsigned long long)dut->g_req_addr, unsigned(dut->g_req_len), unsigned(dut->g_req_offset));
     read_request(gather_port, dut->g_req_addr, dut->g_req_len, dut->g_req_offset, frame, "gather");
   }
   if (dut->s_req_valid && dut->s_req_ready) {
@@ -736,7 +741,6 @@ int main(int argc, char **argv) {
   { Frame &f = add(2, 2); f.wait_before = false; }
   { Frame &f = add(0, 20); f.full_scale = true; }
   { Frame &f = add(1, 9); f.full_scale = true; }
-  for (Frame &f : frames) prepare_frame(f);
 
   // run
   size_t next = 0;

@@ -355,4 +355,27 @@ module prs_angle_tb
   assign engine_slot = u_angle.u_engine.engine_angle_tag.slot;
   assign engine_aborted = u_angle.u_engine.engine_angle_aborted;
 
+  // optional trace of batch events
+  logic trace_q;
+  initial trace_q = $test$plusargs("trace");
+  always_ff @(posedge clk) begin
+    if (trace_q && u_angle.close_batch)
+      $display(
+          "claim count %0d buf %0d frame %0d",
+          u_angle.count_q,
+          u_angle.buf_q,
+          u_angle.in_tag_q.frame
+      );
+    if (trace_q && u_angle.handover) $display("handover buf %0d", u_angle.buf_q);
+    if (trace_q && u_angle.accept_det)
+      $display("accept lane %0d buf %0d", u_angle.count_q, u_angle.buf_q);
+    if (trace_q && u_angle.u_engine.state_q == 3'd2 && u_angle.u_engine.steer_done && u_angle.u_engine.ready_q)
+      $display("stream done");
+    if (trace_q && u_angle.engine_release) $display("release");
+    if (trace_q && u_angle.lane_we && u_angle.lane_sel == 0)
+      $display("write lane 0 addr %0d data %h", u_angle.lane_waddr, u_angle.lane_wdata);
+    if (trace_q && u_angle.u_engine.g_lane[0].u_lane.vec_read_q)
+      $display("lane 0 word %h", u_angle.u_engine.g_lane[0].u_lane.vec_rdata);
+  end
+
 endmodule

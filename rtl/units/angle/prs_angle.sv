@@ -152,7 +152,7 @@ module prs_angle
       IN_SETUP: angle_cfar_ready = 1'b0;
       IN_FRAME: begin
         if (in_data) begin
-          angle_cfar_ready = in_aborted_q || (!closed_q && (count_q != (LANE_W + 1)'(LANES)));
+          angle_cfar_ready = in_aborted_q || (!closed_q && !close_batch && (count_q != (LANE_W + 1)'(LANES)));
         end else begin
           angle_cfar_ready = batch_empty && gather_idle && !token_full;
         end
