@@ -65,6 +65,7 @@ module prs_ingress_frame
 
   // beat stage
   work_t                          work_q;
+  logic         [$bits(work_t)-1:0] work_bits;
   work_t                          work_next;
   logic                           work_load;
   logic                           work_room;
@@ -167,7 +168,8 @@ module prs_ingress_frame
   end
 
   // decision
-  assign work_room = (work_q == '0) | ($onehot(work_q) & ~work_q.start);
+  assign work_bits = work_q;
+  assign work_room = ((work_bits & (work_bits - 1'b1)) == '0) & ~work_q.start;
   assign abort_hit = abort_pend_q & (mode_q == MODE_OPEN);
   assign take_reset = work_room & reset_pend_q;
   assign take_abort = work_room & ~reset_pend_q & abort_pend_q;

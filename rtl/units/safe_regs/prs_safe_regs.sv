@@ -118,6 +118,7 @@ module prs_safe_regs
   logic                               mapped;
   logic                               locked;
   logic                               size_legal;
+  logic [RING_IDX_W-6:0]              size_bits;
   logic                               reg_err;
   logic                               write_ok;
   logic              [          31:0] rdata;
@@ -192,9 +193,9 @@ module prs_safe_regs
   // ring and cube settings are frozen while enabled, and the ring size must be a legal power of two
   assign locked = enable_q & (addr inside {A_CUBE0_LO, A_CUBE0_HI, A_CUBE1_LO, A_CUBE1_HI,
                                            A_HALF_SIZE, A_RING_LO, A_RING_HI, A_RING_SIZE});
-  assign size_legal = (apb_pwdata[31:RING_IDX_W+1] == '0) && (apb_pwdata[5:0] == '0) && $onehot(
-      apb_pwdata[RING_IDX_W:6]
-  );
+  assign size_bits = apb_pwdata[RING_IDX_W:6];
+  assign size_legal = (apb_pwdata[31:RING_IDX_W+1] == '0) && (apb_pwdata[5:0] == '0)
+      && (size_bits != '0) && ((size_bits & (size_bits - 1'b1)) == '0);
   assign reg_err = !mapped || (apb_pwrite && (locked || (addr == A_RING_SIZE && !size_legal)));
   assign reg_write = reg_access & apb_pwrite;
   assign write_ok = reg_write & ~reg_err;
