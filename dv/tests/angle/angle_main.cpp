@@ -200,6 +200,7 @@ struct Frame {
   int abort_after = -1;             // seq abort cycles after the first detection
   bool expect_crc_abort = false;
   bool full_scale = false;          // cube samples at full scale saturate the beams
+  bool race_close = false;          // offer detections only as a partial batch closes
   // expectations
   std::vector<prs::BeamResult> beams;
   std::vector<prs::Record> records;
@@ -305,7 +306,10 @@ void queue_frame(size_t index) {
 
 void drive_item() {
   if (!det_presenting) {
-    if (items.empty() || !chance(70)) {
+    bool hold = false;
+    if (!items.empty() && items.front().kind == kKindData && frames[items.front().frame_index].race_close)
+      hold = !dut->close_window && !dut->batch_empty;
+    if (items.empty() || hold || !chance(70)) {
       dut->det_valid = 0;
       return;
     }
@@ -740,6 +744,7 @@ int main(int argc, char **argv) {
   add(0, 33);
   { Frame &f = add(2, 2); f.wait_before = false; }
   { Frame &f = add(0, 20); f.full_scale = true; }
+  { Frame &f = add(0, 12); f.race_close = true; }
   { Frame &f = add(1, 9); f.full_scale = true; }
 
   // run

@@ -136,7 +136,9 @@ module prs_angle_tb
     output logic        ecc_event,
     output logic        engine_busy,
     output logic [ 1:0] engine_slot,
-    output logic        engine_aborted
+    output logic        engine_aborted,
+    output logic        close_window,
+    output logic        batch_empty
 );
 
   prs_det_t                      det;
@@ -354,6 +356,11 @@ module prs_angle_tb
   assign engine_busy = !u_angle.u_engine.engine_angle_idle && u_angle.u_engine.ready_q;
   assign engine_slot = u_angle.u_engine.engine_angle_tag.slot;
   assign engine_aborted = u_angle.u_engine.engine_angle_aborted;
+
+  // the cycle in which a partial batch closes, for the race of a detection with the close
+  assign close_window = u_angle.in_state_q == 2'd2 && !u_angle.closed_q && u_angle.count_q != '0
+                        && u_angle.engine_idle && u_angle.gather_idle;
+  assign batch_empty = u_angle.count_q == '0;
 
   // optional trace of batch events
   logic trace_q;
