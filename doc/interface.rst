@@ -867,6 +867,67 @@ Overlap of capture and processing
    in flight in its half, the new frame takes that half at once, and its
    first cube write waits until no burst of the aborted frame is in flight.
 
+Internal streams
+----------------
+
+The units pass frames in band. Every stream carries start and end markers
+(``KIND_SOF`` and ``KIND_EOF`` of ``prs_pkg``) around the data of one frame,
+and every transfer carries the frame's tag. The end marker carries the frame
+status and reason. A unit loads its parameters from the profile of the tag at
+the start marker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Type
+     - Flow control
+     - Data order
+   * - ``prs_ingress`` to ``prs_dfe``, ``prs_dfe`` to ``prs_rfft``
+     - ``prs_cap_t``
+     - valid only
+     - per sample instant, vectors of channel index 0 to 3, lane *p* of
+       index *k* carrying receiver 4 *k* + *p*; ``chirp_first`` on the first
+       and ``chirp_last`` on the last vector of a chirp; the start marker
+       carries the cube half
+   * - ``prs_rfft`` to ``prs_cube_wr``
+     - ``prs_rng_t``
+     - valid only
+     - per chirp, bins in natural order, four vectors per bin; the chirp
+       exponent on every data vector
+   * - ``prs_seq`` to ``prs_dfft``
+     - ``prs_job_t``
+     - valid and ready
+     - one job per frame number, in frame order
+   * - ``prs_dfft`` to ``prs_cfar``
+     - ``prs_rd_t``
+     - valid and ready
+     - range bins in order, then Doppler bins, then four channels per beat;
+       ``cell_last`` on the last beat of a cell
+   * - ``prs_cfar`` to ``prs_angle``
+     - ``prs_det_t``
+     - valid and ready
+     - detections in order of range bin, then Doppler bin; the end marker
+       carries the detection and drop counts and the capture statistics
+   * - ``prs_angle`` to ``prs_post``
+     - ``prs_beam_t``
+     - valid and ready
+     - detections in the same order
+
+A frame that is dropped or aborted before its processing starts still passes
+a start and an end marker through the processing path, so ``prs_post`` closes
+every frame number in order.
+
+Drain
+~~~~~
+
+No unit waits for the next frame's data to finish a frame. After the end
+marker of a frame reaches its input, ``prs_rfft`` delivers its last output
+within 4,200 + 4 *R* cycles, and ``prs_cube_wr`` reports the capture done
+once the last write responses have arrived. ``prs_dfft`` finishes a job,
+``prs_cfar`` its last range lines and ``prs_angle`` its last batch without
+further input, within the terms of the frame-timing rule.
+
 Registers
 ---------
 
