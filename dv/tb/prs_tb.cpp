@@ -365,6 +365,10 @@ Env::Env(uint64_t seed, int argc, char** argv)
   top = new Vprs_top(ctx.get());
   top->core_clk = 0;
   top->ing_clk = 0;
+  // the resets start high and fall, so that flops with an asynchronous reset see its edge
+  top->core_rst_n = 1;
+  top->ing_rst_n = 1;
+  top->eval();
   top->core_rst_n = 0;
   top->ing_rst_n = 0;
   top->s_axis_tvalid = 0;

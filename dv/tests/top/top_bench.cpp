@@ -16,6 +16,16 @@ std::vector<CaseInfo> &case_table() {
   return table;
 }
 
+std::map<std::string, std::string> &case_options() {
+  static std::map<std::string, std::string> options;
+  return options;
+}
+
+unsigned case_option(const std::string &key, unsigned fallback) {
+  auto it = case_options().find(key);
+  return it == case_options().end() ? fallback : unsigned(std::stoul(it->second));
+}
+
 CaseRegistration::CaseRegistration(const char *name, CaseFunction run, Layout layout, uint64_t watchdog) {
   case_table().push_back(CaseInfo{name, run, layout, watchdog});
 }

@@ -85,6 +85,9 @@ struct CaseInfo {
   uint64_t watchdog;
 };
 std::vector<CaseInfo> &case_table();
+// --opt key=value from the command line
+std::map<std::string, std::string> &case_options();
+unsigned case_option(const std::string &key, unsigned fallback);
 struct CaseRegistration {
   CaseRegistration(const char *name, CaseFunction run, Layout layout = Layout(), uint64_t watchdog = 3000000);
 };

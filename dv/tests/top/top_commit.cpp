@@ -39,14 +39,21 @@ bool wait_slot(Bench &b, unsigned slot, unsigned state, uint64_t limit) {
 // commit, wait for the outcome and compare it with the model's reason
 void commit_expect(Bench &b, unsigned slot, const prs::Image &image, uint32_t seal, const std::vector<uint32_t> &steer,
                    const std::string &what, bool at_frame = false, uint16_t frame = 0) {
+  // the model gets the slot states the request meets
+  const uint32_t states = b.reg(PRS_SLOT_STATE);
   prs::CommitRequest request;
+  request.slot_idle = PRS_SLOT_STATE_OF(states, slot) == PRS_SLOT_IDLE;
+  for (unsigned s = 0; s < 4; ++s) {
+    const unsigned st = PRS_SLOT_STATE_OF(states, s);
+    if (s != slot && (st == PRS_SLOT_CHECKING || st == PRS_SLOT_LOADING || st == PRS_SLOT_ARMED)) request.other_pending = true;
+  }
   request.seal = seal;
   request.at_frame = at_frame;
   request.frame = frame;
   request.next_frame = b.next_frame;
   request.half_size = b.host.layout.half_size;
   const unsigned want = prs::commit_check(image, request, steer);
-  const uint32_t before = b.reg(PRS_SLOT_STATE);
+  const uint32_t before = states;
   b.host.commit(slot, seal, at_frame, frame);
   const uint32_t status = b.host.wait_commit();
   const unsigned result = status & PRS_CS_RESULT_MASK;
@@ -246,6 +253,7 @@ void commit_case(Bench &b) {
   commit_expect(b, 0, setup_a.image, setup_a.seal, setup_a.steer, "AT_FRAME two frames ahead", true, target);
   b.push_good(1, setup_b, simple_scene(14), "frame before AT_FRAME, slot 1");
   b.push_good(1, setup_b, simple_scene(15), "frame before AT_FRAME, slot 1");
+  b.wait_frames(600000);
   b.push_good(0, setup_a, simple_scene(16), "AT_FRAME frame, slot 0");
   b.wait_frames(600000);
   status = b.reg(PRS_COMMIT_STATUS);
@@ -276,6 +284,9 @@ void commit_case(Bench &b) {
     for (unsigned s = 0; s < 4; ++s)
       if (s != running && slot_state(b, s) == PRS_SLOT_IDLE) slot = s;
     const uint16_t frame = b.next_frame;
+    const uint32_t status_before = b.reg(PRS_STATUS);
+    env.check((status_before >> 16) == frame, "trial " + std::to_string(offset) + ": STATUS next frame " +
+                                                  std::to_string(frame) + " before the frame (" + hex(status_before) + ")");
     env.apb.write(PRS_COMMIT_CRC, setup_of(slot).seal);
     env.apb.write(PRS_COMMIT_FRAME, frame | PRS_COMMIT_AT_FRAME);
     accepted_at = 0;
@@ -284,14 +295,18 @@ void commit_case(Bench &b) {
     // the write completes two edges after it starts, with no wait state
     while (env.core_cycle + 2 < pushed + offset) env.step_core();
     env.apb.write(PRS_COMMIT, slot);
+    const uint64_t written = env.core_cycle;
+    const uint32_t first_status = b.reg(PRS_COMMIT_STATUS);
     const uint32_t cs = b.host.wait_commit();
     const bool armed = (cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED;
     const bool rejected = (cs & PRS_CS_RESULT_MASK) == PRS_CS_REJECTED &&
                           ((cs & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT) == PRS_RSN_COMMIT_FRAME;
     env.check(armed || rejected, "trial " + std::to_string(offset) + ": armed or rejected with COMMIT_FRAME (" + hex(cs) + ")");
     outcome[offset] = armed;
-    std::printf("  trial %d: frame-start beat accepted %lld cycles after queueing, commit %s\n", offset,
-                (long long)(accepted_at - pushed), armed ? "armed" : "rejected");
+    std::printf("  trial %d: COMMIT_FRAME %u, write done %lld cycles after queueing, frame-start beat accepted at %lld, "
+                "COMMIT_STATUS %s right after the write, %s at cycle %llu\n",
+                offset, frame, (long long)(written - pushed), (long long)(accepted_at - pushed), hex(first_status).c_str(),
+                hex(cs).c_str(), (unsigned long long)(env.core_cycle - pushed));
     if (armed) {
       b.push_good(slot, setup_of(slot), simple_scene(200 + offset), "frame after an accepted trial commit");
       b.wait_frames(600000);

@@ -110,6 +110,7 @@ void resets_case(Bench &b) {
   push_frame(env.src, lost);
   accepted = 0;
   env.run_until([&] { return accepted >= per_frame + per_frame / 3; }, 400000);
+  env.run_until([&] { return env.axi.writes_outstanding() >= 2; }, 20000);
   const unsigned writes_in_flight = env.axi.writes_outstanding() + env.axi.reads_outstanding();
   std::printf("  core reset with %u bursts outstanding\n", writes_in_flight);
   env.core_reset(true);

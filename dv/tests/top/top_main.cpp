@@ -18,6 +18,11 @@ int main(int argc, char **argv) {
       seed = std::strtoull(argv[++k], nullptr, 0);
     else if (!std::strcmp(argv[k], "--full"))
       full = true;
+    else if (!std::strcmp(argv[k], "--opt") && k + 1 < argc) {
+      const std::string option = argv[++k];
+      const size_t equal = option.find('=');
+      if (equal != std::string::npos) case_options()[option.substr(0, equal)] = option.substr(equal + 1);
+    }
   }
   const CaseInfo *info = nullptr;
   for (const CaseInfo &c : case_table())
