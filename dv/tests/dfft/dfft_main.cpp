@@ -567,8 +567,9 @@ int main(int argc, char **argv) {
 
   // cfar words: mode, combine, guards, training and policy, then alpha, int_shift and max_dets
   auto cfar0 = [](unsigned mode, unsigned comb, unsigned gr, unsigned tr, unsigned gd, unsigned td,
-                  unsigned policy = 0) {
-    return mode | (comb << 2) | (gr << 4) | (tr << 8) | (gd << 12) | (td << 16) | (policy << 31);
+                  unsigned policy = 0, unsigned k_range = 0, unsigned k_dop = 0) {
+    return mode | (comb << 2) | (gr << 4) | (tr << 8) | (gd << 12) | (td << 16) | (k_range << 20) |
+           (k_dop << 24) | (policy << 31);
   };
   auto cfar1 = [](unsigned alpha, unsigned shift, unsigned max_dets) {
     return alpha | (shift << 16) | (max_dets << 20);
@@ -601,6 +602,11 @@ int main(int argc, char **argv) {
   bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,
                     cfar0(0, 0, 2, 2, 2, 2), cfar1(280, 8, 1024)}},
                   reference);
+  bench.run_group({{"nd64_tx1_l40_os_wide", 0, 10, 0, 7, 1, 40, 6, 3, 0, -1, 3000,
+                    cfar0(3, 0, 4, 3, 4, 4, 0, 12, 20), cfar1(300, 4, 1024)},
+                   {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
+                    cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
+                  random_memory);
   bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
                     cfar1(300, 4, 1024)}},
                   slow_consumer);

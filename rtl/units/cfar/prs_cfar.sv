@@ -236,6 +236,8 @@ module prs_cfar
       .rg_train_log2(prof_q.rg_train_log2),
       .dp_guard     (prof_q.dp_guard),
       .dp_train_log2(prof_q.dp_train_log2),
+      .os_k_range   (prof_q.os_k_range),
+      .os_k_dop     (prof_q.os_k_dop),
       .alpha        (prof_q.alpha),
       .eval_line    (eval_line),
       .done         (eval_done),

@@ -15,6 +15,8 @@ module prs_cfar_eval
     input  logic           [      1:0] rg_train_log2,
     input  logic           [      2:0] dp_guard,
     input  logic           [      2:0] dp_train_log2,
+    input  logic           [      3:0] os_k_range,
+    input  logic           [      4:0] os_k_dop,
     input  logic           [     15:0] alpha,
     output logic           [RANGE_W:0] eval_line,
     output logic                       done,
@@ -50,7 +52,9 @@ module prs_cfar_eval
   localparam int REACH = 12;
   localparam int OFFSETS = 2 * REACH + 1;
   localparam int HIST = 28;
+  localparam int LINE_HIST = 48;
   localparam int RANGE_TAPS = 8;
+  localparam int DOP_TAPS = 16;
 
   // frame constants
   logic [RANGE_W:0] range_bins;
@@ -245,7 +249,7 @@ module prs_cfar_eval
   assign column_value = read_valid_q ? column_read : column_hold_q;
 
   // history of the line and its neighbours, newest column first
-  logic [HIST-1:0][31:0] hist_line_q;
+  logic [LINE_HIST-1:0][31:0] hist_line_q;
   logic [HIST-1:0][31:0] hist_below_q;
   logic [HIST-1:0][31:0] hist_above_q;
 
@@ -255,7 +259,7 @@ module prs_cfar_eval
       hist_below_q <= '0;
       hist_above_q <= '0;
     end else if (step) begin
-      hist_line_q  <= {hist_line_q[HIST-2:0], column_value[REACH]};
+      hist_line_q  <= {hist_line_q[LINE_HIST-2:0], column_value[REACH]};
       hist_below_q <= {hist_below_q[HIST-2:0], column_value[REACH-1]};
       hist_above_q <= {hist_above_q[HIST-2:0], column_value[REACH+1]};
     end
@@ -273,6 +277,18 @@ module prs_cfar_eval
   logic [34:0] lead_sum_q;
   logic [34:0] trail_sum_q;
 
+  logic [RANGE_TAPS-1:0][31:0] lead_sel;
+  logic [RANGE_TAPS-1:0][31:0] trail_sel;
+
+  always_comb begin
+    for (int k = 0; k < RANGE_TAPS; k++) begin
+      int gap;
+      gap = int'(rg_guard) + 1 + k;
+      lead_sel[k] = (k < int'(range_train) && gap <= REACH) ? column_value[REACH-gap] : '0;
+      trail_sel[k] = (k < int'(range_train) && gap <= REACH) ? column_value[REACH+gap] : '0;
+    end
+  end
+
   assign lead_ok  = line_q >= (RANGE_W + 1)'(range_reach);
   assign trail_ok = line_q + (RANGE_W + 1)'(range_reach) < range_bins;
 
@@ -287,12 +303,8 @@ module prs_cfar_eval
       lead_sum_q  <= '0;
       trail_sum_q <= '0;
     end else if (step) begin
-      for (int k = 0; k < RANGE_TAPS; k++) begin
-        int gap;
-        gap = int'(rg_guard) + 1 + k;
-        lead_sel_q[k]  <= (k < int'(range_train) && gap <= REACH) ? column_value[REACH-gap] : '0;
-        trail_sel_q[k] <= (k < int'(range_train) && gap <= REACH) ? column_value[REACH+gap] : '0;
-      end
+      lead_sel_q  <= lead_sel;
+      trail_sel_q <= trail_sel;
       for (int k = 0; k < 4; k++) begin
         lead_l1_q[k]  <= 33'(lead_sel_q[2*k]) + 33'(lead_sel_q[2*k+1]);
         trail_l1_q[k] <= 33'(trail_sel_q[2*k]) + 33'(trail_sel_q[2*k+1]);
@@ -318,6 +330,90 @@ module prs_cfar_eval
       trail_hist_q <= {trail_hist_q[HIST-2:0], trail_sum_q};
     end
   end
+
+  // ordered statistic of the range arm of the newest column
+  logic [2*RANGE_TAPS-1:0][31:0] range_cells;
+  logic [2*RANGE_TAPS-1:0] range_cells_valid;
+  logic [5:0] range_rank;
+  logic [31:0] range_os;
+  logic [HIST-1:0][31:0] range_os_hist_q;
+
+  always_comb begin
+    int count;
+    int rank;
+    count = 0;
+    for (int k = 0; k < RANGE_TAPS; k++) begin
+      range_cells[k]                  = lead_sel[k];
+      range_cells[RANGE_TAPS+k]       = trail_sel[k];
+      range_cells_valid[k]            = lead_ok && k < int'(range_train);
+      range_cells_valid[RANGE_TAPS+k] = trail_ok && k < int'(range_train);
+    end
+    count = (lead_ok ? int'(range_train) : 0) + (trail_ok ? int'(range_train) : 0);
+    rank  = (lead_ok && trail_ok) ? int'(os_k_range) : (int'(os_k_range) + 1) >> 1;
+    if (rank < 1) begin
+      rank = 1;
+    end else if (rank > count) begin
+      rank = count;
+    end
+    range_rank = 6'(rank);
+  end
+
+  prs_cfar_select #(
+      .COUNT(2 * RANGE_TAPS)
+  ) u_range_select (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .values  (range_cells),
+      .valid   (range_cells_valid),
+      .rank    (range_rank),
+      .selected(range_os)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      range_os_hist_q <= '0;
+    end else if (step) begin
+      range_os_hist_q <= {range_os_hist_q[HIST-2:0], range_os};
+    end
+  end
+
+  // ordered statistic of the doppler arm, started four steps ahead of the gather so it lands with it
+  logic [2*DOP_TAPS-1:0][31:0] dop_cells;
+  logic [2*DOP_TAPS-1:0] dop_cells_valid;
+  logic [5:0] dop_rank;
+  logic [31:0] dop_os;
+
+  always_comb begin
+    int rank;
+    for (int k = 0; k < DOP_TAPS; k++) begin
+      int below;
+      below                       = 2 * int'(dp_guard) + int'(dop_train) + 2 + k;
+      dop_cells[k]                = hist_line_q[1+k];
+      dop_cells[DOP_TAPS+k]       = (below < LINE_HIST) ? hist_line_q[below] : '0;
+      dop_cells_valid[k]          = k < int'(dop_train);
+      dop_cells_valid[DOP_TAPS+k] = k < int'(dop_train);
+    end
+    rank = int'(os_k_dop);
+    if (rank < 1) begin
+      rank = 1;
+    end else if (rank > 2 * int'(dop_train)) begin
+      rank = 2 * int'(dop_train);
+    end
+    dop_rank = 6'(rank);
+  end
+
+  prs_cfar_select #(
+      .COUNT(2 * DOP_TAPS)
+  ) u_dop_select (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .step    (step),
+      .values  (dop_cells),
+      .valid   (dop_cells_valid),
+      .rank    (dop_rank),
+      .selected(dop_os)
+  );
 
   // sum of the newest doppler training window of the line
   logic [7:0][32:0] dop_l1_q;
@@ -369,6 +465,8 @@ module prs_cfar_eval
   logic [35:0] f1_dop_below_q;
   logic [34:0] f1_lead_q;
   logic [34:0] f1_trail_q;
+  logic [31:0] f1_range_os_q;
+  logic [31:0] f1_dop_os_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -380,6 +478,8 @@ module prs_cfar_eval
       f1_dop_below_q <= '0;
       f1_lead_q      <= '0;
       f1_trail_q     <= '0;
+      f1_range_os_q  <= '0;
+      f1_dop_os_q    <= '0;
     end else if (step) begin
       f1_valid_q        <= gather_valid;
       f1_dop_q          <= DOP_W'(cell_step);
@@ -397,6 +497,8 @@ module prs_cfar_eval
       f1_dop_below_q    <= dop_hist_q[below_tap+1];
       f1_lead_q         <= lead_hist_q[center-4];
       f1_trail_q        <= trail_hist_q[center-4];
+      f1_range_os_q     <= range_os_hist_q[center-4];
+      f1_dop_os_q       <= dop_os;
     end
   end
 
@@ -423,10 +525,12 @@ module prs_cfar_eval
     end
   end
 
-  assign range_estimate = 32'(arm_estimate(
+  assign range_estimate = mode == CFAR_OS ? f1_range_os_q : 32'(arm_estimate(
       lead_ok, trail_ok, 36'(f1_lead_q), 36'(f1_trail_q), 3'(rg_train_log2)
   ));
-  assign dop_estimate = 32'(arm_estimate(1'b1, 1'b1, f1_dop_below_q, f1_dop_above_q, dp_train_log2));
+  assign dop_estimate = mode == CFAR_OS ? f1_dop_os_q : 32'(arm_estimate(
+      1'b1, 1'b1, f1_dop_below_q, f1_dop_above_q, dp_train_log2
+  ));
 
   logic f2_valid_q;
   logic f2_peak_q;
@@ -582,7 +686,7 @@ module prs_cfar_eval
   assign cand_dop_lo = f5_neighbour_q[2];
   assign cand_dop_hi = f5_neighbour_q[3];
 
-  // one arm; greatest-of and smallest-of are built, ordered statistic falls back to cell averaging
+  // one arm by sums of its sides; the ordered statistic comes from the selection networks
   function automatic logic [35:0] arm_estimate(input logic first_ok, input logic second_ok,
                                                input logic [35:0] first, input logic [35:0] second,
                                                input logic [2:0] train_log2);
