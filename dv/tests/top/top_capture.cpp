@@ -91,12 +91,17 @@ void sizes_case(Bench &b) {
   const SlotSetup large = prepare_slot(small_profile(10), b.host.layout.steer(0));
   const SlotSetup small = prepare_slot(small_profile(7), b.host.layout.steer(1));
   if (!b.bring_up(0, large)) return;
+  b.push_good(0, large, simple_scene(31), "1,024 points before 128");
+
+  // slot 1 can be committed once slot 0 has stopped being the armed one
+  env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_ACTIVE; }, 40000),
+            "slot 0 ACTIVE once frame 0 started");
   b.host.place_steer(small);
   env.check(b.host.write_image(1, small.image) == 0, "slot 1 image written");
   b.host.commit(1, small.seal, true, 1);
   uint32_t status = b.host.wait_commit();
   env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed for frame 1 (" + hex(status) + ")");
-  b.push_good(0, large, simple_scene(31), "1,024 points before 128");
+  env.check(env.src.queue.size() > 1000, "slot 1 armed while frame 0 is still captured");
   b.push_good(1, small, simple_scene(32), "128 points right after 1,024");
   b.wait_frames(1500000);
 
