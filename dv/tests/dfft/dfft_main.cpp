@@ -112,7 +112,8 @@ class Bench {
     tick();
   }
 
-  void run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall = false);
+  void run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall = false,
+                 long reset_after = -1);
 
  private:
   void idle_inputs() {
@@ -485,7 +486,7 @@ void Bench::finish(Job &job) {
   }
 }
 
-void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall) {
+void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall, long reset_after) {
   memory_ = memory;
   jobs_.clear();
   std::vector<unsigned> order;
@@ -504,7 +505,31 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       if (!entry.second.eof || !entry.second.det_done()) return false;
     return true;
   };
+  bool reset_done = false;
+  uint64_t reset_release = 0;
   while (!all_done()) {
+    // a core reset in mid-job: the memory side is reset with it and the first job is abandoned
+    Job &first = jobs_[order[0]];
+    if (reset_after >= 0 && !reset_done && first.taken && cycle_ == first.taken_cycle + uint64_t(reset_after)) {
+      std::printf("case %s: core reset %ld cycles into the job\n", first.c.name.c_str(), reset_after);
+      top_->core_rst_n = 0;
+      idle_inputs();
+      for (int i = 0; i < 4; ++i) tick();
+      reads_.clear();
+      responses_.clear();
+      write_requests_.clear();
+      write_addrs_.clear();
+      write_beats_.clear();
+      outstanding_writes_ = 0;
+      mark_seen_ = false;
+      jobs_.erase(order[0]);
+      order.erase(order.begin());
+      --next;
+      top_->core_rst_n = 1;
+      reset_done = true;
+      reset_release = cycle_;
+      continue;
+    }
     drive_memory();
     top_->abort_valid = 0;
     for (auto &entry : jobs_) {
@@ -530,6 +555,10 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
     }
     top_->eval();
     sample_outputs();
+    if (reset_done && cycle_ == reset_release) {
+      check(top_->job_ready && !top_->mark_valid && !top_->rd_valid && !top_->wr_valid && !top_->det_valid,
+            "idle and ready for a job in the first cycle after reset");
+    }
     if (top_->job_valid && top_->job_ready) {
       Job &job = jobs_[order[next]];
       job.taken = true;
@@ -607,6 +636,11 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
+  bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
+                    cfar1(300, 6, 1024)},
+                   {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory, false, 7000);
   bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
                     cfar1(300, 4, 1024)}},
                   slow_consumer);

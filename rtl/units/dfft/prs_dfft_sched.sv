@@ -133,7 +133,6 @@ module prs_dfft_sched
   logic [ 7:0] k_reversed;
   logic [ 8:0] bin_lower;
   logic [10:0] row_lower;
-  logic [10:0] row_upper;
   logic [10:0] column;
   logic [ 1:0] bank_base;
 
@@ -144,10 +143,44 @@ module prs_dfft_sched
   end
 
   assign bin_lower = 9'(k_reversed >> (4'd9 - dop_log2));
-  assign row_lower = 11'(11'(bin_lower) * 11'(n_tx)) << 2;
-  assign row_upper = row_lower + (11'(n_tx) << (dop_log2 + 4'd1));
   assign column = 11'({tx_q, 2'b00}) + 11'(rx_pair_q[2:1]);
   assign bank_base = {rx_pair_q[0], 1'b0};
+
+  // row product and columns, then the two addresses
+  logic place_q;
+  logic place_side_q;
+  logic place_filled_q;
+  logic [10:0] place_row_q;
+  logic [10:0] place_column_q;
+  logic [10:0] place_upper_column_q;
+  logic [1:0] place_bank_q;
+  logic [3:0][SAMPLE_W*2-1:0] place_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_q        <= 1'b0;
+      place_side_q   <= 1'b0;
+      place_filled_q <= 1'b0;
+    end else begin
+      place_q        <= step && out_valid;
+      place_filled_q <= step && out_valid && last_k && last_vector;
+      if (step && out_valid) begin
+        place_side_q <= out_side;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step && out_valid) begin
+      place_row_q          <= 11'(11'(bin_lower) * 11'(n_tx));
+      place_column_q       <= column;
+      place_upper_column_q <= column + (11'(n_tx) << (dop_log2 + 4'd1));
+      place_bank_q         <= bank_base;
+      place_data_q         <= {out_smp[1][1], out_smp[0][1], out_smp[1][0], out_smp[0][0]};
+    end
+  end
+
+  assign row_lower = place_row_q << 2;
 
   logic write_q;
   logic write_side_q;
@@ -161,24 +194,24 @@ module prs_dfft_sched
       write_side_q <= 1'b0;
       filled_q     <= 1'b0;
     end else begin
-      write_q  <= step && out_valid;
-      filled_q <= step && out_valid && last_k && last_vector;
-      if (step && out_valid) begin
-        write_side_q <= out_side;
+      write_q  <= place_q;
+      filled_q <= place_filled_q;
+      if (place_q) begin
+        write_side_q <= place_side_q;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (step && out_valid) begin
-      write_addr_q[bank_base]      <= row_lower + column;
-      write_addr_q[bank_base+2'd1] <= row_lower + column;
-      write_addr_q[bank_base+2'd2] <= row_upper + column;
-      write_addr_q[bank_base+2'd3] <= row_upper + column;
-      write_data_q[bank_base]      <= out_smp[0][0];
-      write_data_q[bank_base+2'd1] <= out_smp[1][0];
-      write_data_q[bank_base+2'd2] <= out_smp[0][1];
-      write_data_q[bank_base+2'd3] <= out_smp[1][1];
+    if (place_q) begin
+      write_addr_q[place_bank_q]      <= row_lower + place_column_q;
+      write_addr_q[place_bank_q+2'd1] <= row_lower + place_column_q;
+      write_addr_q[place_bank_q+2'd2] <= row_lower + place_upper_column_q;
+      write_addr_q[place_bank_q+2'd3] <= row_lower + place_upper_column_q;
+      write_data_q[place_bank_q]      <= place_data_q[0];
+      write_data_q[place_bank_q+2'd1] <= place_data_q[1];
+      write_data_q[place_bank_q+2'd2] <= place_data_q[2];
+      write_data_q[place_bank_q+2'd3] <= place_data_q[3];
     end
   end
 
