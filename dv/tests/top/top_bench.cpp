@@ -58,6 +58,7 @@ Bench::Bench(Env &e, const Layout &layout) : env(e), host(e, layout) {
     for (unsigned b = 0; b < beats; ++b) {
       env.mem.read_beat(addr + 32ull * b, beat);
       w.data.write_beat(addr + 32ull * b, beat, 0xFFFFFFFFu);
+      if (beats < 16) w.capture.write_beat(addr + 32ull * b, beat, 0xFFFFFFFFu);
     }
     w.last_cycle = env.core_cycle;
   };
@@ -278,15 +279,15 @@ void Bench::check_cube(const Expect &e, const std::string &who, const prs::Range
     for (unsigned r = 0; r < p.R; ++r)
       for (unsigned rx = 0; rx < 16; ++rx) {
         const uint32_t want = prs::unpack_sample(cube.at(r, c, rx));
-        const uint32_t seen = w.data.read32(base + prs::range_cube_offset(p, r, c, rx));
+        const uint32_t seen = w.capture.read32(base + prs::range_cube_offset(p, r, c, rx));
         if (want != seen && ++bad <= 4)
           std::printf("  %s: range cube r %u c %u rx %u expected %08x seen %08x\n", who.c_str(), r, c, rx, want, seen);
       }
-  env.check(bad == 0, who + ": range cube exact in half " + std::to_string(w.half) + ", " + std::to_string(bad) + " of " +
+  env.check(bad == 0, who + ": range cube exact as written by the capture bursts, half " + std::to_string(w.half) + ", " + std::to_string(bad) + " of " +
                           std::to_string(p.R * p.Nc * 16) + " samples differ");
   unsigned bad_exp = 0;
   for (unsigned c = 0; c < p.Nc; ++c) {
-    const unsigned seen = w.data.read8(base + prs::exponent_offset(p, c));
+    const unsigned seen = w.capture.read8(base + prs::exponent_offset(p, c));
     if (seen != cube.exponent[c] && ++bad_exp <= 4)
       std::printf("  %s: exponent of chirp %u expected %u seen %u\n", who.c_str(), c, cube.exponent[c], seen);
   }
@@ -302,8 +303,8 @@ void Bench::check_cube(const Expect &e, const std::string &who, const prs::Range
   unsigned wrong = 0;
   for (const auto &t : tiles) wrong += t.second != 1;
   env.check(tiles.size() == size_t(p.R / 4) * p.Nc && wrong == 0,
-            who + ": range cube written as " + std::to_string(p.R / 4 * p.Nc) + " 8-beat tiles, each once (" +
-                std::to_string(tiles.size()) + " tiles, " + std::to_string(wrong) + " repeated or malformed)");
+            who + ": range cube region written only as " + std::to_string(p.R / 4 * p.Nc) + " 8-beat tiles, each once (" +
+                std::to_string(tiles.size()) + " tiles, " + std::to_string(wrong) + " repeated or other bursts)");
 
 }
 
@@ -314,12 +315,9 @@ bool Bench::capture_complete(uint16_t frame) const {
   const prs::Profile &p = e->setup->profile;
   const uint64_t base = host.layout.half[w->second.half];
   size_t tiles = 0;
-  bool exponents = false;
-  for (const auto &b : w->second.bursts) {
-    if (b.first >= base && b.first < base + p.exponent_base) tiles++;
-    if (b.first + 32ull * b.second > base + p.exponent_base + p.Nc - 1 && b.first < base + p.rd_base) exponents = true;
-  }
-  return tiles >= size_t(p.R / 4) * p.Nc && exponents;
+  for (const auto &b : w->second.bursts)
+    if (b.second == 8 && b.first >= base && b.first < base + p.exponent_base) tiles++;
+  return tiles >= size_t(p.R / 4) * p.Nc;
 }
 
 void Bench::check_capture_only(uint16_t frame) {

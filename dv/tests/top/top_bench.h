@@ -19,6 +19,7 @@ namespace prs_tb {
 // writes seen by the memory model for one frame tag
 struct FrameWrites {
   Memory data;                                        // copy of every burst as written
+  Memory capture;                                     // bursts shorter than 16 beats, as the capture path writes
   std::vector<std::pair<uint64_t, unsigned>> bursts;  // address and beats
   int half = -1;
   bool mixed_half = false;

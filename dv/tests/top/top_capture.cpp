@@ -165,15 +165,30 @@ void fullrate_case(Bench &b) {
   const uint16_t first = b.push_good(0, setup, simple_scene(61, 2), "full rate, first frame");
   const uint16_t second = b.push_good(0, setup, simple_scene(62, 2), "full rate, second frame");
   const uint64_t start = env.core_cycle;
-  const uint64_t limit = uint64_t(setup.profile.Nc) * 2048 * 4 * 2 + 3000000;
+  const uint64_t limit = uint64_t(setup.profile.Nc) * 2048 * 4 * 2 + 200000;
 
-  // the first frame by its record, the second by its writes while the first is still processed
-  while (env.core_cycle - start < limit && !b.expected.empty()) {
+  // each frame by its capture writes, the first while its processing overlaps the second's capture
+  bool first_done = false, second_done = false;
+  while (env.core_cycle - start < limit && !(first_done && second_done)) {
     env.run_core(4000);
     b.service();
-    if (b.capture_complete(second) && env.src.queue.empty()) {
+    auto pending = [&](uint16_t frame) {
+      for (const Expect &e : b.expected)
+        if (e.frame == frame) return true;
+      return false;
+    };
+    first_done |= !pending(first);
+    second_done |= !pending(second);
+    if (!first_done && b.capture_complete(first)) {
+      env.run_core(3000);   // the exponent table follows the last tile
+      b.check_capture_only(first);
+      first_done = true;
+      env.check(!env.src.queue.empty(), "first frame checked while the second is captured");
+    }
+    if (!second_done && b.capture_complete(second) && env.src.queue.empty()) {
+      env.run_core(3000);
       b.check_capture_only(second);
-      if (!b.expected.empty()) b.wait_frames(limit);
+      second_done = true;
     }
   }
   for (const Expect &e : b.expected) env.check(false, e.label + " not checked within the cycle limit");
@@ -183,7 +198,6 @@ void fullrate_case(Bench &b) {
                 std::to_string(gaps) + " gaps)");
   b.check_src_ready("full rate");
   std::printf("  max outstanding: %u writes, %u reads\n", env.axi.stats.max_writes_out, env.axi.stats.max_reads_out);
-  (void)first;
   env.src.on_accept = nullptr;
 
   // elastic buffer peak fill as the capture unit's checker prints it at the end
