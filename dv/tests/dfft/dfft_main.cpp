@@ -27,6 +27,9 @@ struct Case {
   long abort_after;         // cycles after the job is taken, -1 for none
   unsigned amplitude;
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
+  unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
+  unsigned ecc_ram = 0;     // RAM of the injection
+  unsigned ecc_after = 0;   // cycles after the job is taken
 };
 
 struct Memory {
@@ -57,6 +60,8 @@ struct Job {
   std::vector<Det> dets;
   bool taken = false;
   uint64_t taken_cycle = 0, eof_cycle = 0;
+  unsigned corrected = 0, uncorrectable = 0;
+  bool ecc_armed = false, ecc_injected = false, ecc_aborted = false;
   bool det_done() const { return !dets.empty() && dets.back().kind == 2; }
 };
 
@@ -126,6 +131,7 @@ class Bench {
     top_->wdat_ready = 0;
     top_->wrsp_valid = 0;
     top_->det_ready = 0;
+    top_->inj_arm = 0;
   }
   void prepare(Job &job);
   void drive_memory();
@@ -346,7 +352,8 @@ void Bench::sample_outputs() {
         for (int w = 0; w < 4; ++w) ok = ok && top_->rd_stream_smp[w] == e[w];
         char text[96];
         std::snprintf(text, sizeof text, "frame %u r %u d %u group %u", c.frame, r, d, g);
-        check(ok, "stream beat", text);
+        // a frame with an uncorrectable error streams what it read and is then aborted
+        if (c.ecc != 2) check(ok, "stream beat", text);
       } else {
         check(false, "stream beat beyond the cube");
       }
@@ -376,6 +383,23 @@ void Bench::sample_outputs() {
     Job *job = job_of(d.frame);
     check(job != nullptr, "detection frame names a job");
     if (job) job->dets.push_back(d);
+  }
+
+  // error injection and reports
+  if (top_->inj_done) {
+    for (auto &entry : jobs_)
+      if (entry.second.ecc_armed && !entry.second.ecc_injected) entry.second.ecc_injected = true;
+  }
+  if ((top_->dfft_ecc_corr || top_->dfft_ecc_uncorr) && top_->dfft_ecc_tag_valid) {
+    Job *job = job_of(top_->dfft_ecc_frame);
+    check(job != nullptr, "ecc event tag names a job");
+    if (job) {
+      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram, "ecc event only for the injected RAM");
+      job->corrected += top_->dfft_ecc_corr;
+      job->uncorrectable += top_->dfft_ecc_uncorr;
+    }
+  } else {
+    check(!top_->dfft_ecc_corr && !top_->dfft_ecc_uncorr, "ecc event carries a tag");
   }
 
   // watermark never ahead of the write responses, and a new frame only with every older write answered
@@ -418,7 +442,7 @@ void Bench::finish(Job &job) {
   // detection stream: start marker, detections, end marker
   check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
   bool drop_policy = (c.cfar0 >> 31) & 1;
-  if (c.status == 0 && c.abort_after < 0 && dets.size() >= 2) {
+  if (c.status == 0 && c.abort_after < 0 && c.ecc != 2 && dets.size() >= 2) {
     prs::CfarResult cfar = prs::cfar_frame(p, job.expected);
     size_t got = dets.size() - 2;
     const Det &end = dets.back();
@@ -455,9 +479,20 @@ void Bench::finish(Job &job) {
                 cfar.over_max);
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
+    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : 13u), "detection end marker reason");
   }
 
-  if (c.status != 0) {
+  if (c.ecc) {
+    std::printf("  %s-bit error injected into RAM %u: %u corrected, %u uncorrectable events\n",
+                c.ecc == 2 ? "two" : "one", c.ecc_ram, job.corrected, job.uncorrectable);
+    check(job.ecc_injected, "error injection taken");
+    if (c.ecc == 1) check(job.corrected >= 1 && job.uncorrectable == 0, "single-bit error corrected and counted");
+    if (c.ecc == 2) check(job.uncorrectable >= 1 && job.corrected == 0, "double-bit error reported");
+  }
+  if (c.ecc == 2) {
+    check(job.eof_status == 1 && job.eof_reason == 11, "end marker of the frame with an uncorrectable error");
+    check(job.outstanding_writes == 0, "aborted job drained its writes");
+  } else if (c.status != 0) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
     check(job.stream_pos == 0 && job.requests == 0, "skipped job has no data and no memory traffic");
     check(dets.size() == 2, "skipped job has no detections");
@@ -538,6 +573,23 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
         top_->abort_valid = 1;
         top_->abort_frame = job.c.frame;
         top_->abort_reason = 13;
+      }
+    }
+    // error injection held until taken; an uncorrectable event aborts its frame as the sequencer would
+    top_->inj_arm = 0;
+    for (auto &entry : jobs_) {
+      Job &job = entry.second;
+      if (job.taken && job.c.ecc && !job.ecc_injected && cycle_ >= job.taken_cycle + job.c.ecc_after) {
+        top_->inj_arm = 1;
+        top_->inj_double = job.c.ecc == 2;
+        top_->inj_ram = job.c.ecc_ram;
+        job.ecc_armed = true;
+      }
+      if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
+        top_->abort_valid = 1;
+        top_->abort_frame = job.c.frame;
+        top_->abort_reason = 11;
+        job.ecc_aborted = true;
       }
     }
     top_->job_valid = 0;
@@ -636,6 +688,24 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
+  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose
+  Case single = {"nd64_tx1_ct_single_bit", 0, 14, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                 cfar1(400, 4, 1024)};
+  single.ecc = 1;
+  single.ecc_ram = 9;
+  single.ecc_after = 2000;
+  Case twice = {"nd64_tx1_dly_double_bit", 1, 15, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                cfar1(400, 4, 1024)};
+  twice.ecc = 2;
+  twice.ecc_ram = 10;
+  twice.ecc_after = 5000;
+  Case transpose = {"nd32_tx2_tr_double_bit", 2, 16, 0, 7, 2, 30, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+  transpose.ecc = 2;
+  transpose.ecc_ram = 11;
+  transpose.ecc_after = 3000;
+  bench.run_group({single, twice}, random_memory);
+  bench.run_group({transpose}, random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),

@@ -99,8 +99,17 @@ module prs_dfft_tb
     output logic [RANGE_W-1:0] mark_bin,
 
     // ecc
-    output logic ecc_corr,
-    output logic ecc_uncorr
+    input  logic               inj_arm,
+    input  logic               inj_double,
+    input  logic [        4:0] inj_ram,
+    output logic               inj_done,
+    output logic               dfft_ecc_corr,
+    output logic               dfft_ecc_uncorr,
+    output logic [        4:0] dfft_ecc_ram,
+    output logic               dfft_ecc_tag_valid,
+    output logic [FRAME_W-1:0] dfft_ecc_frame,
+    output logic               ecc_corr,
+    output logic               ecc_uncorr
 );
 
   prs_job_t job;
@@ -177,6 +186,9 @@ module prs_dfft_tb
     wrsp = '0;
     wrsp.tag.frame = wrsp_frame;
     ecc_inj = '0;
+    ecc_inj.arm = inj_arm;
+    ecc_inj.double_bit = inj_double;
+    ecc_inj.ram = prs_ram_id_e'(inj_ram);
   end
 
   prs_dfft u_dfft (
@@ -278,6 +290,12 @@ module prs_dfft_tb
   assign mark_valid = mark.valid;
   assign mark_frame = mark.frame;
   assign mark_bin = mark.range_bin;
+  assign inj_done = ecc_inj_done || cfar_inj_done;
+  assign dfft_ecc_corr = ecc_evt.corr;
+  assign dfft_ecc_uncorr = ecc_evt.uncorr;
+  assign dfft_ecc_ram = ecc_evt.ram;
+  assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
+  assign dfft_ecc_frame = ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
 

@@ -27,6 +27,8 @@ module prs_dfft_fft
   // stage s has distance 2^(8-s); a size of 2^n uses the last n stages
   logic [STAGES-1:0][1:0] stage_kind;
   logic [STAGES-1:0] stage_first;
+  logic [STAGES-1:0] stage_used;
+  logic [STAGES-1:0] stage_inject;
   logic [STAGES-1:0][1:0] inj_stage_done;
 
   always_comb begin
@@ -34,6 +36,9 @@ module prs_dfft_fft
       int used;
       used = s - (STAGES - int'(dop_log2));
       stage_first[s] = (used == 0);
+      stage_used[s] = (used >= 0);
+      // the first stage in use takes an injection while its delay lines are rams
+      stage_inject[s] = (used == 0) && s < STAGES - 5;
       if (used < 0) begin
         stage_kind[s] = KIND_NONE;
       end else if (s == STAGES - 1 && dop_log2[0]) begin
@@ -73,7 +78,7 @@ module prs_dfft_fft
       ) u_stage (
           .clk       (clk),
           .rst_n     (rst_n),
-          .step      (step),
+          .step      (step && stage_used[s]),
           .kind      (stage_kind[s]),
           .a_i       (a_i),
           .a_q       (a_q),
@@ -87,7 +92,7 @@ module prs_dfft_fft
           .k_out     (k[s+1]),
           .ecc_corr  (ecc_corr[(p*STAGES+s)*2+:2]),
           .ecc_uncorr(ecc_uncorr[(p*STAGES+s)*2+:2]),
-          .inj_arm   ((p == 0 && s == 0) ? inj_arm : 1'b0),
+          .inj_arm   ((p == 0 && stage_inject[s]) ? inj_arm : 1'b0),
           .inj_double(inj_double),
           .inj_done  (inj_stage_done[s][p])
       );
@@ -133,7 +138,12 @@ module prs_dfft_fft
     end
   end
 
-  assign inj_done = inj_stage_done[0][0];
+  always_comb begin
+    inj_done = 1'b0;
+    for (int s = 0; s < STAGES; s++) begin
+      inj_done = inj_done || inj_stage_done[s][0];
+    end
+  end
 
   // only the first line takes an injection, and the last stage's index is not needed
   logic unused_fft;
