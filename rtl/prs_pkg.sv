@@ -523,6 +523,8 @@ package prs_pkg;
     logic               chirp_start;
     logic               chirp_end;
     logic               frame_end;
+    logic               aborted;
+    prs_reason_e        reason;
     logic [FRAME_W-1:0] frame;
   } prs_ing_evt_t;
 

@@ -171,6 +171,8 @@ module seq_tb
           chirp_start: evt_chirp_start,
           chirp_end: evt_chirp_end,
           frame_end: evt_frame_end,
+          aborted: 1'b0,
+          reason: RSN_NONE,
           frame: evt_frame
       };
   assign dfe_seq_stats_tag = '{slot: 2'd0, frame: stats_frame};

@@ -253,7 +253,7 @@ module prs_angle
       unique case (setup_step_q)
         2'd0: chirps_q <= 14'(in_prof_q.n_tx * in_prof_q.loops);
         2'd1: begin
-          exp_off_q   <= 29'(chirps_q) << (in_prof_q.range_log2 + 4'd6);
+          exp_off_q   <= 29'(chirps_q) << (5'(in_prof_q.range_log2) + 5'd6);
           exp_pages_q <= 2'((chirps_q + 14'd4095) >> 12);
         end
         2'd2: cube_pages_q <= 17'(exp_off_q >> 12) + 17'(exp_pages_q);

@@ -147,7 +147,7 @@ module prs_cube_wr
       chirp_addr_q   <= sof_base;
       tile_addr_q    <= sof_base;
       stride_q       <= AXI_ADDR_W'(sof_prof.chirps) << 8;
-      exp_addr_q     <= sof_base + (AXI_ADDR_W'(sof_prof.chirps) << (sof_prof.range_log2 + 4'd6));
+      exp_addr_q     <= sof_base + (AXI_ADDR_W'(sof_prof.chirps) << (5'(sof_prof.range_log2) + 5'd6));
       chirp_q        <= '0;
       beat_in_tile_q <= '0;
       exp_data_q     <= '0;

@@ -181,7 +181,7 @@ module prs_dfft
   logic [AXI_ADDR_W-1:0] exp_bytes;
   logic [AXI_ADDR_W-1:0] exp_region;
 
-  assign exp_bytes  = AXI_ADDR_W'(prof_q.chirps) << (prof_q.range_log2 + 4'd6);
+  assign exp_bytes  = AXI_ADDR_W'(prof_q.chirps) << (5'(prof_q.range_log2) + 5'd6);
   assign exp_region = (AXI_ADDR_W'(prof_q.chirps) + AXI_ADDR_W'(4095)) & ~AXI_ADDR_W'(4095);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin

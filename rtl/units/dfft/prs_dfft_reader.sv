@@ -83,7 +83,7 @@ module prs_dfft_reader
   assign group_beats = (GROUP_BEATS_W + 1)'(chirps) << 3;
   assign chirp_half = 9'((10'(n_tx) << (dop_log2 - 1)));
   assign exp_beats = 6'((chirps + 13'd31) >> 5);
-  assign exp_addr = job_base + (AXI_ADDR_W'(chirps) << (range_log2 + 4'd6));
+  assign exp_addr = job_base + (AXI_ADDR_W'(chirps) << (5'(range_log2) + 5'd6));
   assign group_last = (RANGE_W - 2)'((11'd1 << (range_log2 - 4'd2)) - 11'd1);
 
   // request sequencing

@@ -548,6 +548,8 @@ module prs_ingress_frame
       emit_data.reason = close_old_q.reason;
       emit_evt_valid = 1'b1;
       emit_evt.frame_end = 1'b1;
+      emit_evt.aborted = close_old_q.status == FST_ABORTED;
+      emit_evt.reason = close_old_q.reason;
       emit_evt.frame = close_old_q.tag.frame;
       emit_log = close_old_q.log;
       emit_log_reason = close_old_q.reason;
@@ -576,6 +578,8 @@ module prs_ingress_frame
       emit_data.reason = close_new_q.reason;
       emit_evt_valid = 1'b1;
       emit_evt.frame_end = 1'b1;
+      emit_evt.aborted = close_new_q.status == FST_ABORTED;
+      emit_evt.reason = close_new_q.reason;
       emit_evt.frame = close_new_q.tag.frame;
       emit_log = close_new_q.log;
       emit_log_reason = close_new_q.reason;

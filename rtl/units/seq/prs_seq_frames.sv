@@ -73,7 +73,8 @@ module prs_seq_frames
   localparam int unsigned REQ_TIMEOUT = 0;
   localparam int unsigned REQ_AXI = 1;
   localparam int unsigned REQ_ANGLE = 2;
-  localparam int unsigned REQ_ECC = 3;
+  localparam int unsigned REQ_ING = 3;
+  localparam int unsigned REQ_ECC = 4;
   localparam int unsigned REQS = REQ_ECC + ECC_SRCS;
 
   typedef struct packed {
@@ -168,6 +169,7 @@ module prs_seq_frames
   logic           [       REQS-1:0][   FRAME_W-1:0] req_frame;
   prs_reason_e    [       REQS-1:0]                 req_reason;
   logic                                             timer_fire;
+  logic                                             start_block;
   logic                                             open_evt;
 
   function automatic logic frame_in_flight(input prs_inflight_t [INFLIGHT_ENTRIES-1:0] table_in,
@@ -186,7 +188,9 @@ module prs_seq_frames
   assign table_full     = used_q == (PTR_W + 1)'(TABLE_DEPTH);
   assign start_in       = ing_seq_start_req | start_pend_q;
   assign start_frame_in = start_pend_q ? start_pend_frame_q : ing_seq_start_frame;
-  assign start_fire     = start_in & ~table_full;
+  // a start waits while an abort is being recorded, so it can take the aborted frame's half
+  assign start_block    = table_full | (|abort_set) | (|half_bcast_q);
+  assign start_fire     = start_in & ~start_block;
 
   assign take           = armed_valid & (~armed_at_frame | (armed_frame == start_frame_in));
   assign slot_ok        = take | running_valid;
@@ -221,7 +225,7 @@ module prs_seq_frames
     if (!core_rst_n) begin
       start_pend_q       <= 1'b0;
       start_pend_frame_q <= '0;
-    end else if (ing_seq_start_req && table_full) begin
+    end else if (ing_seq_start_req && start_block) begin
       start_pend_q       <= 1'b1;
       start_pend_frame_q <= ing_seq_start_frame;
     end else if (start_fire) begin
@@ -364,6 +368,9 @@ module prs_seq_frames
     req_valid[REQ_AXI]      = axi_seq_err_valid;
     req_frame[REQ_AXI]      = axi_seq_err_tag.frame;
     req_reason[REQ_AXI]     = RSN_AXI_RESP;
+    req_valid[REQ_ING]      = ing_seq_evt_valid & ing_seq_evt.frame_end & ing_seq_evt.aborted;
+    req_frame[REQ_ING]      = ing_seq_evt.frame;
+    req_reason[REQ_ING]     = ing_seq_evt.reason;
     req_valid[REQ_ANGLE]    = angle_seq_abort_req;
     req_frame[REQ_ANGLE]    = angle_seq_abort_tag.frame;
     req_reason[REQ_ANGLE]   = RSN_STEER_CRC;
