@@ -458,12 +458,9 @@ module prs_axi_chk
       }
   ));
 
-  // checked at once because the reset is asynchronous
-  always_comb begin
-    if (!core_rst_n) begin
-      a_no_accept_in_reset : assert (axi_req_rd_ready == '0 && axi_req_wr_ready == '0);
-    end
-  end
+  // sampled on the clock, because the reset edge itself races the flops it clears
+  a_no_accept_in_reset :
+  assert property (@(posedge core_clk) !core_rst_n |-> (axi_req_rd_ready == '0 && axi_req_wr_ready == '0));
 
   // in-flight counts
   for (genvar entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin : g_entry
