@@ -111,7 +111,7 @@ module prs_top
   prs_cap_stats_t                   dfe_seq_stats;
   logic                             rfft_cube_valid;
   prs_rng_t                         rfft_cube_data;
-  logic                             seq_cube_hold;
+  logic [1:0]                       seq_cube_hold;
   logic                             cube_seq_done_valid;
   prs_cap_done_t                    cube_seq_done;
 

@@ -4,7 +4,7 @@ bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
     .in_valid        (rfft_cube_valid),
     .in_data         (rfft_cube_data),
     .range_log2      (sof_prof.range_log2),
-    .hold            (seq_cube_hold),
+    .hold            (req_held),
     .wr_valid        (cube_axi_wr_valid),
     .wr_ready        (axi_cube_wr_ready),
     .wr              (cube_axi_wr),

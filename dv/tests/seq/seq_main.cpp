@@ -864,10 +864,10 @@ int main(int argc, char **argv) {
     unsigned fg = next_frame;
     StartRsp rg = start_frame();
     check(rg.accept && rg.half == 1, "frame %u takes the half of aborted frame %u", fg, fb);
-    check(top->cube_hold == 1, "cube writes held");
+    check(top->cube_hold == 2, "cube writes into half 1 held");
     cube_done(fb, 1, PRS_RSN_AXI_RESP);
     steps(5);
-    check(top->cube_hold == 1, "hold kept while frame %u has bursts", fb);
+    check(top->cube_hold == 2, "hold kept while frame %u has bursts", fb);
     set_inflight(1, false, 0, 0);
     steps(3);
     check(top->cube_hold == 0, "hold released once drained");

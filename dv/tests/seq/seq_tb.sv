@@ -45,7 +45,7 @@ module seq_tb
     input  logic [ 1:0] done_status,
     input  logic [ 4:0] done_reason,
     input  logic [ 3:0] done_max_exp,
-    output logic        cube_hold,
+    output logic [1:0]  cube_hold,
     output logic        capture,
 
     // processing models

@@ -268,8 +268,9 @@ void commit_case(Bench &b) {
   b.wait_frames(400000);
   env.check(wait_slot(b, 0, PRS_SLOT_IDLE, 20000), "slot 0 back to IDLE " + slot_states(b));
 
-  // commit written around the frame-start cycle: AT_FRAME names the frame that is starting, so a request
-  // ordered before the frame start is armed for the next frame, and one at or after it is rejected
+  // commit written around the frame-start cycle. A slot is armed, so a second commit is rejected as pending
+  // while the armed slot waits; the frame start makes the armed slot active, and a second commit ordered after
+  // it is accepted. A request in the frame-start cycle itself is handled after the frame start.
   uint64_t accepted_at = 0;
   env.src.on_accept = [&](const Beat &beat) {
     if ((beat.user & TUSER_FRAME_START) && !accepted_at) accepted_at = env.core_cycle;
@@ -278,53 +279,64 @@ void commit_case(Bench &b) {
   write_diff(b, slots, 3, setup_b.image);
   unsigned running = 1;
   auto setup_of = [&](unsigned slot) -> const SlotSetup & { return slot == 0 || slot == 2 ? setup_a : setup_b; };
-  std::map<int, bool> outcome;   // offset from the ingress acceptance to the COMMIT write, accepted
+  std::map<int, bool> outcome;   // offset from queueing the frame to the second COMMIT write: rejected as pending
   auto trial = [&](int offset) {
-    unsigned slot = 0;
+    std::vector<unsigned> idle;
     for (unsigned s = 0; s < 4; ++s)
-      if (s != running && slot_state(b, s) == PRS_SLOT_IDLE) slot = s;
+      if (s != running && slot_state(b, s) == PRS_SLOT_IDLE) idle.push_back(s);
+    env.check(idle.size() >= 2, "trial " + std::to_string(offset) + ": two idle slots " + slot_states(b));
+    if (idle.size() < 2) return;
+    const unsigned first = idle[0];
+    const unsigned second = idle[1];
     const uint16_t frame = b.next_frame;
-    const uint32_t status_before = b.reg(PRS_STATUS);
-    env.check((status_before >> 16) == frame, "trial " + std::to_string(offset) + ": STATUS next frame " +
-                                                  std::to_string(frame) + " before the frame (" + hex(status_before) + ")");
-    env.apb.write(PRS_COMMIT_CRC, setup_of(slot).seal);
-    env.apb.write(PRS_COMMIT_FRAME, frame | PRS_COMMIT_AT_FRAME);
+    b.host.commit(first, setup_of(first).seal);
+    const uint32_t armed_cs = b.host.wait_commit();
+    env.check((armed_cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED,
+              "trial " + std::to_string(offset) + ": first commit armed (" + hex(armed_cs) + ")");
+    env.apb.write(PRS_COMMIT_CRC, setup_of(second).seal);
+    env.apb.write(PRS_COMMIT_FRAME, 0);
     accepted_at = 0;
     const uint64_t pushed = env.core_cycle;
-    b.push_good(running, setup_of(running), simple_scene(100 + offset), "frame-start trial " + std::to_string(offset));
+    b.push_good(first, setup_of(first), simple_scene(100 + offset), "frame-start trial " + std::to_string(offset));
     // the write completes two edges after it starts, with no wait state
     while (env.core_cycle + 2 < pushed + offset) env.step_core();
-    env.apb.write(PRS_COMMIT, slot);
+    env.apb.write(PRS_COMMIT, second);
     const uint64_t written = env.core_cycle;
     const uint32_t first_status = b.reg(PRS_COMMIT_STATUS);
     const uint32_t cs = b.host.wait_commit();
-    const bool armed = (cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED;
-    const bool rejected = (cs & PRS_CS_RESULT_MASK) == PRS_CS_REJECTED &&
-                          ((cs & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT) == PRS_RSN_COMMIT_FRAME;
-    env.check(armed || rejected, "trial " + std::to_string(offset) + ": armed or rejected with COMMIT_FRAME (" + hex(cs) + ")");
-    outcome[offset] = armed;
-    std::printf("  trial %d: COMMIT_FRAME %u, write done %lld cycles after queueing, frame-start beat accepted at %lld, "
+    const bool armed = (cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED && ((cs & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == second;
+    const bool pending = (cs & PRS_CS_RESULT_MASK) == PRS_CS_REJECTED &&
+                         ((cs & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT) == PRS_RSN_COMMIT_PENDING;
+    env.check(armed || pending, "trial " + std::to_string(offset) + ": second commit armed or rejected as pending (" +
+                                    hex(cs) + ")");
+    outcome[offset] = pending;
+    std::printf("  trial %d: frame %u, write done %lld cycles after queueing, frame-start beat accepted at %lld, "
                 "COMMIT_STATUS %s right after the write, %s at cycle %llu\n",
                 offset, frame, (long long)(written - pushed), (long long)(accepted_at - pushed), hex(first_status).c_str(),
                 hex(cs).c_str(), (unsigned long long)(env.core_cycle - pushed));
+    b.wait_frames(600000);
+    uint32_t st = b.reg(PRS_STATUS);
+    env.check((st & PRS_STATUS_RUN_VALID) && ((st & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == first,
+              "trial " + std::to_string(offset) + ": first slot running after the frame (" + hex(st) + ")");
+    const unsigned old = running;
+    running = first;
+    env.check(wait_slot(b, old, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
     if (armed) {
-      b.push_good(slot, setup_of(slot), simple_scene(200 + offset), "frame after an accepted trial commit");
+      b.push_good(second, setup_of(second), simple_scene(200 + offset), "frame after an accepted second commit");
       b.wait_frames(600000);
       const uint32_t after = b.reg(PRS_COMMIT_STATUS);
       env.check((after & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE && (after >> 16) == uint16_t(frame + 1),
-                "trial " + std::to_string(offset) + ": takes effect at frame " + std::to_string(frame + 1) + " (" + hex(after) + ")");
-      const unsigned old = running;
-      running = slot;
-      env.check(wait_slot(b, old, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
-    } else {
-      b.wait_frames(400000);
+                "trial " + std::to_string(offset) + ": second commit takes effect at frame " + std::to_string(frame + 1) +
+                    " (" + hex(after) + ")");
+      running = second;
+      env.check(wait_slot(b, first, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
     }
   };
   // the frame start leaves the FIFO some cycles after the ingress accepts it; search the switch point
   int lo = 2, hi = 160;
   trial(lo);
   trial(hi);
-  env.check(outcome[lo] && !outcome[hi], "commit well before the frame start is accepted, well after it is rejected");
+  env.check(outcome[lo] && !outcome[hi], "commit well before the frame start is pending, well after it is accepted");
   while (outcome[lo] && !outcome[hi] && hi - lo > 1) {
     const int mid = (lo + hi) / 2;
     trial(mid);
@@ -332,12 +344,12 @@ void commit_case(Bench &b) {
   }
   std::printf("  commit switch point: %d core cycles after the frame was queued at the source\n", hi);
   bool monotonic = true;
-  bool seen_reject = false;
+  bool seen_accept = false;
   for (const auto &o : outcome) {
-    if (!o.second) seen_reject = true;
-    if (o.second && seen_reject) monotonic = false;
+    if (!o.second) seen_accept = true;
+    if (o.second && seen_accept) monotonic = false;
   }
-  env.check(monotonic, "outcome switches once from armed to rejected as the request moves past the frame start");
+  env.check(monotonic, "outcome switches once from pending to accepted as the request moves past the frame start");
   env.src.on_accept = nullptr;
   b.check_src_ready("commit");
 }

@@ -7,7 +7,7 @@ module prs_cube_wr
     input  prs_rng_t                      rfft_cube_data,
     input  prs_prof_t     [NUM_SLOTS-1:0] seq_cube_prof,
     input  prs_regs_cfg_t                 regs_cube_cfg,
-    input  logic                          seq_cube_hold,
+    input  logic [                   1:0] seq_cube_hold,
     input  prs_abort_t                    seq_cube_abort,
     output logic                          cube_axi_wr_valid,
     input  logic                          axi_cube_wr_ready,
@@ -44,6 +44,7 @@ module prs_cube_wr
 
   typedef struct packed {
     prs_tag_t         tag;
+    logic             half;
     prs_fstat_e       status;
     prs_reason_e      reason;
     logic [EXP_W-1:0] max_exp;
@@ -280,13 +281,15 @@ module prs_cube_wr
   logic   req_pending;
   logic   req_skip;
   logic   req_presented_q;
+  logic   req_held;
   logic   req_done;
 
   assign req_head = bursts_q[burst_req_q[BURST_W-1:0]];
   assign req_pending = burst_req_q != burst_wr_q;
   assign req_skip    = req_pending && !req_presented_q
       && frames_q[req_head.frame_idx].status == FST_ABORTED;
-  assign cube_axi_wr_valid = req_pending && !req_skip && (req_presented_q || !seq_cube_hold);
+  assign req_held = seq_cube_hold[frames_q[req_head.frame_idx].half];
+  assign cube_axi_wr_valid = req_pending && !req_skip && (req_presented_q || !req_held);
   assign req_done = req_skip || (cube_axi_wr_valid && axi_cube_wr_ready);
 
   always_comb begin
@@ -552,6 +555,7 @@ module prs_cube_wr
       if (is_sof && !frame_table_full) begin
         frames_q[frame_tail_q[FRAME_IDX_W-1:0]] <= '{
             tag: rfft_cube_data.tag,
+            half: rfft_cube_data.half,
             status: FST_GOOD,
             reason: RSN_NONE,
             max_exp: '0,

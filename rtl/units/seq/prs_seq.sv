@@ -36,7 +36,7 @@ module prs_seq
     input  logic           dfe_seq_stats_valid,
     input  prs_tag_t       dfe_seq_stats_tag,
     input  prs_cap_stats_t dfe_seq_stats,
-    output logic           seq_cube_hold,
+    output logic [1:0]     seq_cube_hold,
     input  logic           cube_seq_done_valid,
     input  prs_cap_done_t  cube_seq_done,
 

@@ -33,7 +33,7 @@ module prs_seq_frames
     input  prs_tag_t       dfe_seq_stats_tag,
     /* verilator lint_on UNUSEDSIGNAL */
     input  prs_cap_stats_t dfe_seq_stats,
-    output logic           seq_cube_hold,
+    output logic [1:0]     seq_cube_hold,
     input  logic           cube_seq_done_valid,
     input  prs_cap_done_t  cube_seq_done,
     output logic           seq_axi_capture,
@@ -110,6 +110,7 @@ module prs_seq_frames
   logic           [     HALVES-1:0][WATCHDOG_W-1:0] wd_limit_q;
   logic           [     HALVES-1:0][WATCHDOG_W-1:0] wd_count_q;
   logic                                             hold_valid_q;
+  logic                                             hold_half_q;
   logic           [    FRAME_W-1:0]                 hold_frame_q;
   logic                                             hold_cap_done_q;
 
@@ -481,10 +482,12 @@ module prs_seq_frames
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       hold_valid_q    <= 1'b0;
+      hold_half_q     <= 1'b0;
       hold_frame_q    <= '0;
       hold_cap_done_q <= 1'b0;
     end else if (start_fire && accept && hand_over) begin
       hold_valid_q    <= 1'b1;
+      hold_half_q     <= half_sel;
       hold_frame_q    <= half_frame_q[half_sel];
       hold_cap_done_q <= half_cap_done_q[half_sel] | done_hit[half_sel];
     end else begin
@@ -571,7 +574,8 @@ module prs_seq_frames
   assign seq_ing_start_done = done_q;
   assign seq_ing_start_rsp = rsp_q;
   assign next_frame = next_frame_q;
-  assign seq_cube_hold = hold_valid_q;
+  // only writes into the handed-over half wait
+  assign seq_cube_hold = hold_valid_q ? (2'b01 << hold_half_q) : 2'b00;
   assign seq_axi_capture = (|(half_valid_q & ~half_cap_done_q)) | (hold_valid_q & ~hold_cap_done_q);
   assign seq_dfft_job_valid = job_valid_q;
   assign seq_dfft_job = job_q;
