@@ -711,6 +711,9 @@ int main(int argc, char **argv) {
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)}},
                   random_memory, false, 7000);
+  bench.run_group({{"r1024_nd32_tx1", 3, 17, 1, 10, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
   bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
                     cfar1(300, 4, 1024)}},
                   slow_consumer);
