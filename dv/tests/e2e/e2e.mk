@@ -2,7 +2,7 @@ E2E_BUILD := $(BUILD)/e2e
 E2E_OBJ := $(E2E_BUILD)/obj
 E2E_BIN := $(E2E_OBJ)/Ve2e
 E2E_SEED ?= 1
-E2E_CASES := ring_basic ring_empty ring_lastbins ring_sizes ring_single ring_full axi_error steer_crc \
+E2E_CASES := ring_basic ring_empty ring_lastbins ring_sizes ring_overlap ring_single ring_full axi_error steer_crc \
   accuracy_sqnr accuracy_detect
 
 # bind files come after the checker modules they instantiate

@@ -142,7 +142,7 @@ Bench::Bench(Env &e, const Layout &layout) : env(e), host(e, layout), ring(layou
   env.core_hooks.push_back([this]() { hook(); });
 }
 
-bool Bench::bring_up(unsigned slot, const SlotSetup &setup, uint32_t ring_size) {
+bool Bench::bring_up(unsigned slot, const SlotSetup &setup, uint32_t ring_size, uint64_t commit_limit) {
   host.layout.ring_size = ring_size;
   ring = prs::Ring(ring_size);
   ring_response_.assign(ring_size, 0);
@@ -152,7 +152,10 @@ bool Bench::bring_up(unsigned slot, const SlotSetup &setup, uint32_t ring_size) 
   env.reset_all();
   env.check(host.configure() == 0, "layout registers written without PSLVERR");
   env.check(env.apb.write(PRS_IRQ_ENABLE, 0xF) == 0, "IRQ_ENABLE written");
-  const uint32_t status = host.load_slot(slot, setup);
+  host.place_steer(setup);
+  env.check(host.write_image(slot, setup.image) == 0, "slot " + std::to_string(slot) + " image written without PSLVERR");
+  env.check(!host.commit(slot, setup.seal), "commit of slot " + std::to_string(slot) + " written");
+  const uint32_t status = host.wait_commit(commit_limit);
   const bool armed = (status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED;
   env.check(armed, "slot " + std::to_string(slot) + " armed, COMMIT_STATUS " + hex(status));
   env.check(host.enable(true) == 0, "CTRL.ENABLE set");

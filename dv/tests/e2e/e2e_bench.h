@@ -93,7 +93,7 @@ class Bench {
   unsigned published_frames = 0;
 
   // reset, layout, one slot, interrupts and enable; false when the slot is not armed
-  bool bring_up(unsigned slot, const SlotSetup &setup, uint32_t ring_size = 256);
+  bool bring_up(unsigned slot, const SlotSetup &setup, uint32_t ring_size = 256, uint64_t commit_limit = 40000);
   // queue a frame after gap idle core cycles; the number it will get is returned
   uint16_t add_frame(unsigned slot, const SlotSetup &setup, const Scene &scene, const std::string &label,
                      uint64_t gap = 0);

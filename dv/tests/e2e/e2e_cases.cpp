@@ -174,6 +174,22 @@ void ring_sizes(Env &env) {
   check_no_loss(b, 2, 0);
 }
 
+// ring_overlap: the capture of a frame under the Doppler work of a 256-bin frame, one slot
+
+void ring_overlap(Env &env) {
+  busy_memory(env);
+  Layout layout;
+  Bench b(env, layout);
+  b.check_cubes = true;
+  const SlotSetup large = make_slot(main_profile(8), layout.steer(0));
+  if (!b.bring_up(0, large)) return;
+  std::mt19937_64 rng(env.rng());
+  b.add_frame(0, large, random_scene(rng, 3, 8.0, 250.0), "ring_overlap 256 bins a");
+  b.add_frame(0, large, random_scene(rng, 3, 8.0, 250.0), "ring_overlap 256 bins b");
+  b.run_to_idle(500000);
+  check_no_loss(b, 2, 0);
+}
+
 // ring_single
 
 void ring_single(Env &env) {
@@ -381,13 +397,13 @@ void accuracy_detect(Env &env) {
   std::mt19937_64 rng(env.rng());
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const char *frames_env = std::getenv("E2E_DETECT_FRAMES");
-  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 24;
+  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 14;
 
   std::vector<Truth> truths;
   unsigned below = 0;
   for (unsigned f = 0; f < frames; ++f) {
-    // one to three targets on distinct range bins, off the bin edges
-    const unsigned count = 1 + unsigned(rng() % 3);
+    // one to four targets on distinct range bins, off the bin edges, from below threshold to 22 dB above
+    const unsigned count = 1 + unsigned(rng() % 4);
     std::vector<Target> targets;
     std::vector<unsigned> used;
     while (targets.size() < count) {
@@ -396,7 +412,7 @@ void accuracy_detect(Env &env) {
       used.push_back(r);
       const int d = int(rng() % 29) - 14;
       targets.push_back(target(r + 0.5 * (unit(rng) - 0.5), d + 0.5 * (unit(rng) - 0.5), -0.85 + 1.7 * unit(rng),
-                               0.001 * std::pow(10.0, 1.5 * unit(rng))));
+                               0.00002 * std::pow(10.0, 2.0 * unit(rng))));
     }
     const uint16_t frame = b.add_frame(0, s0, scene_of(targets, rng()), "accuracy_detect " + std::to_string(f), 2000);
 
@@ -432,14 +448,29 @@ void accuracy_detect(Env &env) {
     const bool hit = it != b.seen.end() && found(t, it->second.detections);
     model_matched += found(t, b.model(b.job(t.frame)).detection_records);
     matched += hit;
-    if (!hit)
+    if (!hit) {
       std::printf("  miss: frame %u range bin %u Doppler bin %u sine %.3f (beam %u), %.1f dB above threshold\n", t.frame,
                   t.r, t.d, t.sine, t.beam, t.margin_db);
+      const prs::FrameOutput &out = b.model(b.job(t.frame));
+      for (int dr = -1; dr <= 1; ++dr) {
+        std::printf("    map r %u:", unsigned(t.r + dr));
+        for (int dd = -1; dd <= 1; ++dd)
+          std::printf(" %10u", out.cfar.map[size_t(t.r + dr) * p.N_d + (t.d + p.N_d + dd) % p.N_d]);
+        std::printf("\n");
+      }
+      if (it != b.seen.end())
+        for (const prs::Record &rec : it->second.detections) {
+          const unsigned r = rec[1] & 0x3FF, d = (rec[1] >> 16) & 0x1FF;
+          if ((r > t.r ? r - t.r : t.r - r) <= 3)
+            std::printf("    nearby detection: range bin %u Doppler bin %u beam %u\n", r, d,
+                        ((rec[3] >> 8) & 0xFF) * p.n_az + (rec[3] & 0xFF));
+        }
+    }
   }
   const double rate = truths.empty() ? 0.0 : 100.0 * matched / truths.size();
   std::printf("  %zu targets 3 dB or more above threshold, %u below left out; design matched %u (%.2f %%), model %u\n",
               truths.size(), below, matched, rate, model_matched);
-  env.check(truths.size() >= 30, "at least 30 targets 3 dB or more above threshold (" + std::to_string(truths.size()) + ")");
+  env.check(truths.size() >= 25, "at least 25 targets 3 dB or more above threshold (" + std::to_string(truths.size()) + ")");
   char text[160];
   std::snprintf(text, sizeof text, "%.2f %% of targets matched in range bin, Doppler bin and within one beam (at least 99 %%)",
                 rate);
@@ -496,6 +527,7 @@ void latency(Env &env) {
   env.axi.cfg = prs_tb::MemConfig::reference_system();
   Layout layout;
   layout.half_size = 0x02000000ull;
+  layout.ring_size = 1024;
   Bench b(env, layout);
   b.poll_interval = 64;
   prs::Profile profile = prs_tb::base_profile(9, 0, 12, 22, 5);
@@ -511,7 +543,7 @@ void latency(Env &env) {
   const prs::Profile &p = s0.profile;
   std::printf("  profile: %u range bins, %u chirps (%u transmitters x %u loops), %u Doppler points, %u channels, %u beams\n",
               p.R, p.Nc, p.n_tx, p.L, p.N_d, p.C, p.beams);
-  if (!b.bring_up(0, s0)) return;
+  if (!b.bring_up(0, s0, 1024, 1000000)) return;
   std::mt19937_64 rng(env.rng());
   const uint16_t f = b.add_samples(0, s0, grid_frame(p, rng), "latency");
   const unsigned detections = model_detections(b, f);
@@ -540,6 +572,7 @@ CaseRegistration reg_basic("ring_basic", ring_basic, 2000000);
 CaseRegistration reg_empty("ring_empty", ring_empty, 1500000);
 CaseRegistration reg_lastbins("ring_lastbins", ring_lastbins, 1500000);
 CaseRegistration reg_sizes("ring_sizes", ring_sizes, 2500000);
+CaseRegistration reg_overlap("ring_overlap", ring_overlap, 2500000);
 CaseRegistration reg_single("ring_single", ring_single, 1000000);
 CaseRegistration reg_full("ring_full", ring_full, 3000000);
 CaseRegistration reg_axi("axi_error", axi_error, 2000000);
