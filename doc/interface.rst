@@ -291,9 +291,10 @@ minor. Arming and taking effect also raise ``IRQ_STATUS.PROFILE``.
 
 ``COMMIT_STATUS`` describes the last accepted or rejected commit: busy while
 CHECKING or LOADING, armed, active with the number of the first frame that
-used it, or rejected. When a rejected request follows an armed commit, the
-status keeps the rejection, and the armed slot taking effect shows in
-``SLOT_STATE``, ``STATUS`` and ``IRQ_STATUS.PROFILE``. A commit request in the same cycle as a frame start is
+used it, or rejected. It always shows the latest of these events, so an
+armed slot taking effect replaces the rejection of a later request; the
+result of a request can be read in the cycle after its ``COMMIT`` write,
+unless it is busy. A commit request in the same cycle as a frame start is
 ordered after it: the frame takes the slot that was armed or running before
 the request.
 

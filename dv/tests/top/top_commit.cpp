@@ -303,7 +303,8 @@ void commit_case(Bench &b) {
     env.apb.write(PRS_COMMIT, second);
     const uint64_t written = env.core_cycle;
     const uint32_t first_status = b.reg(PRS_COMMIT_STATUS);
-    const uint32_t cs = b.host.wait_commit();
+    // a rejection shows at once; the armed slot taking effect may replace it a few cycles later
+    const uint32_t cs = (first_status & PRS_CS_RESULT_MASK) == PRS_CS_BUSY ? b.host.wait_commit() : first_status;
     const bool armed = (cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED && ((cs & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == second;
     const bool pending = (cs & PRS_CS_RESULT_MASK) == PRS_CS_REJECTED &&
                          ((cs & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT) == PRS_RSN_COMMIT_PENDING;

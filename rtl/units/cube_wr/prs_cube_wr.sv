@@ -90,6 +90,29 @@ module prs_cube_wr
   assign abort_open = seq_cube_abort.valid && open_q
       && seq_cube_abort.frame == frames_q[open_idx].tag.frame;
 
+  // an abort can name a frame whose start marker is still in the range fft;
+  // keep the latest one and drop that frame's data as soon as it arrives
+  logic               late_valid_q;
+  logic [FRAME_W-1:0] late_frame_q;
+  prs_reason_e        late_reason_q;
+  logic               late_hit;
+
+  assign late_hit = is_sof && late_valid_q && late_frame_q == rfft_cube_data.tag.frame;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      late_valid_q  <= 1'b0;
+      late_frame_q  <= '0;
+      late_reason_q <= RSN_NONE;
+    end else if (seq_cube_abort.valid) begin
+      late_valid_q  <= 1'b1;
+      late_frame_q  <= seq_cube_abort.frame;
+      late_reason_q <= seq_cube_abort.reason;
+    end else if (late_hit || (is_sof && frame_after(rfft_cube_data.tag.frame, late_frame_q))) begin
+      late_valid_q <= 1'b0;
+    end
+  end
+
   // beat and burst pushes
   logic                  beat_push;
   logic [AXI_DATA_W-1:0] beat_data;
@@ -144,7 +167,7 @@ module prs_cube_wr
       exp_strb_q     <= '0;
     end else if (is_sof) begin
       open_q         <= !frame_table_full;
-      discard_q      <= 1'b0;
+      discard_q      <= late_hit;
       chirp_addr_q   <= sof_base;
       tile_addr_q    <= sof_base;
       stride_q       <= AXI_ADDR_W'(sof_prof.chirps) << 8;
@@ -556,8 +579,8 @@ module prs_cube_wr
         frames_q[frame_tail_q[FRAME_IDX_W-1:0]] <= '{
             tag: rfft_cube_data.tag,
             half: rfft_cube_data.half,
-            status: FST_GOOD,
-            reason: RSN_NONE,
+            status: late_hit ? FST_ABORTED : FST_GOOD,
+            reason: late_hit ? late_reason_q : RSN_NONE,
             max_exp: '0,
             closed: 1'b0,
             pending: '0

@@ -482,7 +482,7 @@ module prs_seq_commit
     end
   end
 
-  // commit status: the latest commit's event wins, and a request is ordered after a frame start
+  // commit status: the latest event wins, and a request is ordered after a frame start
   always_comb begin
     stat_update = 1'b1;
     stat_d      = stat_q;
@@ -518,8 +518,7 @@ module prs_seq_commit
           frame_valid: 1'b0,
           frame: cmt_q.at_frame ? cmt_q.frame : FRAME_W'(0)
       };
-    end else if (start_take && stat_q.result == CMT_ARMED && stat_q.slot == cmt_q.slot) begin
-      // a later rejected request keeps the status it was given
+    end else if (start_take) begin
       stat_d = '{
           result: CMT_ACTIVE,
           reason: RSN_NONE,
