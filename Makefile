@@ -1,3 +1,4 @@
+SHELL := /bin/bash
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
@@ -10,13 +11,21 @@ MODEL_DIR := dv/models
 
 TEST_TARGETS :=
 LINT_FILELISTS :=
-MUTANT_TARGETS :=
 
 .PHONY: all ci lint lint-verilator lint-slang test elab mutants clean
 
 all: lint test elab
 
-ci: lint elab test mutants
+# lint first; elaboration and the mutants run beside the tests; the test summary closes the log
+ci:
+	$(MAKE) --no-print-directory lint
+	mkdir -p $(BUILD)
+	( $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
+	( $(MAKE) --no-print-directory mutants > $(BUILD)/ci_mutants.log 2>&1; echo $$? > $(BUILD)/ci_mutants.rc ) & \
+	$(MAKE) --no-print-directory test | tee $(BUILD)/ci_test.log; test_rc=$${PIPESTATUS[0]}; wait; \
+	echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; echo "---- mutants"; cat $(BUILD)/ci_mutants.log; \
+	echo "---- result"; tail -1 $(BUILD)/ci_test.log; \
+	[ $$test_rc -eq 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
 
 # one verilated model of the top level, shared by every top-level test binary
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -69,7 +78,9 @@ elab:
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(TEST_TARGETS)
 
-mutants: $(MUTANT_TARGETS)
+# deliberate test bugs, each applied to a copy of the repository
+mutants:
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD) --parallel 3 --jobs 2
 
 clean:
 	rm -rf $(BUILD)

@@ -178,7 +178,7 @@ def run(args):
             sys.stdout.flush()
     killed = counts.get("KILLED", 0)
     print("mutants: %s" % ", ".join("%d %s" % (v, k.lower()) for k, v in sorted(counts.items())))
-    print("%d passed, %d failed" % (killed, len(rows) - killed))
+    print("mutants: %d of %d killed" % (killed, len(rows)))
     return 0 if killed == len(rows) else 1
 
 

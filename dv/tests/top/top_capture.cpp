@@ -145,6 +145,43 @@ void pipeline_case(Bench &b) {
   b.wait_frames(600000);
 }
 
+// ecc reporting: a single-bit error injected into the ring record buffer is corrected, counted and
+// logged, and the frame stays exact; a double-bit error is counted as uncorrectable and raises err_major
+void ecc_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  prs::Profile p = small_profile(7);
+  p.alpha = 6 * 256;
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+
+  env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_RAM_POST_BUF);
+  Scene s = simple_scene(71, 3);
+  s.noise_rms = 30.0;
+  b.push_good(0, setup, s, "frame with a corrected error in the record buffer");
+  b.wait_frames(600000);
+  env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "ECC_INJECT arm cleared once the write happened");
+  b.check_reg(PRS_ECC_CORR_COUNT, 1, "ECC_CORR_COUNT after one single-bit injection");
+  b.check_reg(PRS_ECC_UNCORR_COUNT, 0, "ECC_UNCORR_COUNT after one single-bit injection");
+  const uint32_t last = b.reg(PRS_ECC_LAST);
+  env.check((last & PRS_ECC_RAM_MASK) == PRS_RAM_POST_BUF && !(last & PRS_ECC_DOUBLE),
+            "ECC_LAST names the record buffer, corrected (" + hex(last) + ")");
+  env.check(!env.top->err_major, "no major error for a corrected bit");
+
+  env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_RAM_POST_BUF);
+  Scene t = simple_scene(72, 3);
+  t.noise_rms = 30.0;
+  // the specification aborts a frame whose data has an uncorrectable error
+  FrameSamples frame = make_frame(setup.profile, t);
+  push_frame(env.src, frame);
+  b.expect_closed(b.next_frame++, 0, prs::kAborted, PRS_RSN_ECC_DATA,
+                  "frame with an uncorrectable error in the record buffer");
+  b.wait_frames(600000);
+  b.check_reg(PRS_ECC_UNCORR_COUNT, 1, "ECC_UNCORR_COUNT after one double-bit injection");
+  env.check((b.reg(PRS_ECC_LAST) & PRS_ECC_DOUBLE) != 0, "ECC_LAST marks the event uncorrectable");
+  env.check(env.top->err_major, "err_major raised by the uncorrectable error");
+}
+
 // full input rate with the reference memory while the previous frame is processed
 void fullrate_case(Bench &b) {
   Env &env = b.env;
@@ -224,6 +261,7 @@ CaseRegistration rblank("capture_blank", capture_blank, Layout(), 2000000);
 CaseRegistration rsizes("sizes", sizes_case, Layout(), 5000000);
 CaseRegistration rdrain("drain", drain_case, Layout(), 1500000);
 CaseRegistration rpipe("pipeline", pipeline_case, Layout(), 2000000);
+CaseRegistration recc("ecc", ecc_case, Layout(), 2000000);
 CaseRegistration rfull("fullrate", fullrate_case, large_layout(), 12000000);
 
 }  // namespace

@@ -37,6 +37,9 @@ int main(int argc, char **argv) {
   std::printf("case %s, seed %llu\n", info->name, (unsigned long long)seed);
   Env env(seed);
   env.watchdog_cycles = info->watchdog;
+  // every case runs with memory backpressure and reordering unless it sets its own memory
+  env.axi.cfg.ready_stall = case_option("ready_stall_pct", 10) / 100.0;
+  env.axi.cfg.valid_stall = case_option("valid_stall_pct", 10) / 100.0;
   Bench bench(env, info->layout);
   bench.full = full;
   info->run(bench);

@@ -1,7 +1,7 @@
 module prs_axi
   import prs_pkg::*;
 #(
-    parameter  int WBUF_DEPTH = 32,
+    parameter  int WBUF_DEPTH = 128,
     localparam int USER_W     = SLOT_W + FRAME_W
 ) (
     input  logic                                 core_clk,

@@ -1,7 +1,7 @@
 module prs_axi_wr
   import prs_pkg::*;
 #(
-    parameter  int WBUF_DEPTH = 32,
+    parameter  int WBUF_DEPTH = 128,
     localparam int ENTRY_W    = $clog2(INFLIGHT_ENTRIES),
     localparam int PORT_W     = $clog2(WR_PORTS),
     localparam int HELD_W     = AXI_ID_W + 1,
