@@ -18,5 +18,14 @@ bind prs_angle prs_angle_chk u_prs_angle_chk (
     .out_count   (out_count_q),
     .batch_count (count_q),
     .engine_idle (engine_idle),
-    .engine_done (engine_done)
+    .engine_done (engine_done),
+    .in_idle     (in_state_q == IN_IDLE),
+    .in_setup    (in_state_q == IN_SETUP)
+);
+
+bind prs_angle_lane prs_angle_lane_chk u_prs_angle_lane_chk (
+    .clk        (core_clk),
+    .rst_n      (core_rst_n),
+    .beat_valid (engine_lane_valid),
+    .stage_valid(valid_l1)
 );

@@ -20,8 +20,15 @@ module prs_angle_chk
     input logic        [1:0] out_count,
     input logic        [5:0] batch_count,
     input logic              engine_idle,
-    input logic              engine_done
+    input logic              engine_done,
+    input logic              in_idle,
+    input logic              in_setup
 );
+
+  // a frame setup starts only on an accepted start marker
+  setup_on_start_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(in_idle) && in_setup |-> $past(in_valid && in_ready && in_data.kind == KIND_SOF));
 
   // tag held between start and end markers at the input and at the output
   logic     in_open_q;

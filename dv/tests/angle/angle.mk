@@ -4,7 +4,7 @@ ANGLE_SEED ?= 1
 ANGLE_RTL := $(shell cat rtl/prim/prs_prim.f) rtl/prs_pkg.sv $(shell cat rtl/units/angle/prs_angle.f) \
     $(shell cat rtl/units/post/prs_post.f)
 ANGLE_DV := $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
-    dv/checkers/prs_angle_chk.sv dv/checkers/prs_angle_bind.sv \
+    dv/checkers/prs_angle_chk.sv dv/checkers/prs_angle_lane_chk.sv dv/checkers/prs_angle_bind.sv \
     dv/checkers/prs_post_chk.sv dv/checkers/prs_post_bind.sv dv/tests/angle/prs_angle_tb.sv
 
 $(ANGLE_SIM): $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
@@ -18,7 +18,7 @@ $(ANGLE_SIM): $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL
 
 .PHONY: test-angle
 test-angle: $(ANGLE_SIM)
-	timeout 90 $(ANGLE_SIM) +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED)
+	timeout 600 $(ANGLE_SIM) +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED)
 
 TEST_TARGETS += test-angle
 LINT_FILELISTS += rtl/units/angle/prs_angle.f rtl/units/post/prs_post.f

@@ -20,7 +20,7 @@ namespace {
 constexpr int kKindData = 0;
 constexpr int kKindSof = 1;
 constexpr int kKindEof = 2;
-constexpr uint64_t kWatchdogCycles = 2000000;
+constexpr uint64_t kWatchdogCycles = 400000;
 constexpr unsigned kRingSize = 64;
 constexpr uint64_t kRingBase = 0x200000F00ull;   // eight records before a 4 KB boundary
 constexpr uint64_t kCubeBase[2] = {0x100000000ull, 0x140000000ull};

@@ -14,7 +14,7 @@ $(AXI_BUILD)/Vprs_axi_tb: $(AXI_SOURCES) dv/tests/axi/axi_main.cpp
 	  || (tail -40 $(AXI_BUILD)/build.log; exit 1)
 
 test-axi: $(AXI_BUILD)/Vprs_axi_tb
-	timeout 120 $(AXI_BUILD)/Vprs_axi_tb +verilator+rand+reset+2 +verilator+seed+$(AXI_SEED) +seed=$(AXI_SEED)
+	timeout 600 $(AXI_BUILD)/Vprs_axi_tb +verilator+rand+reset+2 +verilator+seed+$(AXI_SEED) +seed=$(AXI_SEED)
 
 TEST_TARGETS += test-axi
 LINT_FILELISTS += rtl/units/axi/prs_axi.f

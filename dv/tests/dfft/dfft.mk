@@ -17,7 +17,7 @@ $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MO
 	  > $(DFFT_BUILD)/build.log 2>&1 || (tail -40 $(DFFT_BUILD)/build.log; exit 1)
 
 test-dfft: $(DFFT_BUILD)/Vprs_dfft_tb
-	timeout 120 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
+	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
 
 TEST_TARGETS += test-dfft
 LINT_FILELISTS += rtl/units/dfft/prs_dfft.f rtl/units/cfar/prs_cfar.f

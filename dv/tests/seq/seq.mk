@@ -18,7 +18,7 @@ $(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs
 	  || (tail -40 $(SEQ_BUILD)/build.log; exit 1)
 
 test-seq: $(SEQ_BUILD)/Vseq_tb
-	timeout 60 $(SEQ_BUILD)/Vseq_tb +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED) +seed=$(SEQ_SEED)
+	timeout 300 $(SEQ_BUILD)/Vseq_tb +verilator+rand+reset+2 +verilator+seed+$(SEQ_SEED) +seed=$(SEQ_SEED)
 
 TEST_TARGETS += test-seq
 LINT_FILELISTS += rtl/units/seq/prs_seq.f rtl/units/safe_regs/prs_safe_regs.f

@@ -146,7 +146,8 @@ void pipeline_case(Bench &b) {
 }
 
 // ecc reporting: a single-bit error injected into the ring record buffer is corrected, counted and
-// logged, and the frame stays exact; a double-bit error is counted as uncorrectable and raises err_major
+// logged, and the frame stays exact; a double-bit error is counted as uncorrectable, raises err_major
+// and aborts its frame
 void ecc_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
@@ -167,6 +168,15 @@ void ecc_case(Bench &b) {
   env.check((last & PRS_ECC_RAM_MASK) == PRS_RAM_POST_BUF && !(last & PRS_ECC_DOUBLE),
             "ECC_LAST names the record buffer, corrected (" + hex(last) + ")");
   env.check(!env.top->err_major, "no major error for a corrected bit");
+}
+
+void ecc_double_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  prs::Profile p = small_profile(7);
+  p.alpha = 6 * 256;
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
 
   env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_RAM_POST_BUF);
   Scene t = simple_scene(72, 3);
@@ -262,6 +272,7 @@ CaseRegistration rsizes("sizes", sizes_case, Layout(), 5000000);
 CaseRegistration rdrain("drain", drain_case, Layout(), 1500000);
 CaseRegistration rpipe("pipeline", pipeline_case, Layout(), 2000000);
 CaseRegistration recc("ecc", ecc_case, Layout(), 2000000);
+CaseRegistration reccd("ecc_double", ecc_double_case, Layout(), 2000000);
 CaseRegistration rfull("fullrate", fullrate_case, large_layout(), 12000000);
 
 }  // namespace
