@@ -25,9 +25,11 @@ std::string hex(uint64_t value) {
 
 // steering matrix
 
+// beams sit one null-to-null half width of the virtual array apart, so a target between two beams is never in a null
 double beam_sine(const prs::Profile &p, unsigned beam) {
   const unsigned beams = p.n_az * p.n_el;
-  return -1.0 + (2.0 * beam + 1.0) / beams;
+  const unsigned channels = p.mimo ? 16 : 16 * p.n_tx;
+  return (beam - 0.5 * (beams - 1)) * 2.0 / channels;
 }
 
 unsigned nearest_beam(const prs::Profile &p, double sine) {

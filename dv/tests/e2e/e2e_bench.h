@@ -23,7 +23,7 @@ using prs_tb::Scene;
 using prs_tb::SlotSetup;
 using prs_tb::Target;
 
-// beam b of the steering matrix looks at sine -1 + (2 b + 1) / beams
+// beam b of the steering matrix looks at sine (b - (beams - 1) / 2) x 2 / C
 double beam_sine(const prs::Profile &profile, unsigned beam);
 unsigned nearest_beam(const prs::Profile &profile, double sine);
 std::vector<uint32_t> sine_grid_matrix(const prs::Profile &profile);

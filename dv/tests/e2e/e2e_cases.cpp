@@ -4,6 +4,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <fstream>
+#include <map>
 #include <random>
 #include <string>
 
@@ -400,9 +401,10 @@ void accuracy_detect(Env &env) {
   const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 14;
 
   std::vector<Truth> truths;
+  std::map<uint16_t, std::vector<Target>> frame_targets;
   unsigned below = 0;
   for (unsigned f = 0; f < frames; ++f) {
-    // one to four targets on distinct range bins, off the bin edges, from below threshold to 22 dB above
+    // one to four targets on distinct range bins, off the bin edges, inside the beam grid, from below threshold to 22 dB above
     const unsigned count = 1 + unsigned(rng() % 4);
     std::vector<Target> targets;
     std::vector<unsigned> used;
@@ -411,10 +413,12 @@ void accuracy_detect(Env &env) {
       if (std::any_of(used.begin(), used.end(), [&](unsigned u) { return (u > r ? u - r : r - u) < 10; })) continue;
       used.push_back(r);
       const int d = int(rng() % 29) - 14;
-      targets.push_back(target(r + 0.5 * (unit(rng) - 0.5), d + 0.5 * (unit(rng) - 0.5), -0.85 + 1.7 * unit(rng),
-                               0.00002 * std::pow(10.0, 2.0 * unit(rng))));
+      const double edge = std::fabs(beam_sine(p, 0));
+      targets.push_back(target(r + 0.5 * (unit(rng) - 0.5), d + 0.5 * (unit(rng) - 0.5), edge * (2.0 * unit(rng) - 1.0),
+                               0.00001 * std::pow(10.0, 2.3 * unit(rng))));
     }
     const uint16_t frame = b.add_frame(0, s0, scene_of(targets, rng()), "accuracy_detect " + std::to_string(f), 2000);
+    frame_targets[frame] = targets;
 
     // targets 3 dB or more above the model's threshold
     const prs::FrameOutput &out = b.model(b.job(frame));
@@ -458,6 +462,23 @@ void accuracy_detect(Env &env) {
           std::printf(" %10u", out.cfar.map[size_t(t.r + dr) * p.N_d + (t.d + p.N_d + dd) % p.N_d]);
         std::printf("\n");
       }
+      std::printf("    beam powers of the model's cell:");
+      const prs::RdCube &rd = out.rd;
+      for (unsigned beam = 0; beam < p.beams; ++beam) {
+        double yi = 0.0, yq = 0.0;
+        for (unsigned v = 0; v < p.C; ++v) {
+          const prs::Sample x = prs::calibrate(rd.at(t.r, t.d, v), p.calibration[v]);
+          const prs::Sample a = prs::pack_sample(s0.steer[size_t(beam) * p.C + v]);
+          yi += double(a.i) * x.i - double(a.q) * x.q;
+          yq += double(a.i) * x.q + double(a.q) * x.i;
+        }
+        std::printf(" %.3g", (yi * yi + yq * yq) / std::pow(2.0, 2.0 * (15 + p.beam_shift)));
+      }
+      std::printf("\n    targets of the frame:");
+      for (const Target &other : frame_targets[t.frame])
+        std::printf(" (range %.2f, Doppler %.2f, sine %.3f, amplitude %.5f)", other.range_bin, other.doppler_bin,
+                    other.sine_angle, other.amplitude);
+      std::printf("\n");
       if (it != b.seen.end())
         for (const prs::Record &rec : it->second.detections) {
           const unsigned r = rec[1] & 0x3FF, d = (rec[1] >> 16) & 0x1FF;
