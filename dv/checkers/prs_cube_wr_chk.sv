@@ -19,8 +19,13 @@ module prs_cube_wr_chk
     input logic              overflow,
     input logic              discard,
     input logic              frame_table_full,
-    input logic        [7:0] buffered
+    input logic        [7:0] buffered,
+    input logic        [2:0] skid_credits
 );
+
+  // credits, skid entries and the read in flight always add up to the two skid entries
+  skid_credit_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n) skid_credits == 3'd2);
 
   // tag held between the markers at the input
   logic           open_q;

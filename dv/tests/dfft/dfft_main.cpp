@@ -715,7 +715,7 @@ int main(int argc, char **argv) {
                     cfar1(400, 4, 1024)}},
                   random_memory);
   // near full-scale cells over 192 channels carry the power sums into the upper accumulator part
-  bench.run_group({{"nd32_tx12_l22_full_scale", 1, 18, 1, 7, 12, 22, 5, 2, 0, -1, 32000, cfar0(0, 0, 2, 2, 2, 2),
+  bench.run_group({{"nd32_tx12_l22_full_scale", 1, 18, 1, 7, 12, 22, 5, 0, 0, -1, 32000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(280, 8, 1024)}},
                   random_memory);
   bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
