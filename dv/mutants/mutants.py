@@ -19,6 +19,7 @@ import subprocess
 import sys
 
 TABLE = "dv/mutants/table.csv"
+WAIVERS = "dv/mutants/waivers.csv"
 FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
 
 UNIT_TESTS = {
@@ -168,18 +169,32 @@ def run_one(row, args):
     return row, result[0], result[1]
 
 
+def read_waivers():
+    if not os.path.exists(WAIVERS):
+        return {}
+    with open(WAIVERS) as fh:
+        return {r[0]: r[1] for r in csv.reader(l for l in fh if not l.startswith("#"))}
+
+
 def run(args):
     rows = [r for r in read_table() if not args.ids or r["id"] in args.ids]
+    waivers = read_waivers()
+    if len(waivers) > 2:
+        print("mutants: more than two waivers")
+        return 1
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         for row, verdict, note in pool.map(lambda r: run_one(r, args), rows):
+            if verdict == "SURVIVED" and row["id"] in waivers:
+                verdict, note = "WAIVED", waivers[row["id"]]
             counts[verdict] = counts.get(verdict, 0) + 1
             print("%s %-11s %-22s %s:%s %s" % (row["id"], verdict, row["test"], row["file"], row["line"], note))
             sys.stdout.flush()
     killed = counts.get("KILLED", 0)
+    waived = counts.get("WAIVED", 0)
     print("mutants: %s" % ", ".join("%d %s" % (v, k.lower()) for k, v in sorted(counts.items())))
-    print("mutants: %d of %d killed" % (killed, len(rows)))
-    return 0 if killed == len(rows) else 1
+    print("mutants: %d of %d killed, %d waived" % (killed, len(rows), waived))
+    return 0 if killed + waived == len(rows) else 1
 
 
 def main():
