@@ -470,8 +470,9 @@ Slot image
 Derived values: *N*\ :sub:`c` = ``n_tx`` x *L* chirps per frame, *C* = 16 x
 ``n_tx`` virtual channels, *beams* = ``n_az`` x ``n_el``. Further range
 checks: *R* x *N*\ :sub:`c` <= 262,144; *C* x *N*\ :sub:`d` <= 8,192; the
-Doppler arm must not reach round the line, 2 (*g*\ :sub:`d` + *t*\ :sub:`d`)
-+ 1 <= *N*\ :sub:`d`.
+Doppler arm must not reach round the line it runs on, 2 (*g*\ :sub:`d` +
+*t*\ :sub:`d`) + 1 <= *N*\ :sub:`d` in TDM and <= *N*\ :sub:`d` / *K* in
+DDM.
 
 Footprint check: the half must hold the range cube, the exponent table and
 the range-Doppler cube, *F* = *R* *N*\ :sub:`c` x 64 + ceil4K(*N*\ :sub:`c`) +
