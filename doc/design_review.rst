@@ -115,7 +115,7 @@ First review
        refill gaps between range groups.
      - minor
      - Budget corrected.
-     - ``make latency``, not yet run
+     - ``make latency`` (824,091 cycles, detections spread over range)
    * - 14
      - An in-place corner turn needed up to eight accesses per cycle on
        one-port RAMs.
@@ -162,7 +162,7 @@ Second review
      - serious
      - The default limit during capture is six IDs, and the frame-timing rule
        includes the write-back rate during capture.
-     - ``test-axi`` (limit of six measured); ``make latency`` not yet run
+     - ``test-axi`` (limit of six measured), ``make latency`` with capture idle; a latency run with the next frame captured is not yet covered
    * - 19
      - An early frame start aborted the open frame while its bursts were in
        flight, and the new frame found no free half, so two frames were lost.

@@ -29,8 +29,10 @@ Targets not measured
      - Status
    * - Frame latency of at most 2.5 ms (512 bins, 12-transmitter TDM, 512
        detections, 128 beams)
-     - ``make latency`` exists but has not been run; the case takes longer
-       than the CI budget.
+     - ``make latency`` measured 824,091 cycles with detections spread over
+       range. The worst placement of the budget, with most detections in the
+       last range bins, has not been run. The case runs outside CI because
+       it takes several minutes.
    * - 575 MHz core clock
      - No synthesis or timing run yet. Designers flagged stages that may
        exceed one 32-bit add: the range FFT delay-line read through SECDED
