@@ -166,8 +166,9 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
 }
 
 void AxiMemory::drive(Vprs_top* top, uint64_t cycle) {
-  awready_ = !chance(cfg.ready_stall);
-  wready_ = !chance(cfg.ready_stall);
+  const bool hold = cycle >= cfg.hold_from && cycle < cfg.hold_until;
+  awready_ = !hold && !chance(cfg.ready_stall);
+  wready_ = !hold && !chance(cfg.ready_stall);
   arready_ = !chance(cfg.ready_stall);
 
   // a response stays valid until it is taken

@@ -46,6 +46,8 @@ struct MemConfig {
   double valid_stall = 0.0;    // chance that an R or B beat is held back a cycle
   bool reorder = true;         // responses across IDs in random order
   bool interleave = true;      // R beats of different IDs interleaved
+  uint64_t hold_from = 0;      // AWREADY and WREADY low from this core cycle ...
+  uint64_t hold_until = 0;     // ... up to this one
   // the reference system: 300 ns latency, 20 % stall on every channel
   static MemConfig reference_system() {
     MemConfig c;

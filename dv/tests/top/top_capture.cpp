@@ -192,6 +192,25 @@ void ecc_double_case(Bench &b) {
   env.check(env.top->err_major, "err_major raised by the uncorrectable error");
 }
 
+// capture overrun: the memory takes no write for a while, the elastic buffer fills, the frame is
+// aborted with CAPTURE_OVR and the next frame is exact
+void overrun_case(Bench &b) {
+  Env &env = b.env;
+  const SlotSetup setup = prepare_slot(small_profile(7), b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  FrameSamples first = make_frame(setup.profile, simple_scene(81));
+  push_frame(env.src, first);
+  b.expect_closed(b.next_frame++, 0, prs::kAborted, PRS_RSN_CAPTURE_OVR, "frame whose writes are held");
+  b.push_good(0, setup, simple_scene(82), "frame after the overrun");
+  env.axi.cfg.hold_from = env.core_cycle + 3000;
+  env.axi.cfg.hold_until = env.core_cycle + 9000;
+  b.wait_frames(1500000);
+  const uint32_t last = b.reg(PRS_ERR_LAST_MINOR);
+  env.check((last & PRS_ERR_REASON_MASK) == PRS_RSN_CAPTURE_OVR || b.reg(PRS_ERR_MINOR_COUNT) >= 1,
+            "capture overrun logged as minor (" + hex(last) + ")");
+  b.check_src_ready("overrun");
+}
+
 // full input rate with the reference memory while the previous frame is processed
 void fullrate_case(Bench &b) {
   Env &env = b.env;
@@ -273,6 +292,7 @@ CaseRegistration rdrain("drain", drain_case, Layout(), 1500000);
 CaseRegistration rpipe("pipeline", pipeline_case, Layout(), 2000000);
 CaseRegistration recc("ecc", ecc_case, Layout(), 2000000);
 CaseRegistration reccd("ecc_double", ecc_double_case, Layout(), 2000000);
+CaseRegistration rovr("overrun", overrun_case, Layout(), 3000000);
 CaseRegistration rfull("fullrate", fullrate_case, large_layout(), 12000000);
 
 }  // namespace
