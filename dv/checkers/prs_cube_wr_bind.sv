@@ -19,5 +19,6 @@ bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
     .frame_table_full(frame_table_full),
     .buffered        (8'(buf_wr_q - buf_free_q)),
     .skid_credits    (3'(credit_q) + 3'(skid_count_q) + 3'(read_valid_q)),
-    .bursts          (6'(burst_wr_q - burst_free_q))
+    .bursts          (6'(burst_wr_q - burst_free_q)),
+    .overrun         (overflow)
 );

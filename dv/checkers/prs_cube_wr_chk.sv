@@ -21,12 +21,13 @@ module prs_cube_wr_chk
     input logic              frame_table_full,
     input logic        [7:0] buffered,
     input logic        [2:0] skid_credits,
-    input logic        [5:0] bursts
+    input logic        [5:0] bursts,
+    input logic              overrun
 );
 
   // an overrun drops data only once the beat buffer or the burst queue is full
   overrun_only_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) overflow && !discard |-> buffered >= 8'd127 || bursts >= 6'd31);
+  assert property (@(posedge clk) disable iff (!rst_n) overrun |-> buffered >= 8'd127 || bursts >= 6'd31);
 
   // credits, skid entries and the read in flight always add up to the two skid entries
   skid_credit_conserved :
