@@ -239,9 +239,10 @@ release, is at most
    * - *T*\ :sub:`cfar`
      - (*g*\ :sub:`r` + *t*\ :sub:`r` + 2) x *N*\ :sub:`d` x max(4, *C* / 4)
    * - *T*\ :sub:`beam`
-     - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *C* + 300)
+     - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *V* + 300)
 
-*C* is the number of virtual channels, *N*\ :sub:`d` the Doppler size and
+*C* is the number of cube channels, *V* the number of virtual channels,
+*N*\ :sub:`d` the Doppler size and
 *B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
 running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
 captured at the 300 ns memory latency of the reference system. The host keeps
@@ -305,7 +306,7 @@ The seal is CRC-32 with polynomial 0x04C11DB7, reflected input and output,
 initial value 0xFFFFFFFF and final XOR 0xFFFFFFFF (the CRC of zlib). It runs
 over the 2,048 image words in address order, each word as four bytes, least
 significant byte first. The steering-matrix CRC is the same function over its
-*beams* x *C* words in address order.
+*beams* x *V* words in address order.
 
 Slot image
 ~~~~~~~~~~
@@ -331,7 +332,9 @@ Slot image
      - I/Q correction of receiver *k* in word 1,024 + *k*: *a* in the low
        half, *b* in the high half
    * - 1,040 to 1,055
-     - DDM band table (not used in this release)
+     - DDM band table, the Doppler shift of transmitter *t* in bins in
+       word 1,040 + *t*, bits 8:0, for *t* < ``n_tx`` (words for *t* >=
+       ``n_tx`` and all words in TDM are not checked)
    * - 1,056 to 2,047
      - reserved, write 0, not checked
 
@@ -353,7 +356,7 @@ Slot image
    * -
      - 8
      - ``mimo``, 0 TDM, 1 DDM
-     - 0 (DDM is rejected in this release)
+     - 0 or 1
    * -
      - 15:12
      - ``n_tx``
@@ -392,8 +395,8 @@ Slot image
      - any
    * -
      - 10:8
-     - ``bands_log2`` (DDM)
-     - any (ignored in TDM)
+     - ``bands_log2``, *K* = 2\ :sup:`bands_log2` bands (DDM)
+     - DDM: 1 to 4 with *K* > ``n_tx``; TDM: any, ignored
    * - 5 CFAR0
      - 1:0
      - ``cfar_mode``: 0 CA, 1 GO, 2 SO, 3 OS
@@ -467,12 +470,34 @@ Slot image
      - CRC of the steering matrix
      - any
 
-Derived values: *N*\ :sub:`c` = ``n_tx`` x *L* chirps per frame, *C* = 16 x
-``n_tx`` virtual channels, *beams* = ``n_az`` x ``n_el``. Further range
-checks: *R* x *N*\ :sub:`c` <= 262,144; *C* x *N*\ :sub:`d` <= 8,192; the
-Doppler arm must not reach round the line it runs on, 2 (*g*\ :sub:`d` +
-*t*\ :sub:`d`) + 1 <= *N*\ :sub:`d` in TDM and <= *N*\ :sub:`d` / *K* in
-DDM.
+Derived values:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Value
+     - TDM
+     - DDM
+   * - chirps per frame *N*\ :sub:`c`
+     - ``n_tx`` x *L*
+     - *L*
+   * - cube channels *C* (Doppler FFTs per range bin)
+     - 16 x ``n_tx``
+     - 16
+   * - virtual channels *V* (gathered per detection)
+     - 16 x ``n_tx``
+     - 16 x ``n_tx``
+   * - CFAR line length *N*\ :sub:`l`
+     - *N*\ :sub:`d`
+     - *W* = *N*\ :sub:`d` / *K*
+
+and *beams* = ``n_az`` x ``n_el``. Further range checks: *R* x
+*N*\ :sub:`c` <= 262,144; *C* x *N*\ :sub:`d` <= 8,192; the Doppler arm
+must not reach round the line it runs on, 2 (*g*\ :sub:`d` +
+*t*\ :sub:`d`) + 1 <= *N*\ :sub:`l`. In DDM the band table entries
+*s*\ :sub:`t` of the ``n_tx`` transmitters must each be below
+*N*\ :sub:`d`, be multiples of *W* and be distinct. A failed check rejects
+the commit with ``COMMIT_RANGE``.
 
 Footprint check: the half must hold the range cube, the exponent table and
 the range-Doppler cube, *F* = *R* *N*\ :sub:`c` x 64 + ceil4K(*N*\ :sub:`c`) +
@@ -502,13 +527,15 @@ Within a cube half at base *H* (4 KB aligned):
 
 Samples are 32 bits, I in bits 15:0 and Q in bits 31:16. Chirp *c* of a TDM
 frame is loop *c* div ``n_tx`` of transmitter *t* = *c* mod ``n_tx``, and
-virtual channel *v* = 16 *t* + *rx*. Doppler bin *d* is stored in natural
+cube channel *v* = 16 *t* + *rx*. Chirp *c* of a DDM frame is loop *c*, every
+transmitter sends on it, and cube channel *v* = *rx*. Doppler bin *d* is stored in natural
 order 0 to *N*\ :sub:`d` - 1; its signed value is *d* - *N*\ :sub:`d` for *d*
 >= *N*\ :sub:`d` / 2.
 
 The steering matrix at its slot's base holds row *b* = *el* x ``n_az`` + *az*
-for each beam, with *C* words per row: coefficient (*b*, *v*) at word *b* *C*
-+ *v*, I in bits 15:0 and Q in bits 31:16.
+for each beam, with *V* words per row: coefficient (*b*, *v*) at word *b* *V*
++ *v* for virtual channel *v* = 16 *t* + *rx*, I in bits 15:0 and Q in bits
+31:16.
 
 Detection ring
 ~~~~~~~~~~~~~~
@@ -606,7 +633,8 @@ moves to just past that frame record.
      - range bin *r*
    * -
      - 24:16
-     - Doppler bin *d* (natural index)
+     - Doppler bin *d* (natural index, in DDM the bin found by the band
+       search)
    * - 2
      - 15:0
      - range offset, signed, 1/256 bin
@@ -744,9 +772,9 @@ because every *M* divides 1,024.
 Doppler FFT
 ~~~~~~~~~~~
 
-For range bin *r* and virtual channel *v* = 16 *t* + *rx*, the Doppler input
-is the cube sample of chirp *c* = *l* ``n_tx`` + *t* for loop *l* = 0 to *L*
-- 1. Each sample is aligned to the largest chirp exponent *e*\ :sub:`max` of
+For range bin *r* and cube channel *v*, the Doppler input is the cube
+sample of chirp *c* = *l* ``n_tx`` + *t* for loop *l* = 0 to *L* - 1 in TDM
+(*v* = 16 *t* + *rx*), and of chirp *c* = *l* in DDM (*v* = *rx*). Each sample is aligned to the largest chirp exponent *e*\ :sub:`max` of
 the frame, *y* = rnd(*x*, *e*\ :sub:`max` - *e*\ :sub:`c`), windowed with the
 Doppler window, sat16(rnd(*y* *w*\ [*l*], 15)), and zero-padded from *L* to
 *N*\ :sub:`d`. The FFT above gives *X*, and the range-Doppler cube holds
@@ -799,6 +827,27 @@ reported in order of increasing *r*, then increasing *d*. Each carries *M*,
 *M*\ (*r*, *d* - 1), *M*\ (*r*, *d* + 1), with 0 for a range neighbour
 outside the frame.
 
+DDM band fold and band search
+   In DDM the front end multiplies the signal of transmitter *t* on chirp
+   *l* by exp(*j* 2 pi *s*\ :sub:`t` *l* / *N*\ :sub:`d`), with
+   *s*\ :sub:`t` from the band table, so a target of true Doppler bin *d*
+   appears in every receiver at the bins (*d* + *s*\ :sub:`t`) mod
+   *N*\ :sub:`d`, one in each of ``n_tx`` of the *K* bands of *W* bins.
+   Transmitter *t* occupies band offset *b*\ :sub:`t` = *s*\ :sub:`t` /
+   *W*. The map line of range bin *r* is folded into *W* cells,
+   *F*\ (*r*, *u*) = min(2\ :sup:`32` - 1, sum over *k* = 0 to *K* - 1 of
+   *M*\ (*r*, *u* + *k* *W*)), and everything above (arms, threshold, 3 x 3
+   peak test and neighbour cells) runs on *F* with *N*\ :sub:`l` = *W* in
+   place of *M* and *N*\ :sub:`d`. For a detection at (*r*, *u*) the band
+   search evaluates, for every shift *q* = 0 to *K* - 1, the power left in
+   the bands that no transmitter occupies under that shift,
+   *E*\ (*q*) = sum of *M*\ (*r*, *u* + *k* *W*) over the bands *k* that
+   equal no (*q* + *b*\ :sub:`t`) mod *K*, as an exact sum. The band shift
+   is the *q* with the least *E*\ (*q*), the lowest such *q* on a tie. The
+   detection reports the Doppler bin *d* = *u* + *q* *W* and the band shift
+   *q*. *M* here is the unfolded map cell of the formula above. DDM
+   detections are reported in order of increasing *r*, then increasing *u*.
+
 Only the first ``max_dets`` detections of a frame are kept; later ones are
 dropped, counted and flagged (word 2 bit 18), and the frame status becomes
 truncated. With policy DROP, a detection that finds the 64-entry detection
@@ -809,15 +858,31 @@ is lost.
 Beamforming
 ~~~~~~~~~~~
 
-For each detection the *C* samples *x*\ :sub:`v` of (*r*, *d*) are read from
-the range-Doppler cube and calibrated with the gain *g*\ :sub:`v` (signed
-2.14): *x'* = sat16(rnd(*x* *g*, 14)) as a complex product, I part *x*.I
-*g*.I - *x*.Q *g*.Q and Q part *x*.I *g*.Q + *x*.Q *g*.I, each rounded and
-saturated. TDM phase compensation for ``n_tx`` > 1 is not in this release,
-and a commit with ``n_tx`` > 1 is processed without it.
+For each detection the *V* samples *x*\ :sub:`v` of virtual channel *v* =
+16 *t* + *rx* are read from the range-Doppler cube: in TDM the sample (*r*,
+*d*, *v*), in DDM the sample (*r*, (*d* + *s*\ :sub:`t`) mod *N*\ :sub:`d`,
+*rx*) with *s*\ :sub:`t` from the band table.
 
-Each beam *b* forms *y*\ :sub:`b` = sum over *v* of *a*\ :sub:`b,v`
-*x'*\ :sub:`v` (complex products, exact sum), then
+TDM phase compensation
+   In TDM each sample of transmitter *t* is rotated back by the phase that
+   the detection's signed Doppler bin *d*\ :sub:`s` (*d* - *N*\ :sub:`d`
+   for *d* >= *N*\ :sub:`d` / 2) accrues over *t* chirp slots, 2 pi
+   *d*\ :sub:`s` *t* / (*N*\ :sub:`d` ``n_tx``). The phase index is *i* =
+   rnd(*d*\ :sub:`s` *t* *Q*\ [``n_tx``], ``dop_log2`` + 6) mod 1,024
+   with *Q*\ [*n*] = min(65,535, round(65,536 / *n*)), and the sample
+   becomes *y*.I = sat16(rnd(*x*.I *c* + *x*.Q *s*, 15)), *y*.Q =
+   sat16(rnd(*x*.Q *c* - *x*.I *s*, 15)), with *c* and *s* the twiddle
+   values of *i* as defined under FFT arithmetic, here for every *i* from 0
+   to 1,023. With *i* = 0, for transmitter 0 and in DDM the sample passes
+unchanged (*y* = *x*).
+
+Each *y*\ :sub:`v` is then calibrated with the gain *g*\ :sub:`v` (signed
+2.14): *x'* = sat16(rnd(*y* *g*, 14)) as a complex product, I part *y*.I
+*g*.I - *y*.Q *g*.Q and Q part *y*.I *g*.Q + *y*.Q *g*.I, each rounded and
+saturated.
+
+Each beam *b* forms *y*\ :sub:`b` = sum over the *V* virtual channels of
+*a*\ :sub:`b,v` *x'*\ :sub:`v` (complex products, exact sum), then
 *y'*\ :sub:`b` = sat16(rnd(*y*\ :sub:`b`, 15 + ``beam_shift``)) per component
 and *P*\ :sub:`b` = *y'*.I\ :sup:`2` + *y'*.Q\ :sup:`2`. The peak beam is the
 lowest *b* with the largest *P*\ :sub:`b`. Its azimuth index is *b* mod
