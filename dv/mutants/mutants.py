@@ -135,6 +135,14 @@ def draw(args):
     print("table: %d rows" % len(rows))
 
 
+def locate(lines, number, old):
+    # a line that moved with edits above it is still the drawn line when its text is unique
+    if number < len(lines) and old in lines[number]:
+        return number
+    hits = [i for i, text in enumerate(lines) if old in text]
+    return hits[0] if len(hits) == 1 else None
+
+
 def run_one(row, args):
     copy = os.path.join(args.build, "mutants", row["id"])
     shutil.rmtree(copy, ignore_errors=True)
@@ -142,8 +150,8 @@ def run_one(row, args):
     path = os.path.join(copy, row["file"])
     with open(path) as fh:
         lines = fh.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or row["old"] not in lines[number]:
+    number = locate(lines, int(row["line"]) - 1, row["old"])
+    if number is None:
         return row, "GONE", "line no longer matches"
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(path, "w") as fh:

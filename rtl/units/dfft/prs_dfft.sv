@@ -177,6 +177,11 @@ module prs_dfft
     end
   end
 
+  // ddm frames carry every transmitter on each chirp, so the cube has one transmitter slot
+  logic [3:0] cube_tx;
+
+  assign cube_tx = (prof_q.mimo == MIMO_DDM) ? 4'd1 : prof_q.n_tx;
+
   // region bases in the half
   logic [AXI_ADDR_W-1:0] exp_bytes;
   logic [AXI_ADDR_W-1:0] exp_region;
@@ -233,7 +238,7 @@ module prs_dfft
       .job_tag       (job_q.tag),
       .job_base      (base_q),
       .range_log2    (prof_q.range_log2),
-      .n_tx          (prof_q.n_tx),
+      .n_tx          (cube_tx),
       .chirps        (prof_q.chirps),
       .dop_log2      (prof_q.dop_log2),
       .max_exp       (job_q.max_exp),
@@ -312,7 +317,7 @@ module prs_dfft
       .job_start   (job_start),
       .job_stop    (stop_q),
       .range_log2  (prof_q.range_log2),
-      .n_tx        (prof_q.n_tx),
+      .n_tx        (cube_tx),
       .loops       (prof_q.loops),
       .dop_log2    (prof_q.dop_log2),
       .done        (feed_done),
@@ -334,7 +339,7 @@ module prs_dfft
       .job_start  (job_start),
       .job_stop   (stop_q),
       .range_log2 (prof_q.range_log2),
-      .n_tx       (prof_q.n_tx),
+      .n_tx       (cube_tx),
       .dop_log2   (prof_q.dop_log2),
       .feed_done  (feed_done),
       .done       (sched_done),
@@ -396,7 +401,7 @@ module prs_dfft
       .job_stats   (job_q.stats),
       .job_rd_base (rd_base_q),
       .range_log2  (prof_q.range_log2),
-      .n_tx        (prof_q.n_tx),
+      .n_tx        (cube_tx),
       .dop_log2    (prof_q.dop_log2),
       .done        (writer_done),
       .idle        (writer_idle),
