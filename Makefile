@@ -60,6 +60,7 @@ vtop:
 	flock $(BUILD)/vtop.lock $(MAKE) --no-print-directory $(VTOP_STAMP)
 
 include $(sort $(wildcard dv/tests/*/*.mk))
+include $(sort $(wildcard syn/*.mk))
 
 lint: lint-verilator lint-slang
 
