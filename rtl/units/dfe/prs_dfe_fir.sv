@@ -39,10 +39,13 @@ module prs_dfe_fir
     return (TERMS + (1 << level) - 1) >> level;
   endfunction
 
-  logic        [LEVELS+2:0] valid_q;
-  prs_cplx_t   [  LINE-1:0] line_q;
-  logic signed [ ACC_W-1:0] sum_i_q [LEVELS+1][TERMS];
-  logic signed [ ACC_W-1:0] sum_q_q [LEVELS+1][TERMS];
+  typedef logic signed [ACC_W-1:0] acc_t;
+
+  // packed, so the adder tree maps to flops and is never taken for a memory
+  logic      [LEVELS+2:0]              valid_q;
+  prs_cplx_t [  LINE-1:0]              line_q;
+  acc_t      [  LEVELS:0][TERMS-1:0]   sum_i_q;
+  acc_t      [  LEVELS:0][TERMS-1:0]   sum_q_q;
   prs_cplx_t   [LEVELS+1:0] raw_q;
   logic signed [ ACC_W-1:0] round_i;
   logic signed [ ACC_W-1:0] round_q;
@@ -107,8 +110,8 @@ module prs_dfe_fir
     return value[SAMPLE_W-1:0];
   endfunction
 
-  assign round_i = (sum_i_q[LEVELS][0] + ACC_W'(1 << 14)) >>> 15;
-  assign round_q = (sum_q_q[LEVELS][0] + ACC_W'(1 << 14)) >>> 15;
+  assign round_i = ($signed(sum_i_q[LEVELS][0]) + ACC_W'(1 << 14)) >>> 15;
+  assign round_q = ($signed(sum_q_q[LEVELS][0]) + ACC_W'(1 << 14)) >>> 15;
 
   always_ff @(posedge clk) begin
     if (valid_q[LEVELS+1]) begin

@@ -1,0 +1,42 @@
+export PLATFORM    = asap7
+export DESIGN_NAME = prs_top
+export DESIGN_NICKNAME ?= prs_top
+
+PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+# sources in file-list order, nested lists expanded
+PRS_EXPAND := expand() { while read -r first second; do case "x$$first" in x|x//*) ;; x-f) expand < "$$second" ;; *) echo "$(PRS_ROOT)/$$first" ;; esac; done; }; cd $(PRS_ROOT) && expand < rtl/prs_top.f
+export VERILOG_FILES := $(shell bash -c '$(PRS_EXPAND)')
+export SDC_FILE = $(PRS_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 1
+export OPENROAD_HIERARCHICAL = 1
+
+# memory macros, mapped by the RAM wrappers in rtl/prim
+PRS_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 fakeram7_256x34 fakeram7_128x64 \
+  fakeram7_64x256 fakeram7_64x21 fakeram7_64x25 fakeram7_64x28 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+# the twiddle tables (1,024 x 16 bits) are constants and map to logic, so the limit on
+# inferred memories is raised to their size; synth_summary.py still refuses any writable
+# memory over 4,096 bits that did not go through the RAM wrappers
+export SYNTH_MEMORY_MAX_BITS = 16384
+
+export ADDITIONAL_LEFS = $(foreach macro,$(PRS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PRS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# slow corner first, so single-corner steps time the worst case
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the platform's adder map gives ripple chains, so the generic mapping is used
+export ADDER_MAP_FILE =
+
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.55

@@ -1,0 +1,127 @@
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 1_synth.odb 1_synth.sdc
+
+# resets are unbuffered until placement, so only data pins are timed here
+set sta_recovery_removal_checks_enabled 0
+
+set report_path $::env(REPORTS_DIR)/synth_timing.rpt
+set paths_path $::env(REPORTS_DIR)/synth_paths.rpt
+set report [open $report_path w]
+set scene [lindex $::env(CORNERS) 0]
+set path_limit 4
+
+proc endpoint_name { path_end } {
+  return [get_full_name [$path_end pin]]
+}
+
+proc startpoint_name { path_end } {
+  set pins [[$path_end path] pins]
+  return [get_full_name [lindex $pins 0]]
+}
+
+# slack per clock
+puts $report "section clocks $scene"
+foreach clock [lsort [get_full_name [all_clocks]]] {
+  set worst [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $worst] == 0 } {
+    error "no constrained path ends at $clock"
+  }
+  set failing [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+  set total 0.0
+  foreach path_end $failing {
+    set total [expr { $total + [$path_end slack] }]
+  }
+  puts $report [format "clock %s wns %.1f tns %.1f failing %d" $clock \
+    [expr { [[lindex $worst 0] slack] * 1e12 }] [expr { $total * 1e12 }] [llength $failing]]
+}
+
+# cells and area per unit
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set macro_count [dict create]
+
+proc count_module { module dbu macros_name } {
+  upvar $macros_name macros
+  set cells 0
+  set area 0.0
+  foreach inst [$module getInsts] {
+    set master [$inst getMaster]
+    incr cells
+    set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+    if { [$master isBlock] } {
+      dict incr macros [$master getName]
+    }
+  }
+  foreach child [$module getChildren] {
+    lassign [count_module [$child getMaster] $dbu macros] child_cells child_area
+    incr cells $child_cells
+    set area [expr { $area + $child_area }]
+  }
+  return [list $cells $area]
+}
+
+puts $report "section units"
+set top [$block getTopModule]
+set units [list]
+foreach child [$top getChildren] {
+  set name [$child getName]
+  set module [lindex [split [[$child getMaster] getName] "$"] 0]
+  lassign [count_module [$child getMaster] $dbu macro_count] cells area
+  lappend units $name
+  puts $report [format "unit %s %s cells %d area %.1f" $name $module $cells $area]
+}
+set top_cells 0
+set top_area 0.0
+foreach inst [$top getInsts] {
+  set master [$inst getMaster]
+  incr top_cells
+  set top_area [expr { $top_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
+}
+lassign [count_module $top $dbu total_macros] total_cells total_area
+puts $report [format "unit top prs_top cells %d area %.1f" $top_cells $top_area]
+puts $report [format "total cells %d area %.1f" $total_cells $total_area]
+
+puts $report "section macros"
+foreach name [lsort [dict keys $total_macros]] {
+  puts $report "macro $name count [dict get $total_macros $name]"
+}
+
+# worst paths per unit, by endpoint
+set endpoints [dict create]
+foreach pin [concat [all_registers -data_pins] [all_outputs]] {
+  set name [get_full_name $pin]
+  set unit [lindex [split $name "/"] 0]
+  if { [lsearch -exact $units $unit] < 0 } {
+    set unit top
+  }
+  dict lappend endpoints $unit $pin
+}
+
+puts $report "section paths $scene"
+set paths_file [open $paths_path w]
+foreach unit [concat $units top] {
+  if { ![dict exists $endpoints $unit] } {
+    puts $report "path $unit none"
+    continue
+  }
+  set worst [find_timing_paths -path_delay max -scenes $scene -to [dict get $endpoints $unit] \
+    -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
+  if { [llength $worst] == 0 } {
+    puts $report "path $unit none"
+    continue
+  }
+  foreach path_end $worst {
+    puts $report [format "path %s slack %.1f from %s to %s" $unit [expr { [$path_end slack] * 1e12 }] \
+      [startpoint_name $path_end] [endpoint_name $path_end]]
+  }
+  puts $paths_file "unit $unit"
+  close $paths_file
+  report_checks -path_delay max -scenes $scene -to [dict get $endpoints $unit] \
+    -group_path_count 1 -fields {fanout} -digits 1 >> $paths_path
+  set paths_file [open $paths_path a]
+}
+close $paths_file
+puts $report "section end"
+close $report
