@@ -38,11 +38,11 @@ set_load 4 [all_outputs]
 
 # clock domain crossing
 # the only paths between the clocks are the asynchronous FIFO in prs_ingress (gray pointers and
-# the storage it reads) and the two reset-status synchronizers. Their setup is bounded by one
-# core_clk period without clock relation, so a gray pointer changes by one step at a time at
-# the far synchronizer and the storage word is settled before its pointer is seen.
-set_max_delay -datapath_only $core_period -from [get_clocks ing_clk] -to [get_clocks core_clk]
-set_max_delay -datapath_only $core_period -from [get_clocks core_clk] -to [get_clocks ing_clk]
+# the storage it reads) and the two reset-status synchronizers. Their delay is bounded by one
+# core_clk period, data path only, so a gray pointer changes by one step at a time at the far
+# synchronizer and the storage word is settled before its pointer is seen.
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks ing_clk] -to [get_clocks core_clk]
+set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks ing_clk]
 
 # the crossing is sampled by two-flop synchronizers, so an edge relation between the
 # unrelated clocks means nothing for hold

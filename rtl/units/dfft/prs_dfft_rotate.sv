@@ -6,7 +6,8 @@ module prs_dfft_rotate #(
     input  logic                    rst_n,
     input  logic                    step,
     input  logic        [      1:0] op,
-    input  logic        [      9:0] index,
+    input  logic signed [     15:0] in_cos,
+    input  logic signed [     15:0] in_sin,
     input  logic signed [WIDTH-1:0] in_i,
     input  logic signed [WIDTH-1:0] in_q,
     input  logic        [TAG_W-1:0] in_tag,
@@ -25,7 +26,7 @@ module prs_dfft_rotate #(
   localparam int SUM_W = PROD_W + 1;
   localparam int ACC_W = SUM_W + 1;
 
-  // lookup
+  // operands
   logic signed [15:0] cos_0_q;
   logic signed [15:0] sin_0_q;
   logic signed [WIDTH-1:0] y_i_0_q;
@@ -42,8 +43,8 @@ module prs_dfft_rotate #(
       op_0_q  <= OP_NONE;
       tag_0_q <= '0;
     end else if (step) begin
-      cos_0_q <= prs_twiddle_pkg::TWIDDLE_COS[index];
-      sin_0_q <= prs_twiddle_pkg::TWIDDLE_SIN[index];
+      cos_0_q <= in_cos;
+      sin_0_q <= in_sin;
       y_i_0_q <= in_i;
       y_q_0_q <= in_q;
       op_0_q  <= op;

@@ -128,6 +128,18 @@ module prs_dfft_stage #(
     end
   end
 
+  // twiddle lookup in the stage, where the index bits that are constant for this
+  // distance reduce the table to the entries the stage can use
+  logic signed [15:0] cos_u;
+  logic signed [15:0] sin_u;
+  logic signed [15:0] cos_v;
+  logic signed [15:0] sin_v;
+
+  assign cos_u = prs_twiddle_pkg::TWIDDLE_COS[index_u_1_q];
+  assign sin_u = prs_twiddle_pkg::TWIDDLE_SIN[index_u_1_q];
+  assign cos_v = prs_twiddle_pkg::TWIDDLE_COS[index_v_1_q];
+  assign sin_v = prs_twiddle_pkg::TWIDDLE_SIN[index_v_1_q];
+
   // rotations
   logic signed [WIDTH-1:0] u_i;
   logic signed [WIDTH-1:0] u_q;
@@ -144,7 +156,8 @@ module prs_dfft_stage #(
       .rst_n  (rst_n),
       .step   (step),
       .op     (op_u_1_q),
-      .index  (index_u_1_q),
+      .in_cos (cos_u),
+      .in_sin (sin_u),
       .in_i   (u_i_1_q),
       .in_q   (u_q_1_q),
       .in_tag (k_1_q),
@@ -161,7 +174,8 @@ module prs_dfft_stage #(
       .rst_n  (rst_n),
       .step   (step),
       .op     (op_v_1_q),
-      .index  (index_v_1_q),
+      .in_cos (cos_v),
+      .in_sin (sin_v),
       .in_i   (v_i_1_q),
       .in_q   (v_q_1_q),
       .in_tag (1'b0),
