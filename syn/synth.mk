@@ -11,6 +11,6 @@ synth:
 	mkdir -p $(SYNTH_WORK)
 	rm -f $(SYNTH_WORK)/reports/asap7/prs_top/base/synth_timing.rpt
 	$(SYNTH_FLOW) synth
-	$(SYNTH_FLOW) run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing > /dev/null
+	$(SYNTH_FLOW) OPENROAD_HIERARCHICAL=0 run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing > /dev/null
 	$(PYTHON) syn/synth_summary.py $(SYNTH_WORK)/reports/asap7/prs_top/base \
 	  $(SYNTH_WORK)/results/asap7/prs_top/base

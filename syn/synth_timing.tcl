@@ -1,9 +1,6 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
 
-# resets are unbuffered until placement, so only data pins are timed here
-set sta_recovery_removal_checks_enabled 0
-
 set report_path $::env(REPORTS_DIR)/synth_timing.rpt
 set paths_path $::env(REPORTS_DIR)/synth_paths.rpt
 set report [open $report_path w]
@@ -16,25 +13,7 @@ proc endpoint_name { path_end } {
 
 proc startpoint_name { path_end } {
   set pins [[$path_end path] pins]
-  return [get_full_name [lindex $pins 0]]
-}
-
-# slack per clock
-puts $report "section clocks $scene"
-foreach clock [lsort [get_full_name [all_clocks]]] {
-  set worst [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
-    -group_path_count 1 -endpoint_path_count 1]
-  if { [llength $worst] == 0 } {
-    error "no constrained path ends at $clock"
-  }
-  set failing [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
-    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
-  set total 0.0
-  foreach path_end $failing {
-    set total [expr { $total + [$path_end slack] }]
-  }
-  puts $report [format "clock %s wns %.1f tns %.1f failing %d" $clock \
-    [expr { [[lindex $worst 0] slack] * 1e12 }] [expr { $total * 1e12 }] [llength $failing]]
+  return [get_full_name [lindex $pins end]]
 }
 
 # cells and area per unit
@@ -86,6 +65,30 @@ puts $report [format "total cells %d area %.1f" $total_cells $total_area]
 puts $report "section macros"
 foreach name [lsort [dict keys $total_macros]] {
   puts $report "macro $name count [dict get $total_macros $name]"
+}
+
+# resets are unbuffered until placement, so only data pins are timed. High-fanout nets
+# get the buffer trees that placement would give them, after the cells are counted.
+set sta_recovery_removal_checks_enabled 0
+repair_design -pre_placement
+
+# slack per clock
+puts $report "section clocks $scene"
+foreach clock [lsort [get_full_name [all_clocks]]] {
+  set worst [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
+    -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $worst] == 0 } {
+    error "no constrained path ends at $clock"
+  }
+  set worst_slack [[lindex $worst 0] slack]
+  set failing [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
+    -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
+  set total 0.0
+  foreach path_end $failing {
+    set total [expr { $total + [$path_end slack] }]
+  }
+  puts $report [format "clock %s wns %.1f tns %.1f failing %d" $clock \
+    [expr { $worst_slack * 1e12 }] [expr { $total * 1e12 }] [llength $failing]]
 }
 
 # worst paths per unit, by endpoint
