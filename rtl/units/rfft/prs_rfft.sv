@@ -153,12 +153,15 @@ module prs_rfft
 
   // x w, then sat16(rnd(., 15))
   logic stage_b_valid_q;
+  logic stage_w_valid_q;
   logic stage_c_valid_q;
   logic stage_d_valid_q;
   pipe_t stage_b_q;
+  pipe_t stage_w_q;
   pipe_t stage_c_q;
   pipe_t stage_d_q;
   logic signed [SAMPLE_W-1:0] coefficient;
+  logic signed [SAMPLE_W-1:0] coefficient_q;
   logic signed [31:0] product_i_q[NUM_LANES];
   logic signed [31:0] product_q_q[NUM_LANES];
   prs_cplx_t [NUM_LANES-1:0] windowed_q;
@@ -166,11 +169,13 @@ module prs_rfft
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       stage_b_valid_q <= 1'b0;
+      stage_w_valid_q <= 1'b0;
       stage_c_valid_q <= 1'b0;
       stage_d_valid_q <= 1'b0;
     end else begin
       stage_b_valid_q <= stage_a_valid;
-      stage_c_valid_q <= stage_b_valid_q;
+      stage_w_valid_q <= stage_b_valid_q;
+      stage_c_valid_q <= stage_w_valid_q;
       stage_d_valid_q <= stage_c_valid_q;
     end
   end
@@ -180,20 +185,31 @@ module prs_rfft
       stage_b_q <= stage_a;
     end
     if (stage_b_valid_q) begin
-      stage_c_q <= stage_b_q;
+      stage_w_q <= stage_b_q;
+    end
+    if (stage_w_valid_q) begin
+      stage_c_q <= stage_w_q;
     end
     if (stage_c_valid_q) begin
       stage_d_q <= stage_c_q;
     end
   end
 
+  // the coefficient is registered before the multiply, because the table read and its
+  // error correction take most of a cycle
   assign coefficient = stage_b_q.odd ? window_word[31:16] : window_word[15:0];
 
   always_ff @(posedge core_clk) begin
     if (stage_b_valid_q && stage_b_q.sample) begin
+      coefficient_q <= coefficient;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_w_valid_q && stage_w_q.sample) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        product_i_q[lane] <= stage_b_q.cap.smp[lane].i * coefficient;
-        product_q_q[lane] <= stage_b_q.cap.smp[lane].q * coefficient;
+        product_i_q[lane] <= stage_w_q.cap.smp[lane].i * coefficient_q;
+        product_q_q[lane] <= stage_w_q.cap.smp[lane].q * coefficient_q;
       end
     end
   end
@@ -313,74 +329,187 @@ module prs_rfft
     end
   end
 
+  // reports registered ahead of the selection, because they arrive late from the decoders
+  logic                                       window_corr_q;
+  logic                                       window_uncorr_q;
+  logic [WINDOW_ADDR_W-1:0]                   window_ecc_addr_q;
+  prs_tag_t                                   window_ecc_tag_q;
+  logic                                       reorder_corr_q;
+  logic                                       reorder_uncorr_q;
+  logic [15:0]                                reorder_ecc_addr_q;
+  prs_tag_t                                   reorder_ecc_tag_q;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0]       delay_corr_q;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0]       delay_uncorr_q;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      window_corr_q    <= 1'b0;
+      window_uncorr_q  <= 1'b0;
+      reorder_corr_q   <= 1'b0;
+      reorder_uncorr_q <= 1'b0;
+      delay_corr_q     <= '0;
+      delay_uncorr_q   <= '0;
+    end else begin
+      window_corr_q    <= window_corr;
+      window_uncorr_q  <= window_uncorr;
+      reorder_corr_q   <= reorder_corr;
+      reorder_uncorr_q <= reorder_uncorr;
+      delay_corr_q     <= delay_corr;
+      delay_uncorr_q   <= delay_uncorr;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (window_corr || window_uncorr) begin
+      window_ecc_addr_q <= window_ecc_addr;
+      window_ecc_tag_q  <= window_tag_q;
+    end
+    if (reorder_corr || reorder_uncorr) begin
+      reorder_ecc_addr_q <= reorder_ecc_addr;
+      reorder_ecc_tag_q  <= reorder_ecc_tag;
+    end
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        if (delay_corr[lane][line] || delay_uncorr[lane][line]) begin
+          delay_addr_q[lane][line] <= delay_addr[lane][line];
+        end
+      end
+    end
+  end
+
+  // per-lane pick, in the order of the final selection
+  logic [NUM_LANES-1:0][15:0] lane_corr_addr;
+  logic [NUM_LANES-1:0][15:0] lane_uncorr_addr;
+  logic                       report_seen;
+  logic [NUM_LANES-1:0]       pick_lane_corr_q;
+  logic [NUM_LANES-1:0]       pick_lane_uncorr_q;
+  logic [NUM_LANES-1:0][15:0] pick_lane_corr_addr_q;
+  logic [NUM_LANES-1:0][15:0] pick_lane_uncorr_addr_q;
+  logic                       pick_window_corr_q;
+  logic                       pick_window_uncorr_q;
+  logic [WINDOW_ADDR_W-1:0]   pick_window_addr_q;
+  prs_tag_t                   pick_window_tag_q;
+  logic                       pick_reorder_corr_q;
+  logic                       pick_reorder_uncorr_q;
+  logic [15:0]                pick_reorder_addr_q;
+  prs_tag_t                   pick_reorder_tag_q;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      lane_corr_addr[lane]   = '0;
+      lane_uncorr_addr[lane] = '0;
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        if (delay_corr_q[lane][line]) begin
+          lane_corr_addr[lane] = delay_addr_q[lane][line];
+        end
+      end
+      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
+        if (delay_uncorr_q[lane][line]) begin
+          lane_uncorr_addr[lane] = delay_addr_q[lane][line];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pick_lane_corr_q      <= '0;
+      pick_lane_uncorr_q    <= '0;
+      pick_window_corr_q    <= 1'b0;
+      pick_window_uncorr_q  <= 1'b0;
+      pick_reorder_corr_q   <= 1'b0;
+      pick_reorder_uncorr_q <= 1'b0;
+    end else begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        pick_lane_corr_q[lane]   <= |delay_corr_q[lane];
+        pick_lane_uncorr_q[lane] <= |delay_uncorr_q[lane];
+      end
+      pick_window_corr_q    <= window_corr_q;
+      pick_window_uncorr_q  <= window_uncorr_q;
+      pick_reorder_corr_q   <= reorder_corr_q;
+      pick_reorder_uncorr_q <= reorder_uncorr_q;
+    end
+  end
+
+  assign report_seen = window_corr_q || window_uncorr_q || reorder_corr_q || reorder_uncorr_q
+                       || (|delay_corr_q) || (|delay_uncorr_q);
+
+  always_ff @(posedge core_clk) begin
+    if (report_seen) begin
+      pick_lane_corr_addr_q   <= lane_corr_addr;
+      pick_lane_uncorr_addr_q <= lane_uncorr_addr;
+      pick_window_addr_q      <= window_ecc_addr_q;
+      pick_window_tag_q       <= window_ecc_tag_q;
+      pick_reorder_addr_q     <= reorder_ecc_addr_q;
+      pick_reorder_tag_q      <= reorder_ecc_tag_q;
+    end
+  end
+
   always_comb begin
     event_next = '0;
-    if (window_corr) begin
+    if (pick_window_corr_q) begin
       event_next = '{
           corr: 1'b1,
           uncorr: 1'b0,
           ram: RAM_RWIN,
-          addr: 16'(window_ecc_addr),
+          addr: 16'(pick_window_addr_q),
           tag_valid: 1'b1,
-          tag: window_tag_q
+          tag: pick_window_tag_q
       };
     end
-    if (reorder_corr) begin
+    if (pick_reorder_corr_q) begin
       event_next = '{
           corr: 1'b1,
           uncorr: 1'b0,
           ram: RAM_RFFT_REO,
-          addr: reorder_ecc_addr,
+          addr: pick_reorder_addr_q,
           tag_valid: 1'b1,
-          tag: reorder_ecc_tag
+          tag: pick_reorder_tag_q
       };
     end
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
-        if (delay_corr[lane][line] && !event_next.corr) begin
-          event_next = '{
-              corr: 1'b1,
-              uncorr: 1'b0,
-              ram: RAM_RFFT_DLY,
-              addr: delay_addr[lane][line],
-              tag_valid: 1'b0,
-              tag: '0
-          };
-        end
+      if (pick_lane_corr_q[lane] && !event_next.corr) begin
+        event_next = '{
+            corr: 1'b1,
+            uncorr: 1'b0,
+            ram: RAM_RFFT_DLY,
+            addr: pick_lane_corr_addr_q[lane],
+            tag_valid: 1'b0,
+            tag: '0
+        };
       end
     end
     for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
-        if (delay_uncorr[lane][line]) begin
-          event_next = '{
-              corr: 1'b0,
-              uncorr: 1'b1,
-              ram: RAM_RFFT_DLY,
-              addr: delay_addr[lane][line],
-              tag_valid: 1'b0,
-              tag: '0
-          };
-        end
+      if (pick_lane_uncorr_q[lane]) begin
+        event_next = '{
+            corr: 1'b0,
+            uncorr: 1'b1,
+            ram: RAM_RFFT_DLY,
+            addr: pick_lane_uncorr_addr_q[lane],
+            tag_valid: 1'b0,
+            tag: '0
+        };
       end
     end
-    if (reorder_uncorr) begin
+    if (pick_reorder_uncorr_q) begin
       event_next = '{
           corr: 1'b0,
           uncorr: 1'b1,
           ram: RAM_RFFT_REO,
-          addr: reorder_ecc_addr,
+          addr: pick_reorder_addr_q,
           tag_valid: 1'b1,
-          tag: reorder_ecc_tag
+          tag: pick_reorder_tag_q
       };
     end
-    if (window_uncorr) begin
+    if (pick_window_uncorr_q) begin
       event_next = '{
           corr: 1'b0,
           uncorr: 1'b1,
           ram: RAM_RWIN,
-          addr: 16'(window_ecc_addr),
+          addr: 16'(pick_window_addr_q),
           tag_valid: 1'b1,
-          tag: window_tag_q
+          tag: pick_window_tag_q
       };
     end
   end
