@@ -1,5 +1,6 @@
 module prs_cfar_chk
   import prs_pkg::*;
+  import prs_cfar_pkg::*;
 (
     input logic                    clk,
     input logic                    rst_n,
@@ -15,8 +16,58 @@ module prs_cfar_chk
     input logic        [      6:0] fifo_count,
     input logic                    fifo_push,
     input logic                    drop_fifo,
-    input logic                    cell_valid
+    input logic                    frame_begin,
+    input prs_tag_t                frame_tag,
+    input logic                    frame_end,
+
+    // folded line and band search
+    input logic                        ddm,
+    input logic          [        3:0] line_log2,
+    input logic          [        2:0] bands_log2,
+    input logic                        cell_valid,
+    input logic          [RANGE_W-1:0] cell_range,
+    input logic          [  RANGE_W:0] eval_line,
+    input logic                        cand_valid,
+    input logic                        cand_ready,
+    input logic                        hit_valid,
+    input logic                        hit_ready,
+    input prs_cfar_hit_t               hit,
+    input logic                        band_flush,
+    input logic                        band_idle,
+    input logic                        fold_read,
+    input logic          [        7:0] fold_read_addr,
+    input logic                        fold_write,
+    input logic          [        7:0] fold_write_addr,
+    input logic                        fold_pending,
+    input logic          [        7:0] fold_pending_addr
 );
+
+  logic [DOP_W-1:0] line_mask;
+
+  assign line_mask = DOP_W'((DOP_W + 1)'(1) << line_log2) - 1'b1;
+
+  // line length of each frame still in the fifo, by the low bits of its number
+  logic [3:0][3:0] frame_line_log2_q;
+  logic [3:0] out_line_log2_q;
+  logic [DOP_W-1:0] out_line_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_line_log2_q <= '0;
+    end else if (frame_begin) begin
+      frame_line_log2_q[frame_tag.frame[1:0]] <= line_log2;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_line_log2_q <= '0;
+    end else if (out_valid && out_ready && out_data.kind == KIND_SOF) begin
+      out_line_log2_q <= frame_line_log2_q[out_data.tag.frame[1:0]];
+    end
+  end
+
+  assign out_line_mask = DOP_W'((DOP_W + 1)'(1) << out_line_log2_q) - 1'b1;
 
   // input stream: one tag between start and end
   logic in_open_q;
@@ -37,12 +88,10 @@ module prs_cfar_chk
   end
 
   a_in_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_ready && in_open_q |-> in_data.tag == in_tag_q);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && in_open_q |-> in_data.tag == in_tag_q);
 
   a_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      in_valid && in_ready && in_data.kind != KIND_SOF |-> in_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) in_valid && in_ready && in_data.kind != KIND_SOF |-> in_open_q);
 
   // detection output holds until taken
   a_out_stable :
@@ -55,7 +104,7 @@ module prs_cfar_chk
   prs_tag_t out_tag_q;
   logic out_any_q;
   logic [RANGE_W-1:0] last_range_q;
-  logic [DOP_W-1:0] last_dop_q;
+  logic [DOP_W-1:0] last_index_q;
   logic [DET_W:0] out_dets_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -64,7 +113,7 @@ module prs_cfar_chk
       out_tag_q    <= '0;
       out_any_q    <= 1'b0;
       last_range_q <= '0;
-      last_dop_q   <= '0;
+      last_index_q <= '0;
       out_dets_q   <= '0;
     end else if (out_valid && out_ready) begin
       if (out_data.kind == KIND_SOF) begin
@@ -77,7 +126,7 @@ module prs_cfar_chk
       end else begin
         out_any_q    <= 1'b1;
         last_range_q <= out_data.range_bin;
-        last_dop_q   <= out_data.dop_bin;
+        last_index_q <= out_data.dop_bin & out_line_mask;
         out_dets_q   <= out_dets_q + 1'b1;
       end
     end
@@ -88,14 +137,19 @@ module prs_cfar_chk
       out_valid && out_data.kind != KIND_SOF |-> out_open_q && out_data.tag == out_tag_q);
 
   a_out_sof :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.kind == KIND_SOF |-> !out_open_q);
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && out_data.kind == KIND_SOF |-> !out_open_q);
 
+  // in ddm the order is that of the folded index u
   a_out_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && out_data.kind == KIND_DATA && out_any_q |->
       out_data.range_bin > last_range_q ||
-      (out_data.range_bin == last_range_q && out_data.dop_bin > last_dop_q));
+      (out_data.range_bin == last_range_q && (out_data.dop_bin & out_line_mask) > last_index_q));
+
+  a_out_band_bin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && out_data.kind == KIND_DATA |->
+      (out_data.dop_bin >> out_line_log2_q) == DOP_W'(out_data.band_shift));
 
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -119,7 +173,40 @@ module prs_cfar_chk
   a_max_dets :
   assert property (@(posedge clk) disable iff (!rst_n) kept <= max_dets);
 
-  logic unused;
-  assign unused = cell_valid;
+  // band search: a candidate is only produced when the search takes it, and a finished
+  // detection holds until the fifo side takes it
+  a_cand_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid |-> cand_ready);
+
+  a_hit_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hit_valid && !hit_ready && !band_flush |=> hit_valid && $stable(
+      hit
+  ));
+
+  a_hit_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_valid |-> (ddm ? 5'(hit.band_shift) < (5'd1 << bands_log2) : hit.band_shift == '0));
+
+  a_hit_band_bin :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      hit_valid |-> (hit.dop_bin >> line_log2) == DOP_W'(hit.band_shift));
+
+  // in tdm the search takes one pass per candidate and only the output can hold it back
+  a_tdm_no_search_stall :
+  assert property (@(posedge clk) disable iff (!rst_n) !ddm && !cand_ready |-> hit_valid && !hit_ready);
+
+  a_end_band_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_end |-> band_idle);
+
+  // an unfolded line is written only into a slot that the search no longer reads
+  a_unfolded_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ddm && cell_valid |-> (RANGE_W + 1)'(cell_range) < eval_line + (RANGE_W + 1)'(16));
+
+  // a partial band sum is never read while its update is still on the way
+  a_fold_hazard :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fold_read |-> !(fold_write && fold_write_addr == fold_read_addr) &&
+      !(fold_pending && fold_pending_addr == fold_read_addr));
 
 endmodule

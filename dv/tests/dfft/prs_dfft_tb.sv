@@ -80,6 +80,7 @@ module prs_dfft_tb
     output logic [        4:0] det_reason,
     output logic [RANGE_W-1:0] det_range,
     output logic [  DOP_W-1:0] det_dop,
+    output logic [        3:0] det_band_shift,
     output logic [       31:0] det_power,
     output logic [       31:0] det_noise,
     output logic [       31:0] det_range_lo,
@@ -145,11 +146,14 @@ module prs_dfft_tb
     for (int s = 0; s < NUM_SLOTS; s++) begin
       prof[s] = '0;
       prof[s].range_log2 = prof_word[s][0][3:0];
+      prof[s].mimo = prs_mimo_e'(prof_word[s][0][8]);
       prof[s].n_tx = prof_word[s][0][15:12];
       prof[s].loops = prof_word[s][0][25:16];
-      prof[s].chirps = CHIRP_W'(prof_word[s][0][15:12] * prof_word[s][0][25:16]);
+      prof[s].chirps = prof_word[s][0][8] ? CHIRP_W'(prof_word[s][0][25:16]) :
+          CHIRP_W'(prof_word[s][0][15:12] * prof_word[s][0][25:16]);
       prof[s].dop_log2 = prof_word[s][4][3:0];
       prof[s].dop_shift = prof_word[s][4][7:4];
+      prof[s].bands_log2 = prof_word[s][4][10:8];
       prof[s].vch = 9'(16 * prof_word[s][0][15:12]);
       prof[s].cfar_mode = prs_cfar_mode_e'(prof_word[s][5][1:0]);
       prof[s].cfar_comb = prs_comb_e'(prof_word[s][5][3:2]);
@@ -254,6 +258,7 @@ module prs_dfft_tb
   assign det_reason = det.reason;
   assign det_range = det.range_bin;
   assign det_dop = det.dop_bin;
+  assign det_band_shift = det.band_shift;
   assign det_power = det.power;
   assign det_noise = det.noise;
   assign det_range_lo = det.range_lo;

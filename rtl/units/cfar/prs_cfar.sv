@@ -1,5 +1,6 @@
 module prs_cfar
   import prs_pkg::*;
+  import prs_cfar_pkg::*;
 (
     input logic core_clk,
     input logic core_rst_n,
@@ -29,9 +30,11 @@ module prs_cfar
 
   localparam int FIFO_DEPTH = 64;
   localparam int LINE_BANKS = 26;
-  localparam int PAYLOAD_W = RANGE_W + DOP_W + 6 * 32;
+  localparam int REACH = 12;
+  localparam int UNFOLDED_LINES = 16;
+  localparam int PAYLOAD_W = $bits(prs_cfar_hit_t);
   localparam int ENTRY_W = 2 + $bits(prs_tag_t) + 1 + PAYLOAD_W;
-  localparam int MAP_LATENCY = 8;
+  localparam int MAP_LATENCY = 10;
 
   typedef struct packed {
     prs_fstat_e       status;
@@ -43,17 +46,6 @@ module prs_cfar
     logic [EXP_W-1:0] max_exp;
     prs_cap_stats_t   stats;
   } marker_t;
-
-  typedef struct packed {
-    logic [RANGE_W-1:0] range_bin;
-    logic [DOP_W-1:0]   dop_bin;
-    logic [31:0]        power;
-    logic [31:0]        noise;
-    logic [31:0]        range_lo;
-    logic [31:0]        range_hi;
-    logic [31:0]        dop_lo;
-    logic [31:0]        dop_hi;
-  } hit_t;
 
   typedef struct packed {
     prs_kind_e            kind;
@@ -101,6 +93,7 @@ module prs_cfar
   logic frame_start;
   logic eval_done;
   logic [RANGE_W:0] eval_line;
+  logic band_idle;
   logic abort_hit;
 
   assign in_sof = dfft_cfar_data.kind == KIND_SOF;
@@ -108,11 +101,23 @@ module prs_cfar
   assign in_data = dfft_cfar_data.kind == KIND_DATA;
   assign fifo_full = fifo_count >= ($clog2(FIFO_DEPTH) + 1)'(FIFO_DEPTH);
 
+  // cfar line length, N_d / K in ddm
+  logic ddm;
+  logic [3:0] line_log2;
+
+  assign ddm = prof_q.mimo == MIMO_DDM;
+  assign line_log2 = ddm ? prof_q.dop_log2 - 4'(prof_q.bands_log2) : prof_q.dop_log2;
+
   // a new line may only overwrite a bank that the evaluation no longer reads
   logic [4:0] range_reach;
+  logic folded_room;
+  logic unfolded_room;
+
   assign range_reach = 5'(prof_q.rg_guard) + (5'd1 << prof_q.rg_train_log2);
-  assign data_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) + (RANGE_W + 1)'(range_reach) <
+  assign folded_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) + (RANGE_W + 1)'(range_reach) <
       eval_line + (RANGE_W + 1)'(LINE_BANKS);
+  assign unfolded_room = !ddm || (RANGE_W + 1)'(dfft_cfar_data.range_bin) < eval_line + (RANGE_W + 1)'(UNFOLDED_LINES);
+  assign data_room = folded_room && unfolded_room;
 
   always_comb begin
     cfar_dfft_ready = 1'b0;
@@ -174,7 +179,7 @@ module prs_cfar
         ST_DRAIN: begin
           if (drain_q != '0) begin
             drain_q <= drain_q - 1'b1;
-          end else if (eval_done) begin
+          end else if (eval_done && band_idle) begin
             state_q <= ST_END;
           end
         end
@@ -210,26 +215,91 @@ module prs_cfar
       .cell_power(cell_power)
   );
 
-  // line store and evaluation; a frame that ends without status good is not evaluated further
+  // band fold
+  logic fold_valid;
+  logic [DOP_W-1:0] fold_dop;
+  logic [31:0] fold_power;
+  logic fold_ecc_corr;
+  logic fold_ecc_uncorr;
+  logic [DOP_W-2:0] fold_ecc_addr;
+
+  prs_cfar_fold u_fold (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .mimo      (prof_q.mimo),
+      .line_log2 (line_log2),
+      .bands_log2(prof_q.bands_log2),
+      .cell_valid(cell_valid),
+      .cell_dop  (cell_dop),
+      .cell_power(cell_power),
+      .fold_valid(fold_valid),
+      .fold_dop  (fold_dop),
+      .fold_power(fold_power),
+      .ecc_corr  (fold_ecc_corr),
+      .ecc_uncorr(fold_ecc_uncorr),
+      .ecc_addr  (fold_ecc_addr)
+  );
+
+  // line store; a frame that ends without status good is not evaluated further
   logic eval_stop;
   logic step_allow;
-  logic cand_valid;
-  hit_t hit;
-  logic [25:0] line_ecc_corr;
-  logic [25:0] line_ecc_uncorr;
-  logic [25:0][DOP_W-1:0] line_ecc_addr;
+  logic step;
+  logic [DOP_W+1:0] step_count;
+  logic [2*REACH:0][31:0] column;
+  logic [LINE_BANKS-1:0] line_ecc_corr;
+  logic [LINE_BANKS-1:0] line_ecc_uncorr;
+  logic [LINE_BANKS-1:0][DOP_W-1:0] line_ecc_addr;
   logic line_inj_done;
 
-  assign eval_stop  = aborted_q || (state_q == ST_DRAIN && in_status_q != FST_GOOD);
-  assign step_allow = prof_q.policy == POLICY_DROP || !fifo_full;
+  assign eval_stop = aborted_q || (state_q == ST_DRAIN && in_status_q != FST_GOOD);
 
-  prs_cfar_eval u_eval (
+  prs_cfar_store #(
+      .BANKS(LINE_BANKS),
+      .REACH(REACH)
+  ) u_store (
       .clk          (core_clk),
       .rst_n        (core_rst_n),
       .frame_start  (frame_start),
       .stop         (eval_stop),
       .range_log2   (prof_q.range_log2),
-      .dop_log2     (prof_q.dop_log2),
+      .line_log2    (line_log2),
+      .rg_guard     (prof_q.rg_guard),
+      .rg_train_log2(prof_q.rg_train_log2),
+      .dp_guard     (prof_q.dp_guard),
+      .dp_train_log2(prof_q.dp_train_log2),
+      .eval_line    (eval_line),
+      .done         (eval_done),
+      .cell_valid   (fold_valid),
+      .cell_dop     (fold_dop),
+      .cell_power   (fold_power),
+      .step_allow   (step_allow),
+      .step         (step),
+      .step_count   (step_count),
+      .column       (column),
+      .ecc_corr     (line_ecc_corr),
+      .ecc_uncorr   (line_ecc_uncorr),
+      .ecc_addr     (line_ecc_addr),
+      .inj_arm      (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE),
+      .inj_double   (regs_cfar_ecc_inj.double_bit),
+      .inj_done     (line_inj_done)
+  );
+
+  // arms, threshold and peak test
+  logic ahead_valid;
+  logic [DOP_W-1:0] ahead_dop;
+  logic cand_valid;
+  logic cand_ready;
+  prs_cfar_hit_t cand;
+
+  assign cand.band_shift = '0;
+
+  prs_cfar_eval #(
+      .REACH(REACH)
+  ) u_eval (
+      .clk          (core_clk),
+      .rst_n        (core_rst_n),
+      .range_log2   (prof_q.range_log2),
+      .line_log2    (line_log2),
       .mode         (prof_q.cfar_mode),
       .comb         (prof_q.cfar_comb),
       .rg_guard     (prof_q.rg_guard),
@@ -239,28 +309,62 @@ module prs_cfar
       .os_k_range   (prof_q.os_k_range),
       .os_k_dop     (prof_q.os_k_dop),
       .alpha        (prof_q.alpha),
+      .step         (step),
+      .step_count_q (step_count),
       .eval_line    (eval_line),
-      .done         (eval_done),
-      .cell_valid   (cell_valid),
-      .cell_range   (cell_range),
-      .cell_dop     (cell_dop),
-      .cell_power   (cell_power),
-      .step_allow   (step_allow),
+      .column       (column),
+      .ahead_valid  (ahead_valid),
+      .ahead_dop    (ahead_dop),
       .cand_valid   (cand_valid),
-      .cand_range   (hit.range_bin),
-      .cand_dop     (hit.dop_bin),
-      .cand_power   (hit.power),
-      .cand_noise   (hit.noise),
-      .cand_range_lo(hit.range_lo),
-      .cand_range_hi(hit.range_hi),
-      .cand_dop_lo  (hit.dop_lo),
-      .cand_dop_hi  (hit.dop_hi),
-      .ecc_corr     (line_ecc_corr),
-      .ecc_uncorr   (line_ecc_uncorr),
-      .ecc_addr     (line_ecc_addr),
-      .inj_arm      (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE),
-      .inj_double   (regs_cfar_ecc_inj.double_bit),
-      .inj_done     (line_inj_done)
+      .cand_range   (cand.range_bin),
+      .cand_dop     (cand.dop_bin),
+      .cand_power   (cand.power),
+      .cand_noise   (cand.noise),
+      .cand_range_lo(cand.range_lo),
+      .cand_range_hi(cand.range_hi),
+      .cand_dop_lo  (cand.dop_lo),
+      .cand_dop_hi  (cand.dop_hi)
+  );
+
+  assign step_allow = cand_ready;
+
+  // band search on the unfolded cells of the candidate
+  logic hit_valid;
+  logic hit_ready;
+  prs_cfar_hit_t hit;
+  logic band_ecc_corr;
+  logic band_ecc_uncorr;
+  logic [15:0] band_ecc_addr;
+
+  prs_cfar_band u_band (
+      .clk        (core_clk),
+      .rst_n      (core_rst_n),
+      .frame_start(frame_start),
+      .flush      (eval_stop),
+      .mimo       (prof_q.mimo),
+      .slot       (tag_q.slot),
+      .n_tx       (prof_q.n_tx),
+      .line_log2  (line_log2),
+      .bands_log2 (prof_q.bands_log2),
+      .idle       (band_idle),
+      .cfg_valid  (seq_cfar_cfg_valid),
+      .cfg        (seq_cfar_cfg),
+      .cell_valid (cell_valid),
+      .cell_range (cell_range),
+      .cell_dop   (cell_dop),
+      .cell_power (cell_power),
+      .ahead_valid(ahead_valid),
+      .eval_line  (eval_line),
+      .ahead_dop  (ahead_dop),
+      .cand_valid (cand_valid),
+      .cand_ready (cand_ready),
+      .cand       (cand),
+      .det_valid  (hit_valid),
+      .det_ready  (hit_ready),
+      .det        (hit),
+      .ecc_corr   (band_ecc_corr),
+      .ecc_uncorr (band_ecc_uncorr),
+      .ecc_addr   (band_ecc_addr)
   );
 
   // detection limits and overflow policy
@@ -268,9 +372,14 @@ module prs_cfar
   logic hit_push;
   logic hit_drop_fifo;
 
-  assign over_max      = cand_valid && kept_q >= prof_q.max_dets;
-  assign hit_drop_fifo = cand_valid && !over_max && fifo_full;
-  assign hit_push      = cand_valid && !over_max && !fifo_full;
+  // with policy STALL a detection waits in the band search while the fifo is full
+  logic hit_take;
+
+  assign hit_take      = hit_valid && !eval_stop;
+  assign hit_ready     = prof_q.policy == POLICY_DROP || !fifo_full || over_max;
+  assign over_max      = hit_take && kept_q >= prof_q.max_dets;
+  assign hit_drop_fifo = hit_take && !over_max && fifo_full && prof_q.policy == POLICY_DROP;
+  assign hit_push      = hit_take && !over_max && !fifo_full;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -394,10 +503,10 @@ module prs_cfar
 
   // output record
   marker_t out_marker;
-  hit_t out_hit;
+  prs_cfar_hit_t out_hit;
 
   assign out_marker = marker_t'(fifo_out.payload[$bits(marker_t)-1:0]);
-  assign out_hit = hit_t'(fifo_out.payload);
+  assign out_hit = prs_cfar_hit_t'(fifo_out.payload);
 
   always_comb begin
     cfar_angle_data      = '0;
@@ -405,16 +514,17 @@ module prs_cfar
     cfar_angle_data.tag  = fifo_out.tag;
     cfar_angle_data.half = fifo_out.half;
     if (fifo_out.kind == KIND_DATA) begin
-      cfar_angle_data.status    = FST_GOOD;
-      cfar_angle_data.reason    = RSN_NONE;
-      cfar_angle_data.range_bin = out_hit.range_bin;
-      cfar_angle_data.dop_bin   = out_hit.dop_bin;
-      cfar_angle_data.power     = out_hit.power;
-      cfar_angle_data.noise     = out_hit.noise;
-      cfar_angle_data.range_lo  = out_hit.range_lo;
-      cfar_angle_data.range_hi  = out_hit.range_hi;
-      cfar_angle_data.dop_lo    = out_hit.dop_lo;
-      cfar_angle_data.dop_hi    = out_hit.dop_hi;
+      cfar_angle_data.status     = FST_GOOD;
+      cfar_angle_data.reason     = RSN_NONE;
+      cfar_angle_data.range_bin  = out_hit.range_bin;
+      cfar_angle_data.dop_bin    = out_hit.dop_bin;
+      cfar_angle_data.band_shift = out_hit.band_shift;
+      cfar_angle_data.power      = out_hit.power;
+      cfar_angle_data.noise      = out_hit.noise;
+      cfar_angle_data.range_lo   = out_hit.range_lo;
+      cfar_angle_data.range_hi   = out_hit.range_hi;
+      cfar_angle_data.dop_lo     = out_hit.dop_lo;
+      cfar_angle_data.dop_hi     = out_hit.dop_hi;
     end else begin
       cfar_angle_data.status     = out_marker.status;
       cfar_angle_data.reason     = out_marker.reason;
@@ -441,10 +551,32 @@ module prs_cfar
         event_next.addr = 16'(line_ecc_addr[i]);
       end
     end
+    if (fold_ecc_corr) begin
+      event_next.corr = 1'b1;
+      event_next.ram  = RAM_CFAR_LINE;
+      event_next.addr = 16'(fold_ecc_addr);
+    end
+    if (band_ecc_corr) begin
+      event_next.corr = 1'b1;
+      event_next.ram  = RAM_CFAR_LINE;
+      event_next.addr = band_ecc_addr;
+    end
     if (fifo_ecc_corr) begin
       event_next.corr = 1'b1;
       event_next.ram  = RAM_CFAR_DET;
       event_next.addr = 16'(fifo_ecc_addr);
+    end
+    if (fold_ecc_uncorr) begin
+      event_next.corr   = 1'b0;
+      event_next.uncorr = 1'b1;
+      event_next.ram    = RAM_CFAR_LINE;
+      event_next.addr   = 16'(fold_ecc_addr);
+    end
+    if (band_ecc_uncorr) begin
+      event_next.corr   = 1'b0;
+      event_next.uncorr = 1'b1;
+      event_next.ram    = RAM_CFAR_LINE;
+      event_next.addr   = band_ecc_addr;
     end
     if (fifo_ecc_uncorr) begin
       event_next.corr   = 1'b0;
@@ -474,8 +606,7 @@ module prs_cfar
     end
   end
 
-  // no table of this unit is loaded over the configuration bus in this release
-  logic unused_cfg;
-  assign unused_cfg = ^{seq_cfar_cfg_valid, seq_cfar_cfg, prof_q};
+  logic unused_prof;
+  assign unused_prof = ^prof_q;
 
 endmodule

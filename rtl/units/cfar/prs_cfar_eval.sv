@@ -1,34 +1,35 @@
 module prs_cfar_eval
   import prs_pkg::*;
-(
+#(
+    parameter int REACH = 12
+) (
     input logic clk,
     input logic rst_n,
 
     // frame
-    input  logic                       frame_start,
-    input  logic                       stop,
-    input  logic           [      3:0] range_log2,
-    input  logic           [      3:0] dop_log2,
-    input  prs_cfar_mode_e             mode,
-    input  prs_comb_e                  comb,
-    input  logic           [      2:0] rg_guard,
-    input  logic           [      1:0] rg_train_log2,
-    input  logic           [      2:0] dp_guard,
-    input  logic           [      2:0] dp_train_log2,
-    input  logic           [      3:0] os_k_range,
-    input  logic           [      4:0] os_k_dop,
-    input  logic           [     15:0] alpha,
-    output logic           [RANGE_W:0] eval_line,
-    output logic                       done,
+    input logic           [ 3:0] range_log2,
+    input logic           [ 3:0] line_log2,
+    input prs_cfar_mode_e        mode,
+    input prs_comb_e             comb,
+    input logic           [ 2:0] rg_guard,
+    input logic           [ 1:0] rg_train_log2,
+    input logic           [ 2:0] dp_guard,
+    input logic           [ 2:0] dp_train_log2,
+    input logic           [ 3:0] os_k_range,
+    input logic           [ 4:0] os_k_dop,
+    input logic           [15:0] alpha,
 
-    // map cells
-    input logic               cell_valid,
-    input logic [RANGE_W-1:0] cell_range,
-    input logic [  DOP_W-1:0] cell_dop,
-    input logic [       31:0] cell_power,
+    // columns around the line under test
+    input logic                   step,
+    input logic [DOP_W+1:0]       step_count_q,
+    input logic [RANGE_W:0]       eval_line,
+    input logic [2*REACH:0][31:0] column,
+
+    // cell one step ahead of the candidate, for the band search
+    output logic             ahead_valid,
+    output logic [DOP_W-1:0] ahead_dop,
 
     // detection candidates, one per step at most
-    input  logic               step_allow,
     output logic               cand_valid,
     output logic [RANGE_W-1:0] cand_range,
     output logic [  DOP_W-1:0] cand_dop,
@@ -37,20 +38,9 @@ module prs_cfar_eval
     output logic [       31:0] cand_range_lo,
     output logic [       31:0] cand_range_hi,
     output logic [       31:0] cand_dop_lo,
-    output logic [       31:0] cand_dop_hi,
-
-    // ecc of the line store
-    output logic [25:0]            ecc_corr,
-    output logic [25:0]            ecc_uncorr,
-    output logic [25:0][DOP_W-1:0] ecc_addr,
-    input  logic                   inj_arm,
-    input  logic                   inj_double,
-    output logic                   inj_done
+    output logic [       31:0] cand_dop_hi
 );
 
-  localparam int BANKS = 26;
-  localparam int REACH = 12;
-  localparam int OFFSETS = 2 * REACH + 1;
   localparam int HIST = 28;
   localparam int LINE_HIST = 48;
   localparam int RANGE_TAPS = 8;
@@ -63,190 +53,13 @@ module prs_cfar_eval
   logic [4:0] dop_train;
   logic [3:0] range_reach;
   logic [4:0] dop_reach;
-  logic [DOP_W+1:0] line_steps;
 
   assign range_bins  = (RANGE_W + 1)'(1) << range_log2;
-  assign dop_bins    = (DOP_W + 1)'(1) << dop_log2;
+  assign dop_bins    = (DOP_W + 1)'(1) << line_log2;
   assign range_train = 4'd1 << rg_train_log2;
   assign dop_train   = 5'd1 << dp_train_log2;
   assign range_reach = 4'(rg_guard) + range_train;
   assign dop_reach   = 5'(dp_guard) + dop_train;
-  assign line_steps  = (DOP_W + 2)'(dop_bins) + (DOP_W + 2)'({dop_reach, 1'b0}) + (DOP_W + 2)'(12);
-
-  // line store, line r in bank r mod 26
-  logic [4:0] write_bank_q;
-  logic [RANGE_W:0] lines_written_q;
-  logic cell_line_end;
-
-  assign cell_line_end = cell_valid && cell_dop == DOP_W'(dop_bins - 1'b1);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      write_bank_q    <= '0;
-      lines_written_q <= '0;
-    end else if (frame_start) begin
-      write_bank_q    <= '0;
-      lines_written_q <= '0;
-    end else if (cell_line_end) begin
-      write_bank_q    <= (write_bank_q == 5'(BANKS - 1)) ? '0 : write_bank_q + 1'b1;
-      lines_written_q <= lines_written_q + 1'b1;
-    end
-  end
-
-  // line sequencing
-  typedef enum logic [1:0] {
-    ST_IDLE,
-    ST_WAIT,
-    ST_LINE,
-    ST_DONE
-  } state_e;
-
-  state_e state_q;
-  logic [RANGE_W:0] line_q;
-  logic [4:0] line_bank_q;
-  logic [DOP_W+1:0] step_count_q;
-  logic [DOP_W-1:0] column_q;
-  logic line_ready;
-  logic step;
-  logic last_step;
-  logic [RANGE_W:0] line_need;
-
-  assign line_need  = (line_q + (RANGE_W + 1)'(range_reach) + 1'b1 > range_bins) ? range_bins :
-      line_q + (RANGE_W + 1)'(range_reach) + 1'b1;
-  assign line_ready = lines_written_q >= line_need;
-  assign step = state_q == ST_LINE && step_allow && !stop;
-  assign last_step = step_count_q == line_steps - 1'b1;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      line_q       <= '0;
-      line_bank_q  <= '0;
-      step_count_q <= '0;
-      column_q     <= '0;
-    end else if (frame_start) begin
-      state_q      <= ST_WAIT;
-      line_q       <= '0;
-      line_bank_q  <= '0;
-      step_count_q <= '0;
-    end else if (stop) begin
-      state_q <= ST_DONE;
-    end else begin
-      unique case (state_q)
-        ST_WAIT: begin
-          if (line_q == range_bins) begin
-            state_q <= ST_DONE;
-          end else if (line_ready) begin
-            state_q      <= ST_LINE;
-            step_count_q <= '0;
-            column_q     <= DOP_W'(dop_bins - (DOP_W + 1)'(dop_reach));
-          end
-        end
-        ST_LINE: begin
-          if (step) begin
-            step_count_q <= step_count_q + 1'b1;
-            column_q     <= (column_q == DOP_W'(dop_bins - 1'b1)) ? '0 : column_q + 1'b1;
-            if (last_step) begin
-              state_q     <= ST_WAIT;
-              line_q      <= line_q + 1'b1;
-              line_bank_q <= (line_bank_q == 5'(BANKS - 1)) ? '0 : line_bank_q + 1'b1;
-            end
-          end
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  assign eval_line = line_q;
-  assign done      = state_q == ST_DONE;
-
-  // banks and availability of the lines around the one under test
-  logic [OFFSETS-1:0][4:0] offset_bank;
-  logic [OFFSETS-1:0] offset_valid;
-  logic [BANKS-1:0] bank_read;
-  logic read_issue;
-
-  always_comb begin
-    bank_read = '0;
-    for (int o = 0; o < OFFSETS; o++) begin
-      int bank;
-      int line;
-      bank = int'(line_bank_q) + o - REACH;
-      if (bank < 0) begin
-        bank = bank + BANKS;
-      end else if (bank >= BANKS) begin
-        bank = bank - BANKS;
-      end
-      line = int'(line_q) + o - REACH;
-      offset_bank[o] = 5'(bank);
-      offset_valid[o] = line >= 0 && line < int'(range_bins) &&
-          (o - REACH <= int'(range_reach)) && (REACH - o <= int'(range_reach));
-      if (offset_valid[o]) begin
-        bank_read[bank] = 1'b1;
-      end
-    end
-  end
-
-  assign read_issue = step && step_count_q < (DOP_W + 2)'(dop_bins) + (DOP_W + 2)'({dop_reach, 1'b0});
-
-  logic [BANKS-1:0][31:0] bank_rdata;
-  logic [BANKS-1:0] bank_inj_done;
-
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    prs_ram_1r1w #(
-        .DEPTH (DOP_MAX),
-        .DATA_W(32)
-    ) u_line (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .we        (cell_valid && write_bank_q == 5'(b)),
-        .waddr     (cell_dop),
-        .wdata     (cell_power),
-        .re        (read_issue && bank_read[b]),
-        .raddr     (column_q),
-        .rdata     (bank_rdata[b]),
-        .ecc_corr  (ecc_corr[b]),
-        .ecc_uncorr(ecc_uncorr[b]),
-        .ecc_addr  (ecc_addr[b]),
-        .inj_arm   (b == 0 ? inj_arm : 1'b0),
-        .inj_double(inj_double),
-        .inj_done  (bank_inj_done[b])
-    );
-  end
-
-  assign inj_done = bank_inj_done[0];
-
-  // column of the lines around the one under test; ram data lasts one cycle, so it is held for a stalled step
-  logic read_valid_q;
-  logic [OFFSETS-1:0][31:0] column_read;
-  logic [OFFSETS-1:0][31:0] column_hold_q;
-  logic [OFFSETS-1:0][31:0] column_value;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_valid_q <= 1'b0;
-    end else begin
-      read_valid_q <= read_issue;
-    end
-  end
-
-  always_comb begin
-    for (int o = 0; o < OFFSETS; o++) begin
-      column_read[o] = offset_valid[o] ? bank_rdata[offset_bank[o]] : '0;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      column_hold_q <= '0;
-    end else if (read_valid_q) begin
-      column_hold_q <= column_read;
-    end
-  end
-
-  assign column_value = read_valid_q ? column_read : column_hold_q;
 
   // history of the line and its neighbours, newest column first
   logic [LINE_HIST-1:0][31:0] hist_line_q;
@@ -259,9 +72,9 @@ module prs_cfar_eval
       hist_below_q <= '0;
       hist_above_q <= '0;
     end else if (step) begin
-      hist_line_q  <= {hist_line_q[LINE_HIST-2:0], column_value[REACH]};
-      hist_below_q <= {hist_below_q[HIST-2:0], column_value[REACH-1]};
-      hist_above_q <= {hist_above_q[HIST-2:0], column_value[REACH+1]};
+      hist_line_q  <= {hist_line_q[LINE_HIST-2:0], column[REACH]};
+      hist_below_q <= {hist_below_q[HIST-2:0], column[REACH-1]};
+      hist_above_q <= {hist_above_q[HIST-2:0], column[REACH+1]};
     end
   end
 
@@ -284,13 +97,13 @@ module prs_cfar_eval
     for (int k = 0; k < RANGE_TAPS; k++) begin
       int gap;
       gap = int'(rg_guard) + 1 + k;
-      lead_sel[k] = (k < int'(range_train) && gap <= REACH) ? column_value[REACH-gap] : '0;
-      trail_sel[k] = (k < int'(range_train) && gap <= REACH) ? column_value[REACH+gap] : '0;
+      lead_sel[k] = (k < int'(range_train) && gap <= REACH) ? column[REACH-gap] : '0;
+      trail_sel[k] = (k < int'(range_train) && gap <= REACH) ? column[REACH+gap] : '0;
     end
   end
 
-  assign lead_ok  = line_q >= (RANGE_W + 1)'(range_reach);
-  assign trail_ok = line_q + (RANGE_W + 1)'(range_reach) < range_bins;
+  assign lead_ok  = eval_line >= (RANGE_W + 1)'(range_reach);
+  assign trail_ok = eval_line + (RANGE_W + 1)'(range_reach) < range_bins;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -510,8 +323,8 @@ module prs_cfar_eval
   logic f1_has_below;
   logic f1_has_above;
 
-  assign f1_has_below = line_q != '0;
-  assign f1_has_above = line_q + 1'b1 < range_bins;
+  assign f1_has_below = eval_line != '0;
+  assign f1_has_above = eval_line + 1'b1 < range_bins;
 
   always_comb begin
     f1_peak = f1_power_q >= f1_neighbour_q[2] && f1_power_q >= f1_neighbour_q[3];
@@ -666,6 +479,9 @@ module prs_cfar_eval
     end
   end
 
+  assign ahead_valid = step && f4_valid_q && f4_peak_q;
+  assign ahead_dop   = f4_dop_q;
+
   // M x 256 against alpha x Z, compared as high and low parts
   logic [23:0] scaled_high;
   logic [15:0] scaled_low;
@@ -677,7 +493,7 @@ module prs_cfar_eval
       (33'(scaled_high) == f5_product_high_q && scaled_low > f5_product_low_q);
 
   assign cand_valid = step && f5_valid_q && f5_peak_q && above_threshold;
-  assign cand_range = RANGE_W'(line_q);
+  assign cand_range = RANGE_W'(eval_line);
   assign cand_dop = f5_dop_q;
   assign cand_power = f5_power_q;
   assign cand_noise = f5_noise_q;
@@ -706,7 +522,7 @@ module prs_cfar_eval
     return second >> train_log2;
   endfunction
 
-  logic unused_inj;
-  assign unused_inj = ^{bank_inj_done, cell_range, arm_total[0]};
+  logic unused_total;
+  assign unused_total = arm_total[0];
 
 endmodule
