@@ -309,6 +309,7 @@ module prs_cfar
       .os_k_range   (prof_q.os_k_range),
       .os_k_dop     (prof_q.os_k_dop),
       .alpha        (prof_q.alpha),
+      .frame_start  (frame_start),
       .step         (step),
       .step_count_q (step_count),
       .eval_line    (eval_line),

@@ -20,6 +20,7 @@ module prs_cfar_eval
     input logic           [15:0] alpha,
 
     // columns around the line under test
+    input logic                   frame_start,
     input logic                   step,
     input logic [DOP_W+1:0]       step_count_q,
     input logic [RANGE_W:0]       eval_line,
@@ -258,7 +259,8 @@ module prs_cfar_eval
     end
   end
 
-  // gather the cell under test: its column is dop_reach + 6 behind the newest read
+  // gather the cell under test: its column is dop_reach + 6 behind the newest read; a frame
+  // that stopped in mid-line leaves cells in the stages below, so they are cleared at frame start
   logic [DOP_W+1:0] cell_step;
   logic gather_valid;
   int center;
@@ -293,6 +295,8 @@ module prs_cfar_eval
       f1_trail_q     <= '0;
       f1_range_os_q  <= '0;
       f1_dop_os_q    <= '0;
+    end else if (frame_start) begin
+      f1_valid_q <= 1'b0;
     end else if (step) begin
       f1_valid_q        <= gather_valid;
       f1_dop_q          <= DOP_W'(cell_step);
@@ -362,6 +366,8 @@ module prs_cfar_eval
       f2_neighbour_q <= '0;
       f2_range_est_q <= '0;
       f2_dop_est_q   <= '0;
+    end else if (frame_start) begin
+      f2_valid_q <= 1'b0;
     end else if (step) begin
       f2_valid_q        <= f1_valid_q;
       f2_peak_q         <= f1_peak;
@@ -406,6 +412,8 @@ module prs_cfar_eval
       f3_power_q     <= '0;
       f3_neighbour_q <= '0;
       f3_noise_q     <= '0;
+    end else if (frame_start) begin
+      f3_valid_q <= 1'b0;
     end else if (step) begin
       f3_valid_q     <= f2_valid_q;
       f3_peak_q      <= f2_peak_q;
@@ -436,6 +444,8 @@ module prs_cfar_eval
       f4_noise_q        <= '0;
       f4_low_product_q  <= '0;
       f4_high_product_q <= '0;
+    end else if (frame_start) begin
+      f4_valid_q <= 1'b0;
     end else if (step) begin
       f4_valid_q        <= f3_valid_q;
       f4_peak_q         <= f3_peak_q;
@@ -467,6 +477,8 @@ module prs_cfar_eval
       f5_noise_q        <= '0;
       f5_product_low_q  <= '0;
       f5_product_high_q <= '0;
+    end else if (frame_start) begin
+      f5_valid_q <= 1'b0;
     end else if (step) begin
       f5_valid_q        <= f4_valid_q;
       f5_peak_q         <= f4_peak_q;
