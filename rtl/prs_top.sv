@@ -355,6 +355,7 @@ module prs_top
     .angle_post_data        (angle_post_data),
     .seq_post_prof          (seq_all_prof),
     .regs_post_cfg          (regs_all_cfg),
+    .seq_post_abort         (seq_all_abort),
     .post_axi_wr_valid      (req_axi_wr_valid[WR_PORT_POST]),
     .axi_post_wr_ready      (axi_req_wr_ready[WR_PORT_POST]),
     .post_axi_wr            (req_axi_wr[WR_PORT_POST]),

@@ -96,6 +96,11 @@ module prs_post_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       close_valid && !close_data.recorded |-> close_data.det_count == '0);
 
+  // an aborted or dropped frame reports no detections
+  close_not_good :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      close_valid && (close_data.status inside {FST_ABORTED, FST_DROPPED}) |-> close_data.det_count == '0);
+
   pipe_accounting :
   assert property (@(posedge clk) disable iff (!rst_n) pipe_in |-> inflight != 5'd31);
 

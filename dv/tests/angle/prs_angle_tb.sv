@@ -293,6 +293,7 @@ module prs_angle_tb
       .angle_post_data       (beam),
       .seq_post_prof         (prof_q),
       .regs_post_cfg         (regs),
+      .seq_post_abort        (abort_bcast),
       .post_axi_wr_valid     (w_req_valid),
       .axi_post_wr_ready     (w_req_ready),
       .post_axi_wr           (w_req),

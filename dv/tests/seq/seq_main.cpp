@@ -67,6 +67,14 @@ struct Beat {
   bool err;
 };
 
+// read statistics of the memory model
+struct ReadStats {
+  uint64_t first_request = 0, last_beat = 0;
+  unsigned requests = 0, beats = 0, max_outstanding_beats = 0, out_of_order = 0;
+  uint64_t last_addr = 0;
+  void clear() { *this = ReadStats(); }
+};
+
 struct CfgWrite {
   uint64_t cycle;
   unsigned table, slot, addr;
@@ -96,7 +104,10 @@ std::deque<StartRsp> start_rsps;
 std::vector<uint64_t> rd_addrs;
 unsigned read_error_beats = 0;
 bool job_ready_always = true;
+bool job_hold = false;
 bool read_stall = true;
+ReadStats read_stats;
+unsigned outstanding_beats = 0;
 
 uint32_t mem_word(uint64_t byte_addr) {
   auto it = memory.find(byte_addr >> 2);
@@ -105,13 +116,18 @@ uint32_t mem_word(uint64_t byte_addr) {
 
 void drive_models() {
   top->rd_ready = read_stall ? (rng() % 10) < 7 : 1;
-  top->job_ready = job_ready_always ? 1 : (rng() % 4) == 0;
+  top->job_ready = job_hold ? 0 : job_ready_always ? 1 : (rng() % 4) == 0;
   top->rdat_valid = 0;
   size_t pick = beats.size();
   for (size_t n = 0; n < beats.size(); ++n)
     if (beats[n].due <= cycle && (pick == beats.size() || beats[n].due < beats[pick].due)) pick = n;
   if (pick < beats.size()) {
     const Beat &b = beats[pick];
+    if (read_stats.beats && b.addr < read_stats.last_addr) ++read_stats.out_of_order;
+    read_stats.last_addr = b.addr;
+    ++read_stats.beats;
+    read_stats.last_beat = cycle;
+    --outstanding_beats;
     top->rdat_valid = 1;
     top->rdat_offset = b.offset;
     top->rdat_err = b.err;
@@ -124,6 +140,9 @@ void sample_outputs() {
   if (top->rd_valid && top->rd_ready) {
     uint64_t addr = top->rd_addr;
     rd_addrs.push_back(addr);
+    if (read_stats.requests++ == 0) read_stats.first_request = cycle;
+    outstanding_beats += top->rd_len + 1;
+    if (outstanding_beats > read_stats.max_outstanding_beats) read_stats.max_outstanding_beats = outstanding_beats;
     std::vector<uint64_t> dues;
     for (unsigned n = 0; n <= top->rd_len; ++n) dues.push_back(cycle + 20 + rng() % 40);
     for (unsigned n = 0; n <= top->rd_len; ++n) {
@@ -152,6 +171,7 @@ void step() {
   ++cycle;
   top->start_req = 0;
   top->evt_valid = 0;
+  top->evt_aborted = 0;
   top->stats_valid = 0;
   top->done_valid = 0;
   top->angle_abort = 0;
@@ -210,6 +230,9 @@ struct Params {
   unsigned dop_log2 = 5, blank_len = 0;
   unsigned cfar_mode = 0, rg_guard = 1, rg_train = 1, dp_guard = 1, dp_train = 1, os_k_r = 1, os_k_d = 1;
   unsigned int_shift = 0, max_dets = 16, n_az = 4, n_el = 1;
+  unsigned bands_log2 = 0;
+  bool band_table = false;   // write band[] into image words 1040..1051
+  unsigned band[12] = {};
   uint32_t chirp_timeout = 0, watchdog = 0;
   uint64_t steer_base = 0x10000;
 };
@@ -228,7 +251,9 @@ void encode_scalars(Slot &s, bool draw_steer = true) {
   w[1] = PRS_DFE_DC_SHIFT(3) | PRS_DFE_BLANK_LEN(p.blank_len) | PRS_DFE_BLANK_THRESH(0x7000);
   w[2] = p.chirp_timeout;
   w[3] = p.watchdog;
-  w[4] = PRS_DOP_LOG2(p.dop_log2) | PRS_DOP_SHIFT(2);
+  w[4] = PRS_DOP_LOG2(p.dop_log2) | PRS_DOP_SHIFT(2) | PRS_DOP_BANDS_LOG2(p.bands_log2);
+  if (p.band_table)
+    for (unsigned t = 0; t < 12; ++t) w[PRS_IMG_BAND + t] = p.band[t];
   w[5] = PRS_CFAR_MODE(p.cfar_mode) | PRS_CFAR_RG_GUARD(p.rg_guard) | PRS_CFAR_RG_TRAIN_LOG2(p.rg_train) |
          PRS_CFAR_DP_GUARD(p.dp_guard) | PRS_CFAR_DP_TRAIN_LOG2(p.dp_train) | PRS_CFAR_OS_K_RANGE(p.os_k_r) |
          PRS_CFAR_OS_K_DOP(p.os_k_d);
@@ -243,6 +268,15 @@ void encode_scalars(Slot &s, bool draw_steer = true) {
   for (auto &x : s.steer) x = rng();
   w[10] = crc_words(s.steer, s.steer.size());
   for (unsigned n = 0; n < s.steer.size(); ++n) memory[(p.steer_base >> 2) + n] = s.steer[n];
+}
+
+// a DDM profile with the given band table entries s_t
+void set_ddm(Params &p, unsigned n_tx, unsigned bands_log2, const std::vector<uint32_t> &shifts) {
+  p.mimo = 1;
+  p.n_tx = n_tx;
+  p.bands_log2 = bands_log2;
+  p.band_table = true;
+  for (unsigned t = 0; t < 12; ++t) p.band[t] = t < shifts.size() ? shifts[t] : 0x1FF;
 }
 
 Slot make_slot(const Params &p) {
@@ -388,6 +422,8 @@ void init_inputs() {
   top->evt_chirp_start = 0;
   top->evt_chirp_end = 0;
   top->evt_frame_end = 0;
+  top->evt_aborted = 0;
+  top->evt_reason = 0;
   top->evt_frame = 0;
   top->stats_valid = 0;
   top->stats_frame = 0;
@@ -661,6 +697,101 @@ int main(int argc, char **argv) {
       if (s.image[w] != slot_b.image[w]) wr(PRS_SHADOW(1, w), slot_b.image[w]);
   }
   check(slot_state(1) == PRS_SLOT_IDLE, "slot 1 IDLE after range rejections");
+
+  // a legal case gets a wrong steering-matrix CRC, so its expected reason is COMMIT_STEER, which
+  // comes only after the range and footprint checks have passed, and the slot stays IDLE
+  printf("DDM range checks\n");
+  {
+    half_size_bytes = 0x4000000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+    struct DdmCase {
+      const char *name;
+      bool legal;
+      void (*edit)(Params &);
+    };
+    const DdmCase ddm_cases[] = {
+        {"K 4, bands 0 and 2, entry for t = n_tx not checked", true,
+         [](Params &p) { set_ddm(p, 2, 2, {0, 16, 5}); }},
+        {"K 2, one transmitter in band 1", true, [](Params &p) { set_ddm(p, 1, 1, {16}); }},
+        {"K 16, 12 transmitters, N_d 128", true,
+         [](Params &p) {
+           p.range_log2 = 7;
+           p.dop_log2 = 7;
+           p.loops = 128;
+           std::vector<uint32_t> shifts;
+           for (unsigned t = 0; t < 12; ++t) shifts.push_back(8 * ((5 * t + 3) % 16));
+           set_ddm(p, 12, 4, shifts);
+         }},
+        {"C x N_d = 8,192 with 12 transmitters (C = 16)", true,
+         [](Params &p) {
+           p.range_log2 = 7;
+           p.dop_log2 = 9;
+           p.loops = 512;
+           std::vector<uint32_t> shifts;
+           for (unsigned t = 0; t < 12; ++t) shifts.push_back(32 * ((7 * t + 1) % 16));
+           set_ddm(p, 12, 4, shifts);
+         }},
+        {"R x Nc = 262,144 with Nc = L", true,
+         [](Params &p) {
+           p.range_log2 = 10;
+           p.dop_log2 = 8;
+           p.loops = 256;
+           set_ddm(p, 2, 2, {0, 64});
+         }},
+        {"loops N_d / 2 + 1", true, [](Params &p) { p.loops = 17; set_ddm(p, 2, 2, {8, 24}); }},
+        {"bits above 8 of a band word ignored", true, [](Params &p) { set_ddm(p, 2, 2, {0, 0xFFFFFE08u}); }},
+        {"Doppler arm 7 in a folded line of 8", true,
+         [](Params &p) { p.dp_guard = 1; p.dp_train = 1; set_ddm(p, 3, 2, {0, 8, 24}); }},
+        {"bands_log2 0", false, [](Params &p) { set_ddm(p, 1, 0, {0}); }},
+        {"bands_log2 5", false, [](Params &p) { set_ddm(p, 2, 5, {0, 1}); }},
+        {"K equal to n_tx", false, [](Params &p) { set_ddm(p, 2, 1, {0, 16}); }},
+        {"K below n_tx", false, [](Params &p) { set_ddm(p, 5, 2, {0, 8, 16, 24, 0}); }},
+        {"entry equal to N_d", false, [](Params &p) { set_ddm(p, 2, 2, {0, 32}); }},
+        {"entry not a multiple of W", false, [](Params &p) { set_ddm(p, 2, 2, {0, 12}); }},
+        {"two transmitters in one band", false, [](Params &p) { set_ddm(p, 3, 2, {8, 16, 8}); }},
+        {"Doppler arm 9 round a folded line of 8", false,
+         [](Params &p) { p.dp_guard = 2; p.dp_train = 1; set_ddm(p, 2, 2, {0, 8}); }},
+        {"R x Nc above 262,144 with Nc = L", false,
+         [](Params &p) {
+           p.range_log2 = 10;
+           p.dop_log2 = 9;
+           p.loops = 512;
+           set_ddm(p, 2, 2, {0, 128});
+         }},
+    };
+    for (const DdmCase &dc : ddm_cases) {
+      Slot s = slot_b;
+      s.p.steer_base = 0x80000;
+      dc.edit(s.p);
+      encode_scalars(s);
+      if (dc.legal) s.image[PRS_IMG_STEER_CRC] ^= 1;
+      std::vector<unsigned> changed;
+      for (unsigned w = 0; w < PRS_IMG_WORDS; ++w)
+        if (s.image[w] != slot_b.image[w]) changed.push_back(w);
+      for (unsigned w : changed) wr(PRS_SHADOW(1, w), s.image[w]);
+      uint32_t seal = crc_words(s.image, PRS_IMG_WORDS);
+      unsigned expect = expected_reason(s, seal, true, false, false, 0);
+      unsigned designed = dc.legal ? PRS_RSN_COMMIT_STEER : PRS_RSN_COMMIT_RANGE;
+      commit_write(1, seal);
+      uint32_t st = wait_commit();
+      check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == designed, "DDM %s: reason %u, expected %u", dc.name,
+            cs_reason(st), designed);
+      check(expect == designed, "DDM %s: model reason %u", dc.name, expect);
+      if (dc.legal) {
+        prs::Profile mp = prs::decode_profile(s.image);
+        top->prof_sel = 1;
+        top->eval();
+        check(top->prof_chirps == s.p.loops && top->prof_vch == 16, "DDM %s: chirps %u (L %u), channels %u (16)",
+              dc.name, top->prof_chirps, s.p.loops, top->prof_vch);
+        check(top->prof_chirps == mp.Nc && top->prof_vch == mp.C, "DDM %s: chirps and channels equal the model's (%u, %u)",
+              dc.name, mp.Nc, mp.C);
+      }
+      for (unsigned w : changed) wr(PRS_SHADOW(1, w), slot_b.image[w]);
+    }
+    check(slot_state(1) == PRS_SLOT_IDLE, "slot 1 IDLE after the DDM cases");
+    half_size_bytes = 0x400000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+  }
 
   printf("commit rejected: footprint\n");
   {
@@ -1142,6 +1273,177 @@ int main(int argc, char **argv) {
     next_frame = 0;
     StartRsp s = start_frame();
     check(!s.accept && s.reason == PRS_RSN_NO_SLOT, "frame after reset dropped NO_SLOT");
+  }
+
+  // every abort source of the error table in every frame state where it can arrive; bursts of the
+  // frame stay in flight throughout, so the half is released only through the abort or the hold
+  printf("abort sources in every frame state\n");
+  {
+    close_frame(0, 0, 3);
+    half_size_bytes = 0x1000000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+    Params pe;
+    pe.steer_base = 0x50000;
+    pe.chirp_timeout = 400;
+    pe.watchdog = 3000;
+    Slot slot_e = make_slot(pe);
+    write_image(0, slot_e.image);
+    commit_write(0, crc_words(slot_e.image, PRS_IMG_WORDS));
+    check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed for the abort cases");
+
+    enum Source { kFraming, kTimeout, kOverrun, kEcc, kAxi, kSteer, kWatchdog };
+    enum State { kCapture, kQueued, kProcess, kClosed };
+    const char *source_names[] = {"framing", "chirp timeout", "capture overrun", "ECC", "AXI error", "steering CRC",
+                                  "watchdog"};
+    const char *state_names[] = {"capturing", "job queued", "processing", "closed with bursts in flight"};
+    const unsigned source_reasons[] = {PRS_RSN_CHIRP_END, PRS_RSN_CHIRP_TIMEOUT, PRS_RSN_CAPTURE_OVR,
+                                       PRS_RSN_ECC_DATA, PRS_RSN_AXI_RESP, PRS_RSN_STEER_CRC, PRS_RSN_WATCHDOG};
+    const std::vector<std::pair<Source, State>> combos = {
+        {kFraming, kCapture}, {kTimeout, kCapture}, {kOverrun, kCapture}, {kEcc, kCapture},
+        {kEcc, kQueued},      {kEcc, kProcess},     {kEcc, kClosed},      {kAxi, kCapture},
+        {kAxi, kQueued},      {kAxi, kProcess},     {kAxi, kClosed},      {kSteer, kProcess},
+        {kSteer, kClosed},    {kWatchdog, kQueued}, {kWatchdog, kProcess},
+    };
+    auto job_of = [](unsigned frame) -> const Job * {
+      for (const Job &j : jobs)
+        if (j.frame == frame) return &j;
+      return nullptr;
+    };
+    for (const auto &combo : combos) {
+      const Source source = combo.first;
+      const State state = combo.second;
+      const unsigned reason = source_reasons[source];
+      std::string name = std::string(source_names[source]) + ", " + state_names[state];
+      aborts.clear();
+      jobs.clear();
+      job_hold = state == kQueued;
+      unsigned f = next_frame;
+      StartRsp r = start_frame();
+      check(r.accept && r.slot == 0, "%s: frame %u accepted", name.c_str(), f);
+      set_inflight(0, true, f, 2);
+      if (state != kCapture) {
+        evt(f, false, false, true);
+        cube_done(f);
+        steps(4);
+      }
+      if (state == kProcess || state == kClosed) {
+        const Job *j = job_of(f);
+        check(j && j->status == 0, "%s: job of frame %u taken with status good", name.c_str(), f);
+      }
+      if (state == kClosed) close_frame(f, 0, 0);
+
+      switch (source) {
+        case kFraming:
+          top->evt_aborted = 1;
+          top->evt_reason = reason;
+          evt(f, false, false, true);
+          break;
+        case kTimeout: steps(int(pe.chirp_timeout) + 20); break;
+        case kOverrun: evt(f, false, false, true); cube_done(f, 1, reason); break;
+        case kEcc:
+          top->ext_ecc_uncorr = 1;
+          top->ext_ecc_ram = PRS_RAM_CUBE_BUF;
+          top->ext_ecc_addr = 0x21;
+          top->ext_ecc_tag_valid = 1;
+          top->ext_ecc_frame = f;
+          step();
+          top->ext_ecc_tag_valid = 0;
+          break;
+        case kAxi: top->axi_err_valid = 1; top->axi_err_frame = f; step(); break;
+        case kSteer: top->angle_abort = 1; top->angle_frame = f; step(); break;
+        case kWatchdog: steps(int(pe.watchdog) + 20); break;
+      }
+      steps(6);
+
+      const bool aborted = state != kClosed;
+      if (!aborted) {
+        check(aborts.empty(), "%s: no abort of a closed frame", name.c_str());
+      } else if (source == kOverrun) {
+        check(aborts.size() <= 1, "%s: at most one broadcast", name.c_str());
+      } else {
+        check(aborts.size() == 1 && aborts[0].frame == f && aborts[0].reason == reason,
+              "%s: one broadcast of frame %u with reason %u (%zu seen)", name.c_str(), f, reason, aborts.size());
+      }
+      if (state == kCapture && source != kOverrun) {
+        if (source == kTimeout) evt(f, false, false, true);
+        cube_done(f, 1, reason);
+      }
+      job_hold = false;
+      steps(4);
+      if (state == kQueued) {
+        // a job offered to the Doppler stage is held unchanged, and the broadcast reaches that stage
+        const Job *j = job_of(f);
+        check(j && j->status == 0, "%s: job of frame %u offered before the abort and taken unchanged", name.c_str(), f);
+      }
+      if (state == kCapture) {
+        const Job *j = job_of(f);
+        check(j && j->status == 1 && j->reason == reason, "%s: job of frame %u aborted with reason %u (seen %d %u)",
+              name.c_str(), f, reason, j ? int(j->status) : -1, j ? j->reason : 0);
+      }
+      if (aborted) close_frame(f, 0, 1);
+      steps(2);
+
+      // the next frame takes the other half, the one after it the half of frame f
+      unsigned h = next_frame;
+      StartRsp rh = start_frame();
+      unsigned i = next_frame;
+      StartRsp ri = start_frame();
+      check(rh.accept && rh.half != r.half, "%s: frame %u takes the other half", name.c_str(), h);
+      if (aborted) {
+        check(ri.accept && ri.half == r.half && top->cube_hold == (1u << r.half),
+              "%s: frame %u takes the aborted half with its writes held", name.c_str(), i);
+      } else {
+        check(!ri.accept && ri.reason == PRS_RSN_NO_HALF, "%s: frame %u dropped while the closed frame has bursts",
+              name.c_str(), i);
+      }
+      set_inflight(0, false, 0, 0);
+      steps(3);
+      check(top->cube_hold == 0, "%s: no hold once the bursts have drained", name.c_str());
+
+      // the next frames run clean
+      evt(h, false, false, true);
+      if (ri.accept) evt(i, false, false, true);
+      cube_done(h);
+      if (ri.accept) cube_done(i);
+      steps(4);
+      const Job *jh = job_of(h);
+      check(jh && jh->status == 0, "%s: frame %u after the abort is good", name.c_str(), h);
+      close_frame(h, 0, 0);
+      close_frame(i, 0, ri.accept ? 0 : 3);
+      steps(4);
+      check(top->capture == 0 && aborts.size() <= 1, "%s: capture idle, no further abort", name.c_str());
+    }
+  }
+
+  // the whole largest matrix, 256 beams x 192 channels, from a memory that returns beats out of order
+  printf("steering matrix check of 6,144 beats\n");
+  {
+    Params pf;
+    pf.n_tx = 12;
+    pf.n_az = 16;
+    pf.n_el = 16;
+    pf.steer_base = 0x100000;
+    Slot slot_f = make_slot(pf);
+    check(slot_f.steer.size() == 256 * 192, "matrix of %zu words", slot_f.steer.size());
+    write_image(1, slot_f.image);
+    uint32_t seal = crc_words(slot_f.image, PRS_IMG_WORDS);
+    check(expected_reason(slot_f, seal, true, false, false, 0) == 0, "model accepts the 256-beam, 12-transmitter image");
+    read_stats.clear();
+    outstanding_beats = 0;
+    uint64_t at = cycle;
+    commit_write(1, seal);
+    uint32_t st = wait_commit();
+    uint64_t steer_cycles = read_stats.last_beat - read_stats.first_request;
+    check(cs_result(st) == PRS_CS_ARMED, "256-beam matrix checked and slot 1 armed (status %08x)", st);
+    check(read_stats.beats == 6144 && read_stats.requests == 384, "%u beats in %u bursts", read_stats.beats,
+          read_stats.requests);
+    check(read_stats.max_outstanding_beats > 64, "several bursts in flight (at most %u beats outstanding)",
+          read_stats.max_outstanding_beats);
+    check(read_stats.out_of_order > 0, "%u beats returned below an earlier beat's address", read_stats.out_of_order);
+    check(steer_cycles < 6144 * 5 / 4 + 1000, "matrix read in %llu cycles (6,144 beats)",
+          (unsigned long long)steer_cycles);
+    printf("  steering check: %llu cycles from first request to last beat, commit %llu cycles in all\n",
+           (unsigned long long)steer_cycles, (unsigned long long)(cycle - at));
   }
 
   top->final();

@@ -32,6 +32,8 @@ module seq_tb
     input  logic        evt_chirp_start,
     input  logic        evt_chirp_end,
     input  logic        evt_frame_end,
+    input  logic        evt_aborted,
+    input  logic [ 4:0] evt_reason,
     input  logic [15:0] evt_frame,
 
     // capture models
@@ -115,6 +117,7 @@ module seq_tb
     output logic [ 3:0] prof_range_log2,
     output logic [ 3:0] prof_n_tx,
     output logic [12:0] prof_chirps,
+    output logic [ 8:0] prof_vch,
     output logic [ 8:0] prof_beams,
     output logic [23:0] prof_chirp_timeout,
     output logic [31:0] prof_watchdog,
@@ -171,8 +174,8 @@ module seq_tb
           chirp_start: evt_chirp_start,
           chirp_end: evt_chirp_end,
           frame_end: evt_frame_end,
-          aborted: 1'b0,
-          reason: RSN_NONE,
+          aborted: evt_aborted,
+          reason: prs_reason_e'(evt_reason),
           frame: evt_frame
       };
   assign dfe_seq_stats_tag = '{slot: 2'd0, frame: stats_frame};
@@ -354,6 +357,7 @@ module seq_tb
   assign prof_range_log2    = seq_all_prof[prof_sel].range_log2;
   assign prof_n_tx          = seq_all_prof[prof_sel].n_tx;
   assign prof_chirps        = seq_all_prof[prof_sel].chirps;
+  assign prof_vch           = seq_all_prof[prof_sel].vch;
   assign prof_beams         = seq_all_prof[prof_sel].beams;
   assign prof_chirp_timeout = seq_all_prof[prof_sel].chirp_timeout;
   assign prof_watchdog      = seq_all_prof[prof_sel].frame_watchdog;

@@ -13,6 +13,7 @@ module prs_post
     input prs_prof_t     [NUM_SLOTS-1:0] seq_post_prof,
     input prs_regs_cfg_t                 regs_post_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    input prs_abort_t                    seq_post_abort,
 
     output logic        post_axi_wr_valid,
     input  logic        axi_post_wr_ready,
@@ -133,18 +134,73 @@ module prs_post
   logic                          pipe_valid;
   logic                          out_valid;
 
+  // aborts: the broadcast, and an uncorrectable record read of the open frame
+  logic                          aborted_q;
+  prs_reason_e                   abort_reason_q;
+  prs_abort_t                    pending_abort_q;
+  logic                          record_good_q;
+  prs_ecc_evt_t                  buf_ecc_evt;
+  logic                          wr_err;
+  logic         [   FRAME_W-1:0] wr_err_frame;
+  logic                          ecc_hit;
+  logic                          wr_err_hit;
+  logic                          frame_active;
+  logic                          seq_hit;
+  logic                          local_hit;
+  logic                          abort_now;
+  prs_reason_e                   abort_now_reason;
+  logic                          frame_aborted;
+  logic                          sof_fire;
+  logic         [   FRAME_W-1:0] sof_frame;
+  logic                          sof_pending_hit;
+  logic                          sof_abort;
+  prs_reason_e                   sof_reason;
+  logic                          pending_keep;
+  logic         [   FRAME_W-1:0] open_frame;
+
   assign in_data      = angle_post_data.det.kind == KIND_DATA;
   assign in_sof       = angle_post_data.det.kind == KIND_SOF;
   assign in_eof       = !in_data && !in_sof;
   assign buffer_space = (seq_q - sent) < SEQ_W'(BUF_RECORDS);
   assign fits         = ring_used(resv_q, tail, ring_size_q) < ring_size_q;
 
+  assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN);
+  assign seq_hit = seq_post_abort.valid && (seq_post_abort.frame == frame_tag_q.frame);
+  assign ecc_hit = buf_ecc_evt.uncorr && buf_ecc_evt.tag_valid
+                   && (buf_ecc_evt.tag.frame == frame_tag_q.frame);
+  assign wr_err_hit = wr_err && (wr_err_frame == frame_tag_q.frame);
+  assign local_hit = ecc_hit || wr_err_hit;
+  assign abort_now = frame_active && !aborted_q && (seq_hit || local_hit);
+  assign abort_now_reason = seq_hit ? seq_post_abort.reason : ecc_hit ? RSN_ECC_DATA : RSN_AXI_RESP;
+  assign frame_aborted = aborted_q || abort_now;
+
+  // an abort that overtakes the start marker of its frame is kept for it
+  assign sof_fire = in_fire && in_sof && (state_q == FRM_IDLE) && !cfg_changed;
+  assign sof_frame = angle_post_data.det.tag.frame;
+  assign sof_pending_hit = pending_abort_q.valid && (pending_abort_q.frame == sof_frame);
+  assign sof_abort = sof_pending_hit || (seq_post_abort.valid && (seq_post_abort.frame == sof_frame));
+  assign sof_reason = sof_pending_hit ? pending_abort_q.reason : seq_post_abort.reason;
+  assign pending_keep = pending_abort_q.valid
+                        && !(sof_fire && !frame_after(pending_abort_q.frame, sof_frame));
+  assign open_frame = sof_fire ? sof_frame : frame_tag_q.frame;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pending_abort_q <= '0;
+    end else if (seq_post_abort.valid && frame_after(seq_post_abort.frame, open_frame)
+                 && !(pending_keep && !frame_after(pending_abort_q.frame, seq_post_abort.frame))) begin
+      pending_abort_q <= seq_post_abort;
+    end else if (!pending_keep) begin
+      pending_abort_q.valid <= 1'b0;
+    end
+  end
+
   always_comb begin
     unique case (state_q)
       FRM_IDLE: post_angle_ready = !in_sof || !cfg_changed;
       FRM_OPEN: begin
         if (in_data) begin
-          post_angle_ready = !recorded_q || (buffer_space && !burst_full);
+          post_angle_ready = aborted_q || !recorded_q || (buffer_space && !burst_full);
         end else begin
           post_angle_ready = (inflight_q == '0) && !burst_full && buffer_space;
         end
@@ -154,8 +210,8 @@ module prs_post
   end
 
   assign in_fire = angle_post_valid && post_angle_ready;
-  assign reserve = in_fire && in_data && (state_q == FRM_OPEN) && recorded_q && fits;
-  assign drop = in_fire && in_data && (state_q == FRM_OPEN) && !(recorded_q && fits);
+  assign reserve = in_fire && in_data && (state_q == FRM_OPEN) && !frame_aborted && recorded_q && fits;
+  assign drop = in_fire && in_data && (state_q == FRM_OPEN) && !frame_aborted && !(recorded_q && fits);
 
   // burst of consecutive records that stops at 16 beats, a 4 KB page end or the ring end
   assign index_addr = {1'b0, ring_base_q[31:0]} + {8'd0, resv_q.index, 5'd0};
@@ -199,13 +255,27 @@ module prs_post
     end
   end
 
-  // frame sequence
-  prs_fstat_e        final_status;
-  logic              frame_good;
-  logic       [15:0] drop_total;
+  // frame sequence; an abort met here overrides a good end marker, the first reason is kept
+  prs_fstat_e         final_status;
+  prs_reason_e        final_reason;
+  logic               eof_closed;
+  logic               frame_good;
+  logic        [15:0] drop_total;
 
-  assign frame_good = (eof_q.status == FST_GOOD) || (eof_q.status == FST_TRUNCATED);
-  assign final_status = ((eof_q.status == FST_GOOD) && (ring_drops_q != '0)) ? FST_TRUNCATED : eof_q.status;
+  assign eof_closed = (eof_q.status == FST_ABORTED) || (eof_q.status == FST_DROPPED);
+
+  always_comb begin
+    final_status = eof_q.status;
+    final_reason = eof_q.reason;
+    if (!eof_closed && frame_aborted) begin
+      final_status = FST_ABORTED;
+      final_reason = aborted_q ? abort_reason_q : abort_now_reason;
+    end else if ((eof_q.status == FST_GOOD) && (ring_drops_q != '0)) begin
+      final_status = FST_TRUNCATED;
+    end
+  end
+
+  assign frame_good = (final_status == FST_GOOD) || (final_status == FST_TRUNCATED);
   assign drop_total = add_sat16(eof_q.drop_count, ring_drops_q);
   assign frame_we = (state_q == FRM_RECORD) && !burst_full;
 
@@ -225,7 +295,17 @@ module prs_post
       unrec_count_q  <= '0;
       unrec_first_q  <= '0;
       eof_q          <= '0;
+      aborted_q      <= 1'b0;
+      abort_reason_q <= RSN_NONE;
+      record_good_q  <= 1'b0;
     end else begin
+      if (sof_fire) begin
+        aborted_q      <= sof_abort;
+        abort_reason_q <= sof_reason;
+      end else if (abort_now) begin
+        aborted_q      <= 1'b1;
+        abort_reason_q <= abort_now_reason;
+      end
       unique case (state_q)
         FRM_IDLE: begin
           if (cfg_changed) begin
@@ -266,19 +346,22 @@ module prs_post
         end
         FRM_RECORD: begin
           if (frame_we) begin
-            unrec_count_q <= '0;
-            unrec_first_q <= '0;
+            record_good_q <= frame_good;
             state_q       <= FRM_DRAIN;
           end
         end
         FRM_DRAIN: begin
+          // a frame record written as good before the abort is written again once its
+          // first write has its response, because AXI does not order writes on two IDs
           if (ring_idle) begin
-            state_q <= FRM_CLOSE;
+            state_q <= (frame_aborted && record_good_q) ? FRM_RECORD : FRM_CLOSE;
           end
         end
         default: begin
           // an aborted or dropped frame keeps only its frame record
           if (recorded_q) begin
+            unrec_count_q <= '0;
+            unrec_first_q <= '0;
             if (!frame_good) begin
               resv_q         <= ring_next(frame_ptr_q, ring_size_q);
               post_regs_head <= ring_next(frame_ptr_q, ring_size_q);
@@ -299,7 +382,7 @@ module prs_post
     frame_record[9:8]     = final_status;
     frame_record[31:16]   = frame_tag_q.frame;
     frame_record[33:32]   = frame_tag_q.slot;
-    frame_record[44:40]   = eof_q.reason;
+    frame_record[44:40]   = final_reason;
     frame_record[111:96]  = unrec_count_q;
     frame_record[127:112] = unrec_first_q;
     if (frame_good) begin
@@ -532,10 +615,14 @@ module prs_post
       .post_axi_wdat        (post_axi_wdat),
       .axi_post_wrsp_valid  (axi_post_wrsp_valid),
       .axi_post_wrsp        (axi_post_wrsp),
+      .ring_post_wr_err     (wr_err),
+      .ring_post_wr_err_frame(wr_err_frame),
       .post_ring_inj_arm    (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF)),
       .post_ring_inj_double (regs_post_ecc_inj.double_bit),
       .ring_post_inj_done   (post_regs_ecc_inj_done),
-      .ring_post_ecc_evt    (post_regs_ecc_evt)
+      .ring_post_ecc_evt    (buf_ecc_evt)
   );
+
+  assign post_regs_ecc_evt = buf_ecc_evt;
 
 endmodule

@@ -33,10 +33,9 @@ module prs_post_ring
     input  logic        axi_post_wdat_ready,
     output prs_wr_dat_t post_axi_wdat,
     input  logic        axi_post_wrsp_valid,
-    // responses are only counted, an error response aborts nothing here
-    /* verilator lint_off UNUSEDSIGNAL */
     input  prs_wr_rsp_t axi_post_wrsp,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        ring_post_wr_err,
+    output logic [FRAME_W-1:0] ring_post_wr_err_frame,
 
     // ecc
     input  logic         post_ring_inj_arm,
@@ -127,6 +126,9 @@ module prs_post_ring
       outstanding_q <= outstanding_q + (BURST_W + 2)'(req_pop) - (BURST_W + 2)'(axi_post_wrsp_valid);
     end
   end
+
+  assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
+  assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
 
   // data channel: beats read from the buffer in order into a small skid fifo
   // the data channel needs only the burst length and tag

@@ -5,6 +5,13 @@ module prs_seq_check
     input  logic                             core_rst_n,
     input  logic                             check_en,
     input  logic      [          10:0][31:0] scalar,
+
+    // image words in scan order, for the band table
+    input  logic                             scan_start,
+    input  logic                             word_valid,
+    input  logic      [IMAGE_ADDR_W-1:0]     word_addr,
+    input  logic      [           8:0]       band_shift,
+
     input  logic      [AXI_ADDR_W-1:0]       half_size,
     output logic                             range_ok,
     output logic                             foot_ok,
@@ -15,6 +22,8 @@ module prs_seq_check
   localparam int unsigned RANGE_LIMIT = 262144;
   localparam int unsigned VCH_DOP_LIMIT = 8192;
   localparam int unsigned FOOT_W = 32;
+  localparam int unsigned BANDS_LOG2_MAX = 4;
+  localparam int unsigned BANDS_MAX = 1 << BANDS_LOG2_MAX;
 
   logic [       3:0] range_log2;
   logic [       1:0] dec;
@@ -23,6 +32,11 @@ module prs_seq_check
   logic [       9:0] loops;
   logic [       3:0] blank_len;
   logic [       3:0] dop_log2;
+  logic [       2:0] bands_log2;
+  logic [       2:0] bands_clamp;
+  logic [       3:0] line_log2;
+  logic [      10:0] line_size;
+  logic [       3:0] channel_tx;
   logic [       1:0] cfar_mode;
   logic [       2:0] rg_guard;
   logic [       1:0] rg_train_log2;
@@ -41,14 +55,20 @@ module prs_seq_check
   logic [       7:0] dop_guard_train;
   logic [       1:0] chirps_pages;
 
+  logic                     band_word;
+  logic [BANDS_LOG2_MAX-1:0] band_index;
+  logic                     band_legal;
+  logic [     BANDS_MAX-1:0] band_used_q;
+  logic                     band_ok_q;
+
   logic              field_ok_q;
   logic [      12:0] chirps_q;
   logic [      17:0] beams_q;
   logic [       3:0] range_clamp_q;
   logic [       3:0] dop_clamp_q;
-  logic [       3:0] n_tx_q;
+  logic [       3:0] channel_tx_q;
   logic [       8:0] dop_arm_q;
-  logic [      10:0] dop_size_q;
+  logic [      10:0] line_size_q;
 
   logic              derived_ok_q;
   logic [FOOT_W-1:0] cube_bytes_q;
@@ -71,6 +91,7 @@ module prs_seq_check
   assign loops           = scalar[0][25:16];
   assign blank_len       = scalar[1][7:4];
   assign dop_log2        = scalar[4][3:0];
+  assign bands_log2      = scalar[4][10:8];
   assign cfar_mode       = scalar[5][1:0];
   assign rg_guard        = scalar[5][6:4];
   assign rg_train_log2   = scalar[5][9:8];
@@ -86,6 +107,12 @@ module prs_seq_check
   assign range_clamp     = (range_log2 > 4'd10) ? 4'd10 : range_log2;
   assign dop_clamp       = (dop_log2 > 4'd9) ? 4'd9 : dop_log2;
   assign dop_size        = 11'd1 << dop_clamp;
+  assign bands_clamp     = (bands_log2 > 3'(BANDS_LOG2_MAX)) ? 3'(BANDS_LOG2_MAX) : bands_log2;
+  assign line_log2       = (mimo != MIMO_DDM) ? dop_clamp
+                         : (dop_clamp > 4'(bands_clamp)) ? dop_clamp - 4'(bands_clamp) : 4'd0;
+  assign line_size       = 11'd1 << line_log2;
+  // cube channels in units of 16 receivers
+  assign channel_tx      = (mimo == MIMO_DDM) ? 4'd1 : n_tx;
   assign dop_guard_train = 8'(dp_guard) + (8'd1 << dp_train_log2);
   assign chirps_pages    = 2'((14'(chirps_q) + 14'd4095) >> 12);
 
@@ -94,8 +121,11 @@ module prs_seq_check
     field_ok = 1'b1;
     if (range_log2 < 4'(RANGE_LOG2_MIN) || range_log2 > 4'(RANGE_LOG2_MAX)) field_ok = 1'b0;
     if (dec > 2'd2) field_ok = 1'b0;
-    if (mimo != MIMO_TDM) field_ok = 1'b0;
     if (n_tx < 4'd1 || n_tx > 4'(MAX_TX)) field_ok = 1'b0;
+    if (mimo == MIMO_DDM) begin
+      if (bands_log2 < 3'd1 || bands_log2 > 3'(BANDS_LOG2_MAX)) field_ok = 1'b0;
+      if ((5'd1 << bands_clamp) <= 5'(n_tx)) field_ok = 1'b0;
+    end
     if (dop_log2 < 4'(DOP_LOG2_MIN) || dop_log2 > 4'(DOP_LOG2_MAX)) field_ok = 1'b0;
     if ({1'b0, loops} <= (dop_size >> 1) || {1'b0, loops} > dop_size) field_ok = 1'b0;
     if (blank_len > 4'd7) field_ok = 1'b0;
@@ -114,6 +144,27 @@ module prs_seq_check
     if (scalar[8][11:0] != 12'd0) field_ok = 1'b0;
   end
 
+  // band table: below N_d, a multiple of W and one transmitter per band
+  assign band_word  = word_valid && (word_addr >= IMAGE_ADDR_W'(IMG_BAND))
+                      && (word_addr < IMAGE_ADDR_W'(IMG_BAND) + IMAGE_ADDR_W'(n_tx));
+  assign band_index = BANDS_LOG2_MAX'(band_shift >> line_log2);
+  assign band_legal = ({2'd0, band_shift} < dop_size)
+                      && ((band_shift & 9'((line_size - 1'b1))) == 9'd0)
+                      && !band_used_q[band_index];
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      band_used_q <= '0;
+      band_ok_q   <= 1'b0;
+    end else if (scan_start) begin
+      band_used_q <= '0;
+      band_ok_q   <= 1'b1;
+    end else if (band_word) begin
+      band_used_q[band_index] <= 1'b1;
+      band_ok_q               <= band_ok_q & band_legal;
+    end
+  end
+
   // stage 1: fields and products
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -122,18 +173,18 @@ module prs_seq_check
       beams_q       <= '0;
       range_clamp_q <= '0;
       dop_clamp_q   <= '0;
-      n_tx_q        <= '0;
+      channel_tx_q  <= '0;
       dop_arm_q     <= '0;
-      dop_size_q    <= '0;
+      line_size_q   <= '0;
     end else if (check_en) begin
-      field_ok_q    <= field_ok;
-      chirps_q      <= 13'(n_tx * loops);
+      field_ok_q    <= field_ok & ((mimo != MIMO_DDM) | band_ok_q);
+      chirps_q      <= 13'(channel_tx * loops);
       beams_q       <= n_az * n_el;
       range_clamp_q <= range_clamp;
       dop_clamp_q   <= dop_clamp;
-      n_tx_q        <= n_tx;
+      channel_tx_q  <= channel_tx;
       dop_arm_q     <= {dop_guard_train, 1'b1};
-      dop_size_q    <= dop_size;
+      line_size_q   <= line_size;
     end
   end
 
@@ -147,12 +198,12 @@ module prs_seq_check
       range_ok_q   <= 1'b0;
     end else if (check_en) begin
       derived_ok_q <= (({10'd0, chirps_q} << range_clamp_q) <= 23'(RANGE_LIMIT))
-                    && ((21'({n_tx_q, 4'd0}) << dop_clamp_q) <= 21'(VCH_DOP_LIMIT))
-                    && ({2'd0, dop_arm_q} <= dop_size_q)
+                    && ((21'({channel_tx_q, 4'd0}) << dop_clamp_q) <= 21'(VCH_DOP_LIMIT))
+                    && ({2'd0, dop_arm_q} <= line_size_q)
                     && (beams_q <= 18'(BEAM_MAX));
       cube_bytes_q <= FOOT_W'({chirps_q, 6'd0}) << range_clamp_q;
       exp_bytes_q <= FOOT_W'({chirps_pages, 12'd0});
-      rd_bytes_q <= FOOT_W'({n_tx_q, 6'd0}) << (range_clamp_q + dop_clamp_q);
+      rd_bytes_q <= FOOT_W'({channel_tx_q, 6'd0}) << (range_clamp_q + dop_clamp_q);
       range_ok_q <= field_ok_q;
     end
   end
@@ -196,8 +247,8 @@ module prs_seq_check
     prof.chirp_timeout  = scalar[2][23:0];
     prof.dop_log2       = dop_log2;
     prof.dop_shift      = scalar[4][7:4];
-    prof.vch            = {1'b0, n_tx, 4'd0};
-    prof.bands_log2     = scalar[4][10:8];
+    prof.vch            = {1'b0, channel_tx, 4'd0};
+    prof.bands_log2     = bands_log2;
     prof.cfar_mode      = prs_cfar_mode_e'(cfar_mode);
     prof.cfar_comb      = prs_comb_e'(scalar[5][3:2]);
     prof.rg_guard       = rg_guard;

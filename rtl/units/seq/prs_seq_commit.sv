@@ -96,9 +96,8 @@ module prs_seq_commit
   logic             [            31:0]              word_q;
   logic                                             ecc_err_q;
   logic             [            31:0]              crc_q;
-  logic             [            31:0]              crc_next;
-  logic                                             crc_in_valid;
-  logic             [            31:0]              crc_in_word;
+  logic             [            31:0]              crc_word_next;
+  logic             [            31:0]              crc_beat_next;
   logic             [             2:0]              wait_q;
   logic             [ SCALAR_USED-1:0][       31:0] scalar_q;
 
@@ -108,8 +107,8 @@ module prs_seq_commit
   logic                                             steer_kick_q;
   logic                                             steer_busy;
   logic                                             steer_err;
-  logic                                             steer_word_valid;
-  logic             [            31:0]              steer_word;
+  logic                                             steer_beat_valid;
+  logic             [      AXI_DATA_W-1:0]          steer_beat;
   logic             [       CHIRP_W:0]              steer_beats;
   prs_tag_t                                         steer_tag;
 
@@ -329,14 +328,21 @@ module prs_seq_commit
     end
   end
 
-  // crc over the image, then over the steering matrix
-  assign crc_in_valid = word_valid_q | steer_word_valid;
-  assign crc_in_word  = word_valid_q ? word_q : steer_word;
-
-  prs_seq_crc u_crc (
+  // crc over the image a word at a time, then over the steering matrix a beat at a time
+  prs_seq_crc #(
+      .WORDS(1)
+  ) u_crc_word (
       .crc_in (crc_q),
-      .word   (crc_in_word),
-      .crc_out(crc_next)
+      .data   (word_q),
+      .crc_out(crc_word_next)
+  );
+
+  prs_seq_crc #(
+      .WORDS(AXI_DATA_W / 32)
+  ) u_crc_beat (
+      .crc_in (crc_q),
+      .data   (steer_beat),
+      .crc_out(crc_beat_next)
   );
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -344,8 +350,10 @@ module prs_seq_commit
       crc_q <= '1;
     end else if (accept || check_pass) begin
       crc_q <= '1;
-    end else if (crc_in_valid) begin
-      crc_q <= crc_next;
+    end else if (word_valid_q) begin
+      crc_q <= crc_word_next;
+    end else if (steer_beat_valid) begin
+      crc_q <= crc_beat_next;
     end
   end
 
@@ -355,6 +363,10 @@ module prs_seq_commit
       .core_rst_n(core_rst_n),
       .check_en  (phase_q == PH_CHECK),
       .scalar    (scalar_q),
+      .scan_start(accept),
+      .word_valid(word_valid_q),
+      .word_addr (word_addr_q),
+      .band_shift(word_q[8:0]),
       .half_size (half_size),
       .range_ok  (range_ok),
       .foot_ok   (foot_ok),
@@ -375,8 +387,8 @@ module prs_seq_commit
       .tag               (steer_tag),
       .busy              (steer_busy),
       .read_err          (steer_err),
-      .word_valid        (steer_word_valid),
-      .word              (steer_word),
+      .beat_valid        (steer_beat_valid),
+      .beat              (steer_beat),
       .seq_axi_rd_valid  (seq_axi_rd_valid),
       .axi_seq_rd_ready  (axi_seq_rd_ready),
       .seq_axi_rd        (seq_axi_rd),

@@ -411,7 +411,9 @@ module prs_seq_frames
         abort_set[half]    = 1'b1;
         abort_reason[half] = RSN_WATCHDOG;
       end
-      abort_set[half] = abort_set[half] & half_valid_q[half] & ~half_aborted_q[half];
+      // a frame that prs_post has closed keeps its status; only its last bursts are awaited
+      abort_set[half] = abort_set[half] & half_valid_q[half] & ~half_aborted_q[half]
+                      & ~half_closed_q[half] & ~close_hit[half];
       done_abort[half] = done_hit[half] & (cube_seq_done.status == FST_ABORTED) & ~half_aborted_q[half]
                        & ~abort_set[half];
       if (done_abort[half]) begin

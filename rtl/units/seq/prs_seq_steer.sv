@@ -12,9 +12,9 @@ module prs_seq_steer
     output logic                      busy,
     output logic                      read_err,
 
-    // matrix words in address order
-    output logic        word_valid,
-    output logic [31:0] word,
+    // matrix beats in address order
+    output logic                  beat_valid,
+    output logic [AXI_DATA_W-1:0] beat,
 
     // read port
     output logic        seq_axi_rd_valid,
@@ -28,149 +28,168 @@ module prs_seq_steer
 );
 
   localparam int unsigned BURST_BEATS = AXI_BURST_MAX;
-  localparam int unsigned SLOT_IDX_W = $clog2(BURST_BEATS);
-  localparam int unsigned WORDS_PER_BEAT = AXI_DATA_W / 32;
-  localparam int unsigned WORD_IDX_W = $clog2(WORDS_PER_BEAT);
   localparam int unsigned BURST_BYTES = BURST_BEATS * AXI_DATA_W / 8;
+  localparam int unsigned BUF_BEATS = 128;
+  localparam int unsigned BUF_ADDR_W = $clog2(BUF_BEATS);
+  localparam int unsigned COUNT_W = CHIRP_W + 1;
 
-  // one burst in flight, so the 16-beat reorder buffer stays within the flop limit
-  logic     [BURST_BEATS-1:0][AXI_DATA_W-1:0] buffer_q;
-  logic     [BURST_BEATS-1:0]                 filled_q;
+  logic                                  active_q;
+  logic                                  err_q;
+  prs_tag_t                              tag_q;
+  logic     [    AXI_ADDR_W-1:0]         addr_q;
+  logic     [       COUNT_W-1:0]         issue_left_q;
+  logic     [       COUNT_W-1:0]         consume_left_q;
+  logic     [    BUF_ADDR_W-1:0]         req_ptr_q;
+  logic     [      BUF_ADDR_W:0]         held_q;
+  logic                                  req_valid_q;
+  logic     [     AXI_LEN_W-1:0]         req_len_q;
+  logic     [     BUF_BEATS-1:0]         filled_q;
+  logic     [    BUF_ADDR_W-1:0]         read_ptr_q;
+  logic                                  read_valid_q;
 
-  logic                                       active_q;
-  logic                                       err_q;
-  logic     [ AXI_ADDR_W-1:0]                 addr_q;
-  logic     [      CHIRP_W:0]                 issue_left_q;
-  logic     [      CHIRP_W:0]                 consume_left_q;
-  prs_tag_t                                   tag_q;
-  logic                                       req_valid_q;
-  logic                                       burst_open_q;
-  logic     [  AXI_LEN_W-1:0]                 burst_len_q;
-  logic     [ SLOT_IDX_W-1:0]                 beat_ptr_q;
-  logic     [ WORD_IDX_W-1:0]                 word_ptr_q;
-  logic                                       word_valid_q;
-  logic     [           31:0]                 word_q;
+  logic     [     AXI_LEN_W-1:0]         next_len;
+  logic     [      BUF_ADDR_W:0]         next_beats;
+  logic                                  request;
+  logic                                  issue;
+  logic                                  read_en;
+  logic     [    BUF_ADDR_W-1:0]         fill_addr;
+  logic                                  ram_uncorr;
+  // single-bit errors are corrected in place, and the address is not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                  ram_corr;
+  logic     [    BUF_ADDR_W-1:0]         ram_ecc_addr;
+  logic                                  ram_inj_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic                                       issue;
-  logic                                       consume;
-  logic                                       beat_done;
-  logic                                       burst_done;
-  logic     [  AXI_LEN_W-1:0]                 next_len;
-  logic     [ SLOT_IDX_W-1:0]                 fill_idx;
+  // bursts of 16 beats (512 bytes) from a 4 KB aligned base never cross a 4 KB boundary
+  assign next_len   = (issue_left_q > COUNT_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
+                                                             : AXI_LEN_W'(issue_left_q - 1'b1);
+  assign next_beats = (BUF_ADDR_W + 1)'(next_len) + 1'b1;
+  assign request    = active_q && !req_valid_q && (issue_left_q != '0)
+                      && ((held_q + next_beats) <= (BUF_ADDR_W + 1)'(BUF_BEATS));
+  assign issue      = req_valid_q && axi_seq_rd_ready;
+  assign read_en    = active_q && (consume_left_q != '0) && filled_q[read_ptr_q];
+  assign fill_addr  = BUF_ADDR_W'(axi_seq_rdat.offset);
 
-  assign next_len  = (issue_left_q > (CHIRP_W + 1)'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
-                                                                  : AXI_LEN_W'(issue_left_q - 1'b1);
-  assign issue = req_valid_q & axi_seq_rd_ready;
-  assign consume = burst_open_q & filled_q[beat_ptr_q];
-  assign beat_done = consume & (word_ptr_q == WORD_IDX_W'(WORDS_PER_BEAT - 1));
-  assign burst_done = beat_done & (beat_ptr_q == SLOT_IDX_W'(burst_len_q));
-  assign fill_idx = SLOT_IDX_W'(axi_seq_rdat.offset);
-
-  // request one burst at a time, 512 bytes, so a 4 KB aligned base never crosses a boundary
+  // requests; buffer space is reserved when a burst is requested, so every burst in
+  // flight has its beats' places in the reorder buffer
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       active_q       <= 1'b0;
-      err_q          <= 1'b0;
+      tag_q          <= '0;
       addr_q         <= '0;
       issue_left_q   <= '0;
       consume_left_q <= '0;
-      tag_q          <= '0;
+      req_ptr_q      <= '0;
       req_valid_q    <= 1'b0;
-      burst_open_q   <= 1'b0;
-      burst_len_q    <= '0;
+      req_len_q      <= '0;
     end else if (start) begin
       active_q       <= beats != '0;
-      err_q          <= 1'b0;
+      tag_q          <= tag;
       addr_q         <= base;
       issue_left_q   <= beats;
       consume_left_q <= beats;
-      tag_q          <= tag;
+      req_ptr_q      <= '0;
       req_valid_q    <= 1'b0;
-      burst_open_q   <= 1'b0;
-    end else if (active_q) begin
-      if (!req_valid_q && !burst_open_q && issue_left_q != '0) begin
-        req_valid_q <= 1'b1;
-        burst_len_q <= next_len;
+    end else begin
+      if (request) begin
+        req_valid_q  <= 1'b1;
+        req_len_q    <= next_len;
+        issue_left_q <= issue_left_q - COUNT_W'(next_beats);
       end else if (issue) begin
-        req_valid_q  <= 1'b0;
-        burst_open_q <= 1'b1;
-        addr_q       <= addr_q + AXI_ADDR_W'(BURST_BYTES);
-        issue_left_q <= issue_left_q - (CHIRP_W + 1)'(burst_len_q) - 1'b1;
+        req_valid_q <= 1'b0;
+        addr_q      <= addr_q + AXI_ADDR_W'(BURST_BYTES);
+        req_ptr_q   <= req_ptr_q + BUF_ADDR_W'(BURST_BEATS);
       end
-      if (burst_done) begin
-        burst_open_q <= 1'b0;
-      end
-      if (beat_done) begin
+      if (read_en) begin
         consume_left_q <= consume_left_q - 1'b1;
-        if (consume_left_q == (CHIRP_W + 1)'(1)) begin
+        if (consume_left_q == COUNT_W'(1)) begin
           active_q <= 1'b0;
         end
-      end
-      if (axi_seq_rdat_valid && axi_seq_rdat.err) begin
-        err_q <= 1'b1;
       end
     end
   end
 
-  // reorder buffer, filled by offset and drained in address order
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      held_q <= '0;
+    end else if (start) begin
+      held_q <= '0;
+    end else begin
+      held_q <= held_q + (request ? next_beats : '0) - (BUF_ADDR_W + 1)'(read_en);
+    end
+  end
+
+  // reorder buffer, written by offset and read in address order
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       filled_q <= '0;
     end else if (start) begin
       filled_q <= '0;
     end else begin
-      for (int slot = 0; slot < BURST_BEATS; slot++) begin
-        if (axi_seq_rdat_valid && fill_idx == SLOT_IDX_W'(slot)) begin
-          filled_q[slot] <= 1'b1;
-        end else if (beat_done && beat_ptr_q == SLOT_IDX_W'(slot)) begin
-          filled_q[slot] <= 1'b0;
+      for (int index = 0; index < BUF_BEATS; index++) begin
+        if (axi_seq_rdat_valid && fill_addr == BUF_ADDR_W'(index)) begin
+          filled_q[index] <= 1'b1;
+        end else if (read_en && read_ptr_q == BUF_ADDR_W'(index)) begin
+          filled_q[index] <= 1'b0;
         end
       end
     end
   end
 
-  always_ff @(posedge core_clk) begin
-    if (axi_seq_rdat_valid) begin
-      buffer_q[fill_idx] <= axi_seq_rdat.data;
-    end
-  end
+  prs_ram_1r1w #(
+      .DEPTH (BUF_BEATS),
+      .DATA_W(AXI_DATA_W)
+  ) u_buf_ram (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .we        (axi_seq_rdat_valid),
+      .waddr     (fill_addr),
+      .wdata     (axi_seq_rdat.data),
+      .re        (read_en),
+      .raddr     (read_ptr_q),
+      .rdata     (beat),
+      .ecc_corr  (ram_corr),
+      .ecc_uncorr(ram_uncorr),
+      .ecc_addr  (ram_ecc_addr),
+      .inj_arm   (1'b0),
+      .inj_double(1'b0),
+      .inj_done  (ram_inj_done)
+  );
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      beat_ptr_q <= '0;
-      word_ptr_q <= '0;
-    end else if (start || (issue && !burst_open_q)) begin
-      beat_ptr_q <= '0;
-      word_ptr_q <= '0;
-    end else if (consume) begin
-      word_ptr_q <= word_ptr_q + 1'b1;
-      if (beat_done) begin
-        beat_ptr_q <= beat_ptr_q + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      word_valid_q <= 1'b0;
-      word_q       <= '0;
+      read_ptr_q   <= '0;
+      read_valid_q <= 1'b0;
     end else begin
-      word_valid_q <= consume;
-      if (consume) begin
-        word_q <= buffer_q[beat_ptr_q][word_ptr_q*32+:32];
+      read_valid_q <= read_en;
+      if (start) begin
+        read_ptr_q <= '0;
+      end else if (read_en) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
       end
     end
   end
 
-  assign busy              = active_q | word_valid_q;
+  // a read error or an uncorrectable buffer word fails the check once every beat is back
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      err_q <= 1'b0;
+    end else if (start) begin
+      err_q <= 1'b0;
+    end else if ((axi_seq_rdat_valid && axi_seq_rdat.err) || (read_valid_q && ram_uncorr)) begin
+      err_q <= 1'b1;
+    end
+  end
+
+  assign busy              = active_q | read_valid_q;
   assign read_err          = err_q;
-  assign word_valid        = word_valid_q;
-  assign word              = word_q;
+  assign beat_valid        = read_valid_q;
 
   assign seq_axi_rd_valid  = req_valid_q;
   assign seq_axi_rd.addr   = addr_q;
-  assign seq_axi_rd.len    = burst_len_q;
+  assign seq_axi_rd.len    = req_len_q;
   assign seq_axi_rd.tag    = tag_q;
-  assign seq_axi_rd.offset = '0;
+  assign seq_axi_rd.offset = BUF_OFFSET_W'(req_ptr_q);
 
 endmodule
