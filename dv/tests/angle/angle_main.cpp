@@ -25,6 +25,7 @@ constexpr unsigned kRingSize = 64;
 constexpr uint64_t kRingBase = 0x200000F00ull;   // eight records before a 4 KB boundary
 constexpr uint64_t kCubeBase[2] = {0x100000000ull, 0x140000000ull};
 constexpr unsigned kReasonEccData = 11;
+constexpr unsigned kReasonAxiResp = 13;
 constexpr unsigned kReasonSteerCrc = 14;
 constexpr unsigned kReasonNoHalf = 9;
 constexpr unsigned kReasonRingFull = 27;
@@ -155,6 +156,7 @@ std::deque<WriteBurst> write_requests;
 std::deque<std::pair<Beat, bool>> write_beats;
 std::deque<std::pair<uint64_t, unsigned>> write_responses;
 std::map<uint32_t, prs::Record> ring_rtl;
+std::map<unsigned, unsigned> frame_record_writes;   // frame record writes by frame number
 unsigned write_bursts = 0;
 
 void write_match() {
@@ -172,6 +174,7 @@ void write_match() {
       prs::Record rec;
       for (unsigned j = 0; j < 8; ++j) rec[j] = beat.first[j];
       ring_rtl[index] = rec;
+      if ((rec[0] & 0xFF) == 0xF1) ++frame_record_writes[rec[0] >> 16];
     }
     write_responses.emplace_back(cycle + uniform(10, 200), w.tag);
     ++write_bursts;
@@ -201,6 +204,10 @@ struct Frame {
   bool expect_crc_abort = false;
   bool full_scale = false;          // cube samples at full scale saturate the beams
   bool race_close = false;          // offer detections only as a partial batch closes
+  int post_abort_after = -1;        // seq abort cycles after the first beam reaches prs_post
+  bool post_abort_at_eof = false;   // seq abort three cycles after the end marker reaches prs_post
+  bool write_error = false;         // the first ring write response of the frame is an error
+  bool late_abort = false;          // aborted after prs_angle passed its end marker
   // expectations
   std::vector<prs::BeamResult> beams;
   std::vector<prs::Record> records;
@@ -428,6 +435,12 @@ void on_close() {
   }
   if (!f->aborted && !f->dropped)
     check(f->beams_seen == f->beams.size(), "beam count of frame " + std::to_string(frame));
+  // a frame record written as good before a late abort is written again with status aborted
+  if (e.recorded)
+    check(f->write_error ? (frame_record_writes[frame] == 1 || frame_record_writes[frame] == 2)
+                         : frame_record_writes[frame] == (f->post_abort_at_eof ? 2u : 1u),
+          "frame record of frame " + std::to_string(frame) + " written " + std::to_string(frame_record_writes[frame]) +
+              " times");
   check(f->sof_seen && f->eof_seen, "markers of frame " + std::to_string(frame));
 }
 
@@ -444,15 +457,33 @@ void on_beam() {
   if (dut->beam_kind == kKindEof) {
     f->eof_seen = true;
     unsigned status = dut->beam_status;
-    if (f->aborted) {
+    if (f->post_abort_at_eof && !f->aborted) {
+      aborts.push_back({cycle + 3, {f->frame, kReasonEccData}});
+      f->aborted = true;
+      f->late_abort = true;
+      f->abort_reason = kReasonEccData;
+      check(status == f->eof_status, "end marker status of frame " + std::to_string(frame));
+      return;
+    }
+    if (f->aborted && !f->late_abort) {
       check(status == prs::kAborted, "end marker of aborted frame " + std::to_string(frame));
       check(dut->beam_reason == f->abort_reason, "end marker reason of frame " + std::to_string(frame));
+    } else if (f->late_abort) {
+      check(status == f->eof_status || (status == prs::kAborted && dut->beam_reason == f->abort_reason),
+            "end marker status of frame " + std::to_string(frame) + " aborted late");
     } else {
       check(status == f->eof_status, "end marker status of frame " + std::to_string(frame));
     }
     return;
   }
   check(f->sof_seen && !f->eof_seen, "detection outside its frame markers");
+  if (f->post_abort_after >= 0 && !f->aborted) {
+    aborts.push_back({cycle + unsigned(f->post_abort_after), {f->frame, kReasonEccData}});
+    f->aborted = true;
+    f->late_abort = true;
+    f->abort_reason = kReasonEccData;
+    return;
+  }
   if (f->aborted || f->expect_crc_abort || f->abort_after >= 0) {
     check(!f->expect_crc_abort, "beam of a batch with a bad steering matrix");
     return;
@@ -494,9 +525,17 @@ void tick() {
   dut->w_req_ready = chance(75);
   dut->w_dat_ready = chance(75);
   dut->w_rsp_valid = 0;
+  dut->w_rsp_err = 0;
   if (!write_responses.empty() && write_responses.front().first <= cycle && chance(80)) {
     dut->w_rsp_valid = 1;
     dut->w_rsp_tag = write_responses.front().second;
+    Frame *f = frame_by_number(dut->w_rsp_tag & 0xFFFF);
+    if (f != nullptr && f->write_error && !f->aborted) {
+      dut->w_rsp_err = 1;
+      f->aborted = true;
+      f->late_abort = true;
+      f->abort_reason = kReasonAxiResp;
+    }
     write_responses.pop_front();
   }
   dut->link_stall = chance(30);
@@ -746,6 +785,14 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 20); f.full_scale = true; }
   { Frame &f = add(0, 12); f.race_close = true; }
   { Frame &f = add(1, 9); f.full_scale = true; }
+  // aborts that reach prs_post after prs_angle has passed the frame
+  { Frame &f = add(0, 12); f.post_abort_after = 3; }     // while detection records are written
+  add(0, 5);
+  { Frame &f = add(0, 6); f.post_abort_at_eof = true; }  // after the frame record
+  add(1, 4);
+  { Frame &f = add(0, 0); f.post_abort_at_eof = true; }  // a frame without detections
+  { Frame &f = add(0, 7); f.write_error = true; }        // ring write error response
+  add(0, 3);
 
   // run
   size_t next = 0;

@@ -99,6 +99,7 @@ module prs_angle_tb
     output logic         w_dat_last,
     input  logic         w_rsp_valid,
     input  logic [ 17:0] w_rsp_tag,
+    input  logic         w_rsp_err,
 
     // stall between the two units
     input logic link_stall,
@@ -250,6 +251,7 @@ module prs_angle_tb
     s_dat.last         = s_dat_last;
     w_rsp              = '0;
     w_rsp.tag          = w_rsp_tag;
+    w_rsp.err          = w_rsp_err;
   end
 
   prs_angle u_angle (
