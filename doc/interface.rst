@@ -558,7 +558,16 @@ that got no record. ``prs_post`` never waits for ring space.
 
 A frame aborted after some of its detection records were written gets a
 frame record with status aborted and a detection count of zero, and the head
-moves to just past that frame record.
+moves to just past that frame record. Detection records already written stay
+in memory beyond the head and are overwritten by later frames. An abort that
+arrives after the frame record was written, but before the head is published,
+makes ``prs_post`` write the frame record again with status aborted. The
+second write is issued only after the first one has its response, because
+AXI does not order writes with different IDs, and the head is published after
+the second response. An uncorrectable error in the record buffer of
+``prs_post`` aborts the frame being written with ``ECC_DATA``, and an error
+response to a ring write aborts it with ``AXI_RESP``. An abort that arrives
+after ``prs_post`` has closed the frame changes nothing in the ring.
 
 .. list-table:: Frame record
    :header-rows: 1
@@ -920,6 +929,17 @@ steering-matrix CRC mismatch, or the frame watchdog. An aborted frame stops
 issuing, its outstanding bursts complete and their data is discarded, its
 frame record has status aborted, the reason and no detections, and the next
 frame is processed normally.
+
+Abort broadcast
+   ``prs_seq`` takes the first abort of a frame, records its reason and
+   broadcasts the frame number and reason once on ``prs_abort_t``. Every
+   unit that holds the frame drains it, and a unit that has not yet seen the
+   start marker of the frame keeps the abort for it. A job already offered
+   to ``prs_dfft`` is held unchanged, and ``prs_dfft`` applies the broadcast
+   to it. A capture overrun is reported with the end of capture, so it marks
+   the job aborted without a broadcast. An abort of a frame that ``prs_post``
+   has closed, or of a frame that holds no cube half, is logged and changes
+   no frame.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame that has not been closed that many
