@@ -58,8 +58,11 @@ struct Profile {
   unsigned D = 0;       // decimation factor
   unsigned N_d = 0;     // Doppler size
   unsigned L = 0;       // loops
-  unsigned Nc = 0;      // chirps per frame
-  unsigned C = 0;       // virtual channels
+  unsigned Nc = 0;      // chirps per frame, n_tx x L in TDM, L in DDM
+  unsigned C = 0;       // cube channels, 16 x n_tx in TDM, 16 in DDM
+  unsigned V = 0;       // virtual channels gathered per detection, 16 x n_tx
+  unsigned K = 0;       // DDM bands, 1 in TDM
+  unsigned W = 0;       // CFAR line length, N_d in TDM, N_d / K in DDM
   unsigned beams = 0;   // n_az x n_el
   unsigned t_r = 0;     // range training cells per side
   unsigned t_d = 0;     // Doppler training cells per side
@@ -73,6 +76,7 @@ struct Profile {
   std::array<Sample, 192> calibration{};
   std::array<int16_t, kReceivers> iq_a{};
   std::array<int16_t, kReceivers> iq_b{};
+  std::array<unsigned, 12> band_shift{};   // s_t in bins, DDM band table
 };
 
 Profile decode_profile(const Image &image);                           // scalars, derived values and tables
@@ -172,24 +176,35 @@ unsigned largest_exponent(const RangeCube &cube);
 
 // cfar
 
+// In DDM the cell, noise and neighbour fields hold folded cells F.
 struct Detection {
-  unsigned r = 0, d = 0;
+  unsigned r = 0;
+  unsigned d = 0;          // true Doppler bin, u + q W in DDM
   uint32_t m = 0;          // cell power M
   uint32_t z = 0;          // noise estimate Z
   uint32_t range_lo = 0;   // M(r - 1, d), 0 outside the frame
   uint32_t range_hi = 0;   // M(r + 1, d)
-  uint32_t dop_lo = 0;     // M(r, d - 1)
+  uint32_t dop_lo = 0;     // M(r, d - 1), modulo the line length
   uint32_t dop_hi = 0;     // M(r, d + 1)
+  unsigned u = 0;          // index on the CFAR line, d in TDM
+  unsigned band_shift = 0; // q, 0 in TDM
 };
 
 struct CfarResult {
-  std::vector<uint32_t> map;         // M at r N_d + d
-  std::vector<Detection> detections; // kept, in order of r then d (STALL, no FIFO loss)
+  std::vector<uint32_t> map;         // M at r N_d + d, unfolded in DDM
+  std::vector<uint32_t> folded;      // F at r W + u, DDM only
+  std::vector<Detection> detections; // kept, in order of r then u (STALL, no FIFO loss)
   unsigned over_max = 0;             // detections beyond max_dets
 };
 
 std::vector<uint32_t> cfar_map(const Profile &profile, const RdCube &cube);
+// noise estimate Z of a cell; in DDM an unfolded map (R x N_d) is folded first and d taken modulo W,
+// a folded map (R x W) is used as it is
 uint32_t cfar_noise(const Profile &profile, const std::vector<uint32_t> &map, unsigned r, unsigned d);
+std::vector<uint32_t> cfar_fold(const Profile &profile, const std::vector<uint32_t> &map);   // F at r W + u
+// band shift q of a DDM detection at (r, u) on the unfolded map; residue receives E(q) for q = 0 .. K - 1
+unsigned band_search(const Profile &profile, const std::vector<uint32_t> &map, unsigned r, unsigned u,
+                     std::vector<uint64_t> *residue = nullptr);
 CfarResult cfar_frame(const Profile &profile, const RdCube &cube);
 CfarResult cfar_frame_map(const Profile &profile, const std::vector<uint32_t> &map);
 
@@ -202,11 +217,17 @@ struct BeamResult {
   uint64_t az_lo = 0, az_hi = 0, el_lo = 0, el_hi = 0;   // neighbour powers, 0 where the grid ends
 };
 
+unsigned tdm_phase_index(const Profile &profile, unsigned t, unsigned d);   // i of transmitter t at bin d
+Sample tdm_compensate(const Profile &profile, Sample x, unsigned t, unsigned d);
+// byte offset in the half of virtual channel v of a detection at true Doppler bin d
+uint64_t gather_offset(const Profile &profile, unsigned r, unsigned d, unsigned v);
+// the V samples of a detection after TDM compensation, before calibration
+std::vector<Sample> gather(const Profile &profile, const RdCube &cube, unsigned r, unsigned d);
 Sample calibrate(Sample x, Sample gain);
 BeamResult beamform(const Profile &profile, const std::vector<Sample> &channels,
-                    const std::vector<uint32_t> &steer);                 // C samples of one (r, d)
+                    const std::vector<uint32_t> &steer);                 // V gathered samples of one detection
 BeamResult beamform_cell(const Profile &profile, const RdCube &cube, unsigned r, unsigned d,
-                         const std::vector<uint32_t> &steer);
+                         const std::vector<uint32_t> &steer);            // gather, then beamform
 
 // post-processing
 
@@ -287,7 +308,7 @@ struct FrameOutput {
   std::vector<uint8_t> half;             // cube half image: range cube, exponents, range-Doppler cube
 };
 
-// chirps[c][rx] holds R x D input samples of chirp c and receiver rx
+// chirps[c][rx] holds R x D input samples of chirp c and receiver rx, Nc chirps in either mode
 FrameOutput run_frame(const Profile &profile, const std::vector<uint32_t> &steer,
                       const std::vector<Channels> &chirps, uint16_t frame, unsigned slot);
 

@@ -1,8 +1,45 @@
 #include "prs_model.h"
 
+#include <algorithm>
+#include <cmath>
 #include <stdexcept>
 
 namespace prs {
+
+unsigned tdm_phase_index(const Profile &p, unsigned t, unsigned d) {
+  const int64_t signed_bin = d >= p.N_d / 2 ? int64_t(d) - p.N_d : int64_t(d);
+  const int64_t inverse = std::min<int64_t>(65535, int64_t(std::floor(65536.0 / p.n_tx + 0.5)));
+  return unsigned(rnd(signed_bin * t * inverse, p.dop_log2 + 6) & 1023);
+}
+
+Sample tdm_compensate(const Profile &p, Sample x, unsigned t, unsigned d) {
+  if (p.mimo || t == 0) return x;
+  const unsigned i = tdm_phase_index(p, t, d);
+  if (i == 0) return x;
+  const Twiddle &w = twiddles()[i];
+  Sample y;
+  y.i = int16_t(sat16(rnd(int64_t(x.i) * w.c + int64_t(x.q) * w.s, 15)));
+  y.q = int16_t(sat16(rnd(int64_t(x.q) * w.c - int64_t(x.i) * w.s, 15)));
+  return y;
+}
+
+uint64_t gather_offset(const Profile &p, unsigned r, unsigned d, unsigned v) {
+  if (!p.mimo) return rd_cube_offset(p, r, d, v);
+  const unsigned t = v / kReceivers, rx = v % kReceivers;
+  return rd_cube_offset(p, r, (d + p.band_shift[t]) % p.N_d, rx);
+}
+
+std::vector<Sample> gather(const Profile &p, const RdCube &cube, unsigned r, unsigned d) {
+  std::vector<Sample> x(p.V);
+  for (unsigned v = 0; v < p.V; ++v) {
+    const unsigned t = v / kReceivers, rx = v % kReceivers;
+    if (p.mimo)
+      x[v] = cube.at(r, (d + p.band_shift[t]) % p.N_d, rx);
+    else
+      x[v] = tdm_compensate(p, cube.at(r, d, v), t, d);
+  }
+  return x;
+}
 
 Sample calibrate(Sample x, Sample g) {
   Sample out;
@@ -12,20 +49,20 @@ Sample calibrate(Sample x, Sample g) {
 }
 
 BeamResult beamform(const Profile &p, const std::vector<Sample> &channels, const std::vector<uint32_t> &steer) {
-  if (channels.size() != p.C) throw std::invalid_argument("beamform: channel count differs from C");
-  if (steer.size() < size_t(p.beams) * p.C) throw std::invalid_argument("beamform: steering matrix too short");
+  if (channels.size() != p.V) throw std::invalid_argument("beamform: channel count differs from V");
+  if (steer.size() < size_t(p.beams) * p.V) throw std::invalid_argument("beamform: steering matrix too short");
 
   // calibration
-  std::vector<Sample> x(p.C);
-  for (unsigned v = 0; v < p.C; ++v) x[v] = calibrate(channels[v], p.calibration[v]);
+  std::vector<Sample> x(p.V);
+  for (unsigned v = 0; v < p.V; ++v) x[v] = calibrate(channels[v], p.calibration[v]);
 
   // beams
   std::vector<Sample> y(p.beams);
   std::vector<uint64_t> power(p.beams);
   for (unsigned b = 0; b < p.beams; ++b) {
     int64_t sum_i = 0, sum_q = 0;
-    for (unsigned v = 0; v < p.C; ++v) {
-      const Sample a = pack_sample(steer[size_t(b) * p.C + v]);
+    for (unsigned v = 0; v < p.V; ++v) {
+      const Sample a = pack_sample(steer[size_t(b) * p.V + v]);
       sum_i += int64_t(a.i) * x[v].i - int64_t(a.q) * x[v].q;
       sum_q += int64_t(a.i) * x[v].q + int64_t(a.q) * x[v].i;
     }
@@ -52,9 +89,7 @@ BeamResult beamform(const Profile &p, const std::vector<Sample> &channels, const
 
 BeamResult beamform_cell(const Profile &p, const RdCube &cube, unsigned r, unsigned d,
                          const std::vector<uint32_t> &steer) {
-  std::vector<Sample> channels(p.C);
-  for (unsigned v = 0; v < p.C; ++v) channels[v] = cube.at(r, d, v);
-  return beamform(p, channels, steer);
+  return beamform(p, gather(p, cube, r, d), steer);
 }
 
 }  // namespace prs

@@ -58,8 +58,11 @@ Profile decode_profile(const Image &image) {
   p.D = p.dec == 0 ? 1 : p.dec == 1 ? 2 : p.dec == 2 ? 4 : 0;
   p.N_d = 1u << p.dop_log2;
   p.L = p.loops;
-  p.Nc = p.n_tx * p.L;
+  p.Nc = p.mimo ? p.L : p.n_tx * p.L;
   p.C = p.mimo ? kReceivers : kReceivers * p.n_tx;
+  p.V = kReceivers * p.n_tx;
+  p.K = p.mimo ? 1u << p.bands_log2 : 1;
+  p.W = p.K <= p.N_d ? p.N_d / p.K : 0;
   p.beams = p.n_az * p.n_el;
   p.t_r = 1u << p.rg_train_log2;
   p.t_d = 1u << p.dp_train_log2;
@@ -81,13 +84,13 @@ Profile decode_profile(const Image &image) {
     p.iq_a[k] = low_half(w[1024 + k]);
     p.iq_b[k] = high_half(w[1024 + k]);
   }
+  for (unsigned t = 0; t < 12; ++t) p.band_shift[t] = field(w[1040 + t], 8, 0);
   return p;
 }
 
 bool ranges_legal(const Profile &p) {
   if (p.range_log2 < 7 || p.range_log2 > 10) return false;
   if (p.dec > 2) return false;
-  if (p.mimo != 0) return false;
   if (p.n_tx < 1 || p.n_tx > 12) return false;
   if (p.dop_log2 < 5 || p.dop_log2 > 9) return false;
   if (!(p.L > p.N_d / 2 && p.L <= p.N_d)) return false;
@@ -110,7 +113,17 @@ bool ranges_legal(const Profile &p) {
   // derived ranges
   if (uint64_t(p.R) * p.Nc > 262144) return false;
   if (uint64_t(p.C) * p.N_d > 8192) return false;
-  if (2 * (p.dp_guard + p.t_d) + 1 > p.N_d) return false;
+  if (2 * (p.dp_guard + p.t_d) + 1 > p.W) return false;
+
+  // DDM band table
+  if (p.mimo) {
+    if (p.bands_log2 < 1 || p.bands_log2 > 4 || p.K <= p.n_tx) return false;
+    for (unsigned t = 0; t < p.n_tx; ++t) {
+      if (p.band_shift[t] >= p.N_d || p.band_shift[t] % p.W != 0) return false;
+      for (unsigned other = 0; other < t; ++other)
+        if (p.band_shift[other] == p.band_shift[t]) return false;
+    }
+  }
   return true;
 }
 
@@ -141,7 +154,7 @@ unsigned commit_check(const Image &image, const CommitRequest &request, const st
   Profile p = decode_profile(words);
   if (!ranges_legal(p)) return PRS_RSN_COMMIT_RANGE;
   if (p.footprint > request.half_size) return PRS_RSN_COMMIT_FOOT;
-  size_t count = size_t(p.beams) * p.C;
+  size_t count = size_t(p.beams) * p.V;
   if (steer.size() < count || crc32_words(steer.data(), count) != p.steer_crc) return PRS_RSN_COMMIT_STEER;
   return 0;
 }

@@ -132,13 +132,14 @@ RdCube dfft_frame(const Profile &p, const RangeCube &cube, int64_t *largest) {
   rd.resize(p.R, p.N_d, p.C);
   const unsigned e_max = largest_exponent(cube);
   int64_t seen = 0;
+  const unsigned slots = p.mimo ? 1 : p.n_tx;
   for (unsigned r = 0; r < p.R; ++r) {
-    for (unsigned t = 0; t < p.n_tx; ++t) {
+    for (unsigned t = 0; t < slots; ++t) {
       for (unsigned rx = 0; rx < kReceivers; ++rx) {
         const unsigned v = kReceivers * t + rx;
         std::vector<Cpx> x(p.N_d);
         for (unsigned l = 0; l < p.L; ++l) {
-          const unsigned c = l * p.n_tx + t;
+          const unsigned c = l * slots + t;
           const Sample s = cube.at(r, c, rx);
           const unsigned align = e_max - cube.exponent[c];
           int64_t yi = rnd(s.i, align), yq = rnd(s.q, align);

@@ -71,7 +71,7 @@ Record detection_record(uint16_t frame, const Detection &det, const BeamResult &
   w[1] = (det.r & 0x3FFu) | ((det.d & 0x1FFu) << 16);
   w[2] = field16(parabolic(det.range_lo, det.m, det.range_hi)) |
          (field16(parabolic(det.dop_lo, det.m, det.dop_hi)) << 16);
-  w[3] = (beam.az & 0xFFu) | ((beam.el & 0xFFu) << 8);
+  w[3] = (beam.az & 0xFFu) | ((beam.el & 0xFFu) << 8) | ((det.band_shift & 0xFu) << 16);
   w[4] = field16(parabolic(beam.az_lo, beam.power, beam.az_hi)) |
          (field16(parabolic(beam.el_lo, beam.power, beam.el_hi)) << 16);
   w[5] = det.m;

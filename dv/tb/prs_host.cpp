@@ -79,11 +79,12 @@ prs::Image encode_image(const prs::Profile &p) {
   for (unsigned n = 0; n < 512; ++n) put_half(w, PRS_IMG_DWIN, n, p.doppler_window[n]);
   for (unsigned v = 0; v < 192; ++v) w[PRS_IMG_CAL + v] = prs::unpack_sample(p.calibration[v]);
   for (unsigned k = 0; k < 16; ++k) w[PRS_IMG_IQ + k] = uint32_t(uint16_t(p.iq_a[k])) | (uint32_t(uint16_t(p.iq_b[k])) << 16);
+  for (unsigned t = 0; t < 12; ++t) w[PRS_IMG_BAND + t] = p.band_shift[t] & 0x1FFu;
   return w;
 }
 
 std::vector<uint32_t> steering_matrix(const prs::Profile &p) {
-  const unsigned C = p.mimo ? 16 : 16 * p.n_tx;
+  const unsigned C = 16 * p.n_tx;
   const unsigned beams = p.n_az * p.n_el;
   std::vector<uint32_t> steer(size_t(beams) * C, 0);
   for (unsigned el = 0; el < p.n_el; ++el)

@@ -427,7 +427,7 @@ void commit_cases() {
   };
   const Case cases[] = {
       {"decimation code 3", PRS_IMG_CAPTURE, 0x30, 0x30},
-      {"DDM", PRS_IMG_CAPTURE, PRS_CAP_DDM, PRS_CAP_DDM},
+      {"DDM with bands_log2 0", PRS_IMG_CAPTURE, PRS_CAP_DDM, PRS_CAP_DDM},
       {"n_tx 0", PRS_IMG_CAPTURE, 0xF000, 0},
       {"n_tx 13", PRS_IMG_CAPTURE, 0xF000, PRS_CAP_NTX(13)},
       {"loops N_d / 2", PRS_IMG_CAPTURE, 0x3FF0000, PRS_CAP_LOOPS(32)},
