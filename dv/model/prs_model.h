@@ -218,6 +218,7 @@ struct BeamResult {
 };
 
 unsigned tdm_phase_index(const Profile &profile, unsigned t, unsigned d);   // i of transmitter t at bin d
+Sample phase_rotate(Sample x, unsigned i);                                 // by exp(-j 2 pi i / 1,024), i = 0 passes
 Sample tdm_compensate(const Profile &profile, Sample x, unsigned t, unsigned d);
 // byte offset in the half of virtual channel v of a detection at true Doppler bin d
 uint64_t gather_offset(const Profile &profile, unsigned r, unsigned d, unsigned v);

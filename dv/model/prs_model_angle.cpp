@@ -12,15 +12,18 @@ unsigned tdm_phase_index(const Profile &p, unsigned t, unsigned d) {
   return unsigned(rnd(signed_bin * t * inverse, p.dop_log2 + 6) & 1023);
 }
 
-Sample tdm_compensate(const Profile &p, Sample x, unsigned t, unsigned d) {
-  if (p.mimo || t == 0) return x;
-  const unsigned i = tdm_phase_index(p, t, d);
-  if (i == 0) return x;
-  const Twiddle &w = twiddles()[i];
+Sample phase_rotate(Sample x, unsigned i) {
+  if (i % 1024 == 0) return x;
+  const Twiddle &w = twiddles()[i % 1024];
   Sample y;
   y.i = int16_t(sat16(rnd(int64_t(x.i) * w.c + int64_t(x.q) * w.s, 15)));
   y.q = int16_t(sat16(rnd(int64_t(x.q) * w.c - int64_t(x.i) * w.s, 15)));
   return y;
+}
+
+Sample tdm_compensate(const Profile &p, Sample x, unsigned t, unsigned d) {
+  if (p.mimo || t == 0) return x;
+  return phase_rotate(x, tdm_phase_index(p, t, d));
 }
 
 uint64_t gather_offset(const Profile &p, unsigned r, unsigned d, unsigned v) {

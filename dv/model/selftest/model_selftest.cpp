@@ -464,6 +464,288 @@ void commit_cases() {
   check(!ranges_legal(decode_profile(arm)), "Doppler arm 2 (4 + 16) + 1 over 32 rejected");
 }
 
+// mimo: DDM profiles, fold, band search, gather and TDM compensation
+
+Image ddm_image(unsigned n_tx, unsigned bands_log2, unsigned dop_log2, const std::vector<unsigned> &shifts) {
+  const unsigned n_d = 1u << dop_log2;
+  Image image = basic_image(7, n_tx, n_d / 2 + 8, dop_log2, dop_log2);
+  image[PRS_IMG_CAPTURE] = (image[PRS_IMG_CAPTURE] & ~0x3FF0000u) | PRS_CAP_DDM | PRS_CAP_LOOPS(n_d / 2 + 8);
+  image[PRS_IMG_DOPPLER] |= PRS_DOP_BANDS_LOG2(bands_log2);
+  image[PRS_IMG_CFAR0] = PRS_CFAR_MODE(0) | PRS_CFAR_COMB(0) | PRS_CFAR_RG_GUARD(0) | PRS_CFAR_RG_TRAIN_LOG2(1) |
+                         PRS_CFAR_DP_GUARD(0) | PRS_CFAR_DP_TRAIN_LOG2(1);
+  for (size_t t = 0; t < shifts.size(); ++t) image[PRS_IMG_BAND + t] = shifts[t];
+  return image;
+}
+
+bool same(Sample a, Sample b) { return a.i == b.i && a.q == b.q; }
+
+std::string text(Sample s) { return "(" + std::to_string(s.i) + ", " + std::to_string(s.q) + ")"; }
+
+void ddm_profile_cases() {
+  // n_tx 3, K 4, W 8, transmitters in bands 0, 1 and 3
+  const Profile p = decode_profile(ddm_image(3, 2, 5, {0, 8, 24}));
+  check(p.mimo == 1 && p.K == 4 && p.W == 8 && p.C == 16 && p.V == 48 && p.Nc == p.L && p.L == 24,
+        "DDM derived values: K 4, W 8, C 16, V 48, Nc = L");
+  check(p.band_shift[0] == 0 && p.band_shift[1] == 8 && p.band_shift[2] == 24, "band table from words 1,040 + t");
+  check(p.footprint == uint64_t(128) * 24 * 64 + 4096 + uint64_t(128) * 32 * 16 * 4, "DDM footprint with Nc = L and C = 16");
+  check(ranges_legal(p), "DDM profile with K > n_tx and distinct multiples of W accepted");
+  Image high = ddm_image(3, 2, 5, {0, 8, 24});
+  high[PRS_IMG_BAND] |= 0xFFFFFE00u;
+  high[PRS_IMG_BAND + 5] = 0x1FF;
+  check(ranges_legal(decode_profile(high)) && decode_profile(high).band_shift[0] == 0,
+        "band table bits above 8 and entries for t >= n_tx are not checked");
+
+  struct Case {
+    const char *name;
+    Image image;
+  };
+  std::vector<Case> cases = {
+      {"K equal to n_tx", ddm_image(4, 2, 5, {0, 8, 16, 24})},
+      {"K below n_tx", ddm_image(5, 2, 5, {0, 8, 16, 24, 0})},
+      {"bands_log2 0", ddm_image(1, 0, 5, {0})},
+      {"bands_log2 5", ddm_image(1, 5, 5, {0})},
+      {"shift not a multiple of W", ddm_image(3, 2, 5, {0, 8, 20})},
+      {"duplicate shift", ddm_image(3, 2, 5, {0, 16, 16})},
+      {"shift at N_d", ddm_image(3, 2, 5, {0, 8, 32})},
+  };
+  Image arm = ddm_image(3, 2, 5, {0, 8, 24});
+  arm[PRS_IMG_CFAR0] = (arm[PRS_IMG_CFAR0] & ~0x77000u) | PRS_CFAR_DP_GUARD(2) | PRS_CFAR_DP_TRAIN_LOG2(1);
+  cases.push_back({"Doppler arm 2 (2 + 2) + 1 over W = 8", arm});
+  for (const Case &c : cases) check(!ranges_legal(decode_profile(c.image)), std::string("DDM range rule: ") + c.name);
+  Image arm_ok = arm;
+  arm_ok[PRS_IMG_CFAR0] = (arm_ok[PRS_IMG_CFAR0] & ~0x77000u) | PRS_CFAR_DP_GUARD(1) | PRS_CFAR_DP_TRAIN_LOG2(1);
+  check(ranges_legal(decode_profile(arm_ok)), "Doppler arm 2 (1 + 2) + 1 within W = 8 accepted");
+  Image tdm = arm;
+  tdm[PRS_IMG_CAPTURE] &= ~PRS_CAP_DDM;
+  tdm[PRS_IMG_CAPTURE] = (tdm[PRS_IMG_CAPTURE] & ~0x3FF0000u) | PRS_CAP_LOOPS(24);
+  tdm[PRS_IMG_DOPPLER] |= PRS_DOP_BANDS_LOG2(7);
+  tdm[PRS_IMG_BAND + 1] = 5;
+  const Profile tdm_p = decode_profile(tdm);
+  check(ranges_legal(tdm_p) && tdm_p.K == 1 && tdm_p.W == 32 && tdm_p.C == 48 && tdm_p.V == 48,
+        "TDM ignores bands_log2 and the band table, the same arm fits N_d");
+
+  // 12 transmitters in 16 bands: C x N_d = 16 x 512 fits in DDM, not in TDM
+  std::vector<unsigned> twelve;
+  for (unsigned t = 0; t < 12; ++t) twelve.push_back(32 * ((5 * t) % 16));
+  Image wide = ddm_image(12, 4, 9, twelve);
+  check(ranges_legal(decode_profile(wide)), "DDM with 12 transmitters, 16 bands and 512 Doppler points accepted");
+  wide[PRS_IMG_CAPTURE] &= ~PRS_CAP_DDM;
+  check(!ranges_legal(decode_profile(wide)), "the same profile in TDM rejected by C x N_d");
+
+  // steering matrix CRC over beams x V words
+  Image image = ddm_image(3, 2, 5, {0, 8, 24});
+  Profile q = decode_profile(image);
+  std::vector<uint32_t> steer(size_t(q.beams) * q.V);
+  for (uint32_t &w : steer) w = uint32_t(uniform(0, 0xFFFFFFFFll));
+  image[PRS_IMG_STEER_CRC] = crc32_words(steer);
+  CommitRequest request;
+  request.seal = crc32_words(image);
+  request.half_size = uint64_t(1) << 30;
+  check(commit_check(image, request, steer) == 0, "DDM commit with the CRC over beams x V words accepted");
+  image[PRS_IMG_STEER_CRC] = crc32_words(steer.data(), size_t(q.beams) * q.C);
+  request.seal = crc32_words(image);
+  check(commit_check(image, request, steer) == PRS_RSN_COMMIT_STEER, "CRC over beams x C words rejected: COMMIT_STEER");
+}
+
+void fold_cases() {
+  const Profile p = decode_profile(ddm_image(3, 2, 5, {0, 8, 24}));
+  std::vector<uint32_t> map(size_t(p.R) * p.N_d, 0);
+  auto put = [&](unsigned r, unsigned u, std::array<uint32_t, 4> bands) {
+    for (unsigned k = 0; k < 4; ++k) map[size_t(r) * p.N_d + u + 8 * k] = bands[k];
+  };
+  put(0, 0, {1, 2, 3, 4});
+  put(0, 1, {0xFFFFFFFFu, 1, 0, 0});
+  put(0, 2, {0x40000000u, 0x40000000u, 0x40000000u, 0x40000000u});
+  put(0, 3, {0x3FFFFFFFu, 0x3FFFFFFFu, 0x3FFFFFFFu, 0x40000002u});
+  put(1, 7, {5, 0, 0, 7});
+  const std::vector<uint32_t> f = cfar_fold(p, map);
+  check(f.size() == size_t(p.R) * 8, "folded map holds R x W cells");
+  check(f[0] == 10, "fold of 1, 2, 3, 4 is 10");
+  check(f[1] == 0xFFFFFFFFu, "fold of 2^32 - 1 and 1 saturates at 2^32 - 1");
+  check(f[2] == 0xFFFFFFFFu, "fold of four times 2^30 saturates at 2^32 - 1");
+  check(f[3] == 0xFFFFFFFFu, "fold summing to exactly 2^32 - 1 is kept");
+  check(f[8 + 7] == 12 && f[8 + 6] == 0, "fold of range bin 1, u 7 reads bins 7, 15, 23 and 31");
+}
+
+void band_search_cases() {
+  // one transmitter in band 0 of 4: E(q) is the total less band q
+  {
+    const Profile p = decode_profile(ddm_image(1, 2, 5, {0}));
+    std::vector<uint32_t> map(size_t(p.R) * p.N_d, 0);
+    const unsigned bands[4] = {1, 9, 2, 9};
+    for (unsigned k = 0; k < 4; ++k) map[size_t(3) * p.N_d + 5 + 8 * k] = bands[k];
+    std::vector<uint64_t> e;
+    const unsigned q = band_search(p, map, 3, 5, &e);
+    check(e == std::vector<uint64_t>({20, 12, 19, 12}), "band search residues E(q) of bands 1, 9, 2, 9: 20, 12, 19, 12");
+    check(q == 1, "tie of E(1) and E(3): the lower shift 1 wins");
+  }
+  // transmitters in bands 0 and 1: the two empty bands
+  {
+    const Profile p = decode_profile(ddm_image(2, 2, 5, {0, 8}));
+    std::vector<uint32_t> map(size_t(p.R) * p.N_d, 0);
+    const unsigned bands[4] = {5, 100, 100, 5};
+    for (unsigned k = 0; k < 4; ++k) map[size_t(2) * p.N_d + 0 + 8 * k] = bands[k];
+    std::vector<uint64_t> e;
+    check(band_search(p, map, 2, 0, &e) == 1 && e == std::vector<uint64_t>({105, 10, 105, 200}),
+          "bands 0 and 1 occupied, powers 5, 100, 100, 5: shift 1, E = 105, 10, 105, 200");
+    std::fill(map.begin(), map.end(), 50);
+    check(band_search(p, map, 2, 0, &e) == 0 && e == std::vector<uint64_t>({100, 100, 100, 100}),
+          "equal powers in every band: shift 0");
+  }
+  // bands 0, 1 and 3: one empty band (q + 2) mod 4; exact sums above 32 bits
+  {
+    const Profile p = decode_profile(ddm_image(3, 2, 5, {0, 8, 24}));
+    std::vector<uint32_t> map(size_t(p.R) * p.N_d, 0);
+    const uint32_t bands[4] = {0xFFFFFFFFu, 0xFFFFFFF0u, 0xFFFFFFFEu, 0xFFFFFFFFu};
+    for (unsigned k = 0; k < 4; ++k) map[size_t(1) * p.N_d + 6 + 8 * k] = bands[k];
+    std::vector<uint64_t> e;
+    check(band_search(p, map, 1, 6, &e) == 3 && e[3] == 0xFFFFFFF0u,
+          "three transmitters, least power in band 1: shift 3");
+  }
+}
+
+void ddm_cfar_cases() {
+  // bands 0, 1 and 3; background 10 per cell; three targets of 1,000 per occupied cell
+  const Profile p = decode_profile(ddm_image(3, 2, 5, {0, 8, 24}));
+  check(p.t_r == 2 && p.t_d == 2 && p.rg_guard == 0 && p.dp_guard == 0 && p.alpha == 8 * 256, "DDM CFAR profile as built");
+  std::vector<uint32_t> map(size_t(p.R) * p.N_d, 10);
+  auto target = [&](unsigned r, unsigned d) {
+    for (unsigned t = 0; t < 3; ++t) map[size_t(r) * p.N_d + (d + p.band_shift[t]) % p.N_d] = 1000;
+  };
+  target(3, 5);    // u 5, q 0, bins 5, 13, 29
+  target(3, 26);   // u 2, q 3, bins 26, 2, 18
+  target(7, 17);   // u 1, q 2, bins 17, 25, 9
+  const CfarResult result = cfar_frame_map(p, map);
+  check(result.map == map && result.folded.size() == size_t(p.R) * p.W, "result keeps the unfolded map and the folded one");
+  const unsigned expected[3][4] = {{3, 2, 26, 3}, {3, 5, 5, 0}, {7, 1, 17, 2}};
+  bool ok = result.detections.size() == 3;
+  for (unsigned k = 0; ok && k < 3; ++k) {
+    const Detection &d = result.detections[k];
+    ok = d.r == expected[k][0] && d.u == expected[k][1] && d.d == expected[k][2] && d.band_shift == expected[k][3];
+    ok = ok && d.m == 3010 && d.z == 40 && d.range_lo == 40 && d.range_hi == 40 && d.dop_lo == 40 && d.dop_hi == 40;
+  }
+  check(ok, "DDM detections in order of r, then u: (3, u 2, d 26, q 3), (3, u 5, d 5, q 0), (7, u 1, d 17, q 2), "
+            "M 3,010 and Z 40 on the folded line");
+  check(cfar_noise(p, map, 3, 26) == 40 && cfar_noise(p, result.folded, 3, 2) == 40,
+        "cfar_noise takes the unfolded or the folded map");
+
+  BeamResult beam;
+  const Record record = detection_record(9, result.detections[0], beam);
+  check(((record[1] >> 16) & 0x1FF) == 26 && ((record[3] >> 16) & 0xF) == 3 && record[5] == 3010,
+        "detection record: Doppler bin 26, band shift 3 in word 3 bits 19:16, M of the folded cell");
+
+  // a target whose neighbour band wraps: d 31, bins 31, 7, 23
+  std::vector<uint32_t> wrap(size_t(p.R) * p.N_d, 10);
+  for (unsigned t = 0; t < 3; ++t) wrap[size_t(4) * p.N_d + (31 + p.band_shift[t]) % p.N_d] = 1000;
+  const CfarResult w = cfar_frame_map(p, wrap);
+  check(w.detections.size() == 1 && w.detections[0].u == 7 && w.detections[0].d == 31 && w.detections[0].band_shift == 3,
+        "target at d 31 found at u 7 with shift 3");
+
+  // TDM detections carry u = d and no band shift
+  Profile tdm = p;
+  tdm.mimo = 0;
+  tdm.K = 1;
+  tdm.W = tdm.N_d;
+  std::vector<uint32_t> flat(size_t(p.R) * p.N_d, 10);
+  flat[size_t(5) * p.N_d + 20] = 5000;
+  const CfarResult t = cfar_frame_map(tdm, flat);
+  check(t.detections.size() == 1 && t.detections[0].d == 20 && t.detections[0].u == 20 && t.detections[0].band_shift == 0 &&
+            t.folded.empty(),
+        "TDM detection at d 20 has u 20 and shift 0");
+}
+
+void gather_cases() {
+  const Profile p = decode_profile(ddm_image(3, 2, 5, {0, 8, 24}));
+  check(gather_offset(p, 5, 26, 16 * 2 + 7) == p.rd_base + (uint64_t(5) * 32 + 18) * 16 * 4 + 7 * 4,
+        "DDM gather of transmitter 2 at d 26 reads bin (26 + 24) mod 32 = 18");
+  check(gather_offset(p, 5, 26, 16 * 1 + 3) == p.rd_base + (uint64_t(5) * 32 + 2) * 16 * 4 + 3 * 4,
+        "DDM gather of transmitter 1 at d 26 reads bin 2");
+  check(gather_offset(p, 5, 26, 15) == p.rd_base + (uint64_t(5) * 32 + 26) * 16 * 4 + 15 * 4,
+        "DDM gather of transmitter 0 reads bin 26");
+
+  RdCube cube;
+  cube.resize(p.R, p.N_d, p.C);
+  for (unsigned r = 0; r < p.R; ++r)
+    for (unsigned d = 0; d < p.N_d; ++d)
+      for (unsigned v = 0; v < p.C; ++v) cube.at(r, d, v) = {int16_t(r * 100 + d), int16_t(v - 300)};
+  const std::vector<Sample> x = gather(p, cube, 5, 26);
+  bool ok = x.size() == 48;
+  const unsigned bins[3] = {26, 2, 18};
+  for (unsigned v = 0; ok && v < 48; ++v) ok = same(x[v], Sample{int16_t(500 + bins[v / 16]), int16_t(v % 16 - 300)});
+  check(ok, "DDM gather returns 48 samples, transmitter t from bin (d + s_t) mod N_d, uncompensated");
+
+  // TDM gather compensates transmitter slots
+  const Profile tdm = decode_profile(basic_image(7, 3, 20, 5, 0));
+  RdCube tcube;
+  tcube.resize(tdm.R, tdm.N_d, tdm.C);
+  for (Sample &s : tcube.data) s = {int16_t(uniform(-20000, 20000)), int16_t(uniform(-20000, 20000))};
+  const std::vector<Sample> y = gather(tdm, tcube, 9, 29);
+  ok = y.size() == 48;
+  for (unsigned v = 0; ok && v < 48; ++v) {
+    ok = same(y[v], tdm_compensate(tdm, tcube.at(9, 29, v), v / 16, 29));
+    if (v < 16) ok = ok && same(y[v], tcube.at(9, 29, v));
+  }
+  check(ok, "TDM gather reads (r, d, v) and compensates transmitters 1 and 2");
+  check(gather_offset(tdm, 9, 29, 40) == rd_cube_offset(tdm, 9, 29, 40), "TDM gather offset is the cube offset");
+}
+
+void tdm_phase_cases() {
+  auto profile = [](unsigned n_tx, unsigned dop_log2, unsigned mimo) {
+    Profile p;
+    p.n_tx = n_tx;
+    p.dop_log2 = dop_log2;
+    p.N_d = 1u << dop_log2;
+    p.mimo = mimo;
+    return p;
+  };
+  // i = rnd(d_s t Q[n_tx], dop_log2 + 6) mod 1,024, worked by hand
+  struct Case {
+    unsigned n_tx, dop_log2, t, d, i;
+  };
+  const Case cases[] = {
+      {3, 5, 1, 31, 1013},   // d_s -1: -21,845 -> -10.67 -> -11
+      {3, 5, 2, 31, 1003},   // -43,690 -> -21.33 -> -21
+      {3, 5, 2, 16, 683},    // d_s -16: -341.33 -> -341
+      {3, 5, 2, 15, 320},    // d_s 15: 319.99 -> 320
+      {5, 6, 3, 60, 986},    // d_s -4: -38.40 -> -38
+      {5, 6, 4, 5, 64},      // 63.999 -> 64
+      {12, 5, 11, 17, 584},  // d_s -15: -439.47 -> -440 with Q 5,461
+      {12, 5, 5, 31, 1011},  // d_s -1: -13.33 -> -13
+      {12, 7, 11, 65, 562},  // d_s -63: -461.47 -> -462
+  };
+  for (const Case &c : cases) {
+    const unsigned i = tdm_phase_index(profile(c.n_tx, c.dop_log2, 0), c.t, c.d);
+    check(i == c.i, "TDM phase index n_tx " + std::to_string(c.n_tx) + ", N_d " + std::to_string(1u << c.dop_log2) +
+                        ", t " + std::to_string(c.t) + ", d " + std::to_string(c.d) + ": " + std::to_string(i) +
+                        " (hand-worked " + std::to_string(c.i) + ")");
+  }
+
+  // rotation by the twiddle of i
+  const Sample x{1000, -2000}, corner{-32768, -32768}, edge{-32768, 32767};
+  check(same(phase_rotate(edge, 0), edge), "i = 0 passes (-32,768, 32,767) unchanged");
+  check(same(phase_rotate(x, 256), Sample{-2000, -1000}), "i = 256 turns (1,000, -2,000) by -90 degrees: " + text(phase_rotate(x, 256)));
+  check(same(phase_rotate(corner, 256), Sample{-32767, 32767}), "i = 256 of (-32,768, -32,768) with c 0, s 32,767: " + text(phase_rotate(corner, 256)));
+  check(same(phase_rotate(x, 512), Sample{-1000, 2000}), "i = 512 negates (1,000, -2,000): " + text(phase_rotate(x, 512)));
+  check(same(phase_rotate(corner, 512), Sample{32767, 32767}), "i = 512 of (-32,768, -32,768) saturates to 32,767: " + text(phase_rotate(corner, 512)));
+  check(same(phase_rotate(x, 768), Sample{2000, 1000}), "i = 768 turns (1,000, -2,000) by +90 degrees: " + text(phase_rotate(x, 768)));
+  check(same(phase_rotate(edge, 768), Sample{-32767, -32768}), "i = 768 of (-32,768, 32,767) with c 0, s -32,768: " + text(phase_rotate(edge, 768)));
+
+  // through tdm_compensate
+  const Profile two = profile(2, 5, 0);
+  check(tdm_phase_index(two, 1, 16) == 768 && same(tdm_compensate(two, x, 1, 16), Sample{2000, 1000}),
+        "n_tx 2, t 1, d_s -16: i 768");
+  const Profile twelve = profile(12, 9, 0);
+  check(tdm_phase_index(twelve, 1, 1) == 0 && same(tdm_compensate(twelve, edge, 1, 1), edge),
+        "n_tx 12, N_d 512, t 1, d 1 rounds to i 0 and passes unchanged");
+  bool unchanged = true;
+  for (unsigned d = 0; d < 32; ++d) unchanged = unchanged && same(tdm_compensate(profile(3, 5, 0), edge, 0, d), edge);
+  check(unchanged, "transmitter 0 passes unchanged at every Doppler bin");
+  unchanged = true;
+  for (unsigned t = 0; t < 3; ++t)
+    for (unsigned d = 0; d < 32; ++d) unchanged = unchanged && same(tdm_compensate(profile(3, 5, 1), x, t, d), x);
+  check(unchanged, "DDM passes every transmitter unchanged");
+}
+
 // a full-scale target through the whole chain
 
 void sqnr_case(const char *name, unsigned range_log2, unsigned n_tx, unsigned loops, unsigned dop_log2) {
@@ -546,6 +828,12 @@ int main(int argc, char **argv) {
   layout_cases();
   ring_cases();
   commit_cases();
+  ddm_profile_cases();
+  fold_cases();
+  band_search_cases();
+  ddm_cfar_cases();
+  gather_cases();
+  tdm_phase_cases();
   sqnr_case("r512_d128", 9, 1, 128, 7);
   sqnr_case("r1024_tx2_d64", 10, 2, 40, 6);
   sqnr_case("r128_tx4_d32", 7, 4, 20, 5);
