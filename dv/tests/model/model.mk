@@ -16,4 +16,28 @@ test-model: $(MODEL_SELFTEST)
 	$(MODEL_SELFTEST) $(MODEL_BUILD)/data
 	$(PYTHON) dv/model/selftest/compare.py $(MODEL_BUILD)/data
 
-TEST_TARGETS += test-model
+# a DDM frame of twelve transmitters at dop_shift = dop_log2, which misses the 60 dB figure
+.PHONY: test-model-ddm_headroom
+test-model-ddm_headroom: $(MODEL_SELFTEST)
+	rm -rf $(MODEL_BUILD)/headroom
+	mkdir -p $(MODEL_BUILD)/headroom
+	$(MODEL_SELFTEST) $(MODEL_BUILD)/headroom ddm_headroom
+	$(PYTHON) dv/model/selftest/compare.py $(MODEL_BUILD)/headroom ddm_frame_checks
+
+TEST_TARGETS += test-model test-model-ddm_headroom
+
+# the scene generator includes the harness header, so its check waits for the verilated model
+SCENE_CHECK := $(MODEL_BUILD)/scene_check
+
+$(SCENE_CHECK): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) dv/tb/prs_scene.cpp dv/tb/prs_scene.h dv/tests/model/scene_check.cpp $(VTOP_STAMP)
+	mkdir -p $(MODEL_BUILD)
+	$(CXX) $(VTOP_CXXFLAGS) -Idv/model -Iinclude -Idv/tb -o $@ $(PRS_MODEL_SOURCES) dv/tb/prs_scene.cpp \
+	  dv/tests/model/scene_check.cpp
+
+.PHONY: test-model-scene
+test-model-scene:
+	$(MAKE) --no-print-directory vtop
+	$(MAKE) --no-print-directory $(SCENE_CHECK)
+	$(SCENE_CHECK) $(MODEL_BUILD)
+
+TEST_TARGETS += test-model-scene
