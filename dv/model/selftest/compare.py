@@ -326,13 +326,94 @@ def sqnr_checks(data):
               f"against double precision (at least {SQNR_TARGET_DB:.0f})")
 
 
+def tdm_gather_checks(data):
+    flat = np.fromfile(os.path.join(data, "tdm_gather.bin"), dtype=np.int64)
+    at, cells, worst, bad = 0, 0, 0.0, []
+    while at < len(flat):
+        n_tx, n_d, d = (int(v) for v in flat[at:at + 3])
+        rows = flat[at + 3:at + 3 + 64 * n_tx].reshape(16 * n_tx, 4).astype(np.float64)
+        at += 3 + 64 * n_tx
+        raw = rows[:, 0] + 1j * rows[:, 1]
+        model = rows[:, 2] + 1j * rows[:, 3]
+        reference = float_ref.tdm_compensate(raw, d, n_tx, n_d)
+        # phase index rounded to 1/2,048 turn, twiddles to 1/65,536, one rounding and saturation per component
+        bound = np.abs(raw) * (np.pi / 1024 + 2.0**-14) + 1.0
+        reference = np.clip(reference.real, -32768, 32767) + 1j * np.clip(reference.imag, -32768, 32767)
+        error = np.abs(model - reference)
+        worst = max(worst, float(np.max(error / (np.abs(raw) + 1))))
+        if np.any(error > bound):
+            bad.append((n_tx, n_d, d))
+        cells += 1
+    print(f"info   TDM compensation: worst error {worst:.5f} of the sample magnitude over {cells} cells")
+    for b in bad[:10]:
+        print(f"       outside the bound: n_tx {b[0]}, N_d {b[1]}, d {b[2]}")
+    check(cells > 0 and not bad, f"TDM compensation of {cells} cells within the phase-index rounding of the floating-point rotation")
+
+
+def ddm_cfar_checks(data):
+    with open(os.path.join(data, "ddm_cfar.txt")) as f:
+        lines = f.read().splitlines()
+    names = ["CA", "GO", "SO", "OS"]
+    for n in range(0, len(lines), 3):
+        head = [int(v) for v in lines[n].split()[1:]]
+        r_bins, n_d, bands, mode, comb, gr, tr, gd, td, k_range, k_dop, alpha, max_dets, over, n_tx = head[:15]
+        shifts = head[15:15 + n_tx]
+        width = n_d // bands
+        flat = [int(v) for v in lines[n + 1].split()]
+        m = [flat[r * n_d:(r + 1) * n_d] for r in range(r_bins)]
+        folded = [[min(2**32 - 1, sum(m[r][u + k * width] for k in range(bands))) for u in range(width)] for r in range(r_bins)]
+        kept, expected_over = cfar_reference(folded, r_bins, width, mode, comb, gr, tr, gd, td, k_range, k_dop, alpha, max_dets)
+        expected = []
+        for r, u, f_cell, z, r_lo, r_hi, d_lo, d_hi in kept:
+            q, _ = float_ref.band_search(np.array(m, dtype=np.float64), r, u, bands, shifts)
+            # the floating-point search is exact here, sums stay below 2^53
+            expected.append((r, u, u + q * width, q, f_cell, z, r_lo, r_hi, d_lo, d_hi))
+        fields = [int(v) for v in lines[n + 2].split()]
+        model = [tuple(fields[1 + 10 * i:11 + 10 * i]) for i in range(fields[0])]
+        check(model == expected and over == expected_over,
+              f"DDM cfar {names[mode]}, combine {comb}, shifts {shifts}, max {max_dets}: {len(expected)} detections with "
+              f"fold, band search and order equal to the Python rendition")
+
+
+def ddm_frame_checks(data):
+    names = sorted(f[4:-11] for f in os.listdir(data) if f.startswith("ddm_") and f.endswith("_params.bin"))
+    check(len(names) > 0, "full-scale DDM cases present")
+    for name in names:
+        params = np.fromfile(os.path.join(data, f"ddm_{name}_params.bin"), dtype=np.int16).astype(np.int64)
+        r_bins, loops, n_d, dop_shift, e_max, n_tx = params[:6].tolist()
+        shifts = params[6:6 + n_tx].tolist()
+        range_window = params[6 + n_tx:6 + n_tx + r_bins]
+        doppler_window = params[6 + n_tx + r_bins:6 + n_tx + r_bins + loops]
+        raw = np.fromfile(os.path.join(data, f"ddm_{name}_input.bin"), dtype=np.int16).astype(np.float64)
+        frame = (raw[0::2] + 1j * raw[1::2]).reshape(loops, 16, r_bins)
+        rd = np.fromfile(os.path.join(data, f"ddm_{name}_rd.bin"), dtype=np.int16).astype(np.float64)
+        model = (rd[0::2] + 1j * rd[1::2]).reshape(r_bins, n_d, 16)
+        reference = float_ref.ddm_range_doppler_map(frame, range_window, doppler_window, loops, n_d, e_max + dop_shift)
+        sqnr = float_ref.sqnr_db(reference, model)
+        check(sqnr >= SQNR_TARGET_DB,
+              f"full-scale DDM target {name}: SQNR {sqnr:.1f} dB through range FFT with BFP and Doppler FFT "
+              f"against double precision (at least {SQNR_TARGET_DB:.0f})")
+        gathered = np.fromfile(os.path.join(data, f"ddm_{name}_gather.bin"), dtype=np.int64)
+        step = 2 + 32 * n_tx
+        same = len(gathered) > 0 and len(gathered) % step == 0
+        for at in range(0, len(gathered), step):
+            r, d = int(gathered[at]), int(gathered[at + 1])
+            x = gathered[at + 2:at + step].astype(np.float64)
+            same = same and np.array_equal(x[0::2] + 1j * x[1::2], float_ref.gather(model, r, d, n_tx, True, shifts))
+        check(same, f"DDM gather of {len(gathered) // step} detections of {name} equals the NumPy gather")
+
+
 def main():
-    if len(sys.argv) != 2:
-        print("usage: compare.py <data folder>")
+    steps = (fft_checks, crc_checks, cordic_checks, parabolic_checks, cfar_checks, dfe_checks, sqnr_checks,
+             tdm_gather_checks, ddm_cfar_checks, ddm_frame_checks)
+    if len(sys.argv) == 3:
+        steps = tuple(step for step in steps if step.__name__ == sys.argv[2])
+    if len(sys.argv) not in (2, 3) or not steps:
+        print("usage: compare.py <data folder> [step]")
         return 2
     data = sys.argv[1]
     print("model self-test, Python part")
-    for step in (fft_checks, crc_checks, cordic_checks, parabolic_checks, cfar_checks, dfe_checks, sqnr_checks):
+    for step in steps:
         try:
             step(data)
         except (OSError, ValueError, IndexError, StopIteration) as error:

@@ -746,6 +746,133 @@ void tdm_phase_cases() {
   check(unchanged, "DDM passes every transmitter unchanged");
 }
 
+// data for the Python part: TDM compensation, DDM CFAR and a full-scale DDM frame
+
+void tdm_gather_data() {
+  struct Shape {
+    unsigned n_tx, loops, dop_log2;
+  };
+  std::vector<int64_t> flat;
+  for (const Shape &shape : {Shape{3, 20, 5}, Shape{5, 40, 6}, Shape{12, 20, 5}, Shape{2, 300, 9}}) {
+    const Profile p = decode_profile(basic_image(7, shape.n_tx, shape.loops, shape.dop_log2, 0));
+    RdCube cube;
+    cube.resize(4, p.N_d, p.C);
+    for (Sample &x : cube.data) x = {int16_t(uniform(-32768, 32767)), int16_t(uniform(-32768, 32767))};
+    for (unsigned d = 0; d < p.N_d; ++d) {
+      const unsigned r = d % 4;
+      const std::vector<Sample> y = gather(p, cube, r, d);
+      flat.insert(flat.end(), {int64_t(p.n_tx), int64_t(p.N_d), int64_t(d)});
+      for (unsigned v = 0; v < p.V; ++v)
+        flat.insert(flat.end(), {cube.at(r, d, v).i, cube.at(r, d, v).q, y[v].i, y[v].q});
+    }
+  }
+  write_binary("tdm_gather.bin", flat);
+}
+
+void ddm_cfar_data() {
+  std::ofstream f = open_out("ddm_cfar.txt");
+  const std::vector<std::vector<unsigned>> tables = {{0, 8, 24}, {16, 8}, {0}, {24, 0, 8}};
+  for (unsigned index = 0; index < 16; ++index) {
+    const std::vector<unsigned> &shifts = tables[index % tables.size()];
+    Image image = ddm_image(unsigned(shifts.size()), 2, 5, shifts);
+    image[PRS_IMG_CFAR0] = PRS_CFAR_MODE(index % 4) | PRS_CFAR_COMB((index / 4) % 4) | PRS_CFAR_RG_GUARD(uniform(0, 2)) |
+                           PRS_CFAR_RG_TRAIN_LOG2(uniform(1, 2)) | PRS_CFAR_DP_GUARD(uniform(0, 1)) |
+                           PRS_CFAR_DP_TRAIN_LOG2(1) | PRS_CFAR_OS_K_RANGE(uniform(1, 4)) | PRS_CFAR_OS_K_DOP(uniform(1, 4));
+    image[PRS_IMG_CFAR1] = PRS_CFAR_ALPHA(uniform(2 * 256, 5 * 256)) | PRS_CFAR_MAX_DETS(index % 5 == 4 ? 3 : 1024);
+    Profile p = decode_profile(image);
+    p.R = 20;
+    std::vector<uint32_t> map(size_t(p.R) * p.N_d);
+    for (uint32_t &m : map) m = uint32_t(uniform(0, 1000));
+    for (int t = 0; t < 10; ++t) {
+      const unsigned r = unsigned(uniform(0, p.R - 1)), d = unsigned(uniform(0, p.N_d - 1));
+      const uint32_t level = uint32_t(uniform(3000, index % 3 == 0 ? 0xFFFFFFFFll : 100000));
+      for (unsigned shift : shifts) map[size_t(r) * p.N_d + (d + shift) % p.N_d] = level;
+    }
+    const CfarResult result = cfar_frame_map(p, map);
+    f << "case " << p.R << " " << p.N_d << " " << p.K << " " << p.cfar_mode << " " << p.cfar_comb << " " << p.rg_guard
+      << " " << p.t_r << " " << p.dp_guard << " " << p.t_d << " " << p.os_k_range << " " << p.os_k_dop << " " << p.alpha
+      << " " << p.max_dets << " " << result.over_max << " " << shifts.size();
+    for (unsigned shift : shifts) f << " " << shift;
+    f << "\n";
+    for (uint32_t m : map) f << m << " ";
+    f << "\n" << result.detections.size();
+    for (const Detection &d : result.detections)
+      f << " " << d.r << " " << d.u << " " << d.d << " " << d.band_shift << " " << d.m << " " << d.z << " " << d.range_lo
+        << " " << d.range_hi << " " << d.dop_lo << " " << d.dop_hi;
+    f << "\n";
+  }
+}
+
+void ddm_frame_case(const char *name, unsigned range_log2, unsigned dop_log2, unsigned dop_shift, unsigned loops,
+                    unsigned bands_log2, const std::vector<unsigned> &shifts) {
+  const unsigned n_tx = unsigned(shifts.size());
+  Image image = ddm_image(n_tx, bands_log2, dop_log2, shifts);
+  image[PRS_IMG_DOPPLER] = (image[PRS_IMG_DOPPLER] & ~0xF0u) | PRS_DOP_SHIFT(dop_shift);
+  const unsigned R = 1u << range_log2;
+  image[PRS_IMG_CAPTURE] = (image[PRS_IMG_CAPTURE] & ~0x3FF000Fu) | PRS_CAP_RANGE_LOG2(range_log2) | PRS_CAP_LOOPS(loops);
+  image[PRS_IMG_CFAR0] = PRS_CFAR_COMB(3) | PRS_CFAR_RG_GUARD(2) | PRS_CFAR_RG_TRAIN_LOG2(2) | PRS_CFAR_DP_TRAIN_LOG2(1);
+  ImageBuilder b;
+  b.words = image;
+  for (unsigned n = 0; n < R; ++n) b.window(PRS_IMG_RWIN, n, hann(n, R));
+  for (unsigned l = 0; l < 512; ++l) b.window(PRS_IMG_DWIN, l, l < loops ? hann(l, loops) : 0);
+  const Profile p = decode_profile(b.words);
+  check(ranges_legal(p), std::string(name) + ": DDM profile legal");
+  std::vector<uint32_t> steer(size_t(p.beams) * p.V, 0);
+
+  // every transmitter at 1 / n_tx of full scale, with its phase code
+  const double range_bin = 0.31 * p.R + 0.4, doppler_bin = -0.23 * p.N_d + 0.35;
+  std::vector<Channels> chirps(p.Nc);
+  std::vector<int16_t> flat;
+  for (unsigned l = 0; l < p.Nc; ++l)
+    for (unsigned rx = 0; rx < 16; ++rx) {
+      chirps[l][rx].resize(p.R);
+      for (unsigned n = 0; n < p.R; ++n) {
+        double re = 0.0, im = 0.0;
+        for (unsigned t = 0; t < n_tx; ++t) {
+          const double phase = 2 * pi * (range_bin * n / p.R + (doppler_bin + p.band_shift[t]) * l / p.N_d) +
+                               pi * 0.2 * (16 * t + rx);
+          re += 32767.0 / n_tx * std::cos(phase);
+          im += 32767.0 / n_tx * std::sin(phase);
+        }
+        chirps[l][rx][n] = {clamp16(re), clamp16(im)};
+        flat.push_back(chirps[l][rx][n].i);
+        flat.push_back(chirps[l][rx][n].q);
+      }
+    }
+  const FrameOutput out = run_frame(p, steer, chirps, 3, 0);
+  check(out.rd.C == 16 && out.half.size() == p.footprint, std::string(name) + ": 16 cube channels, footprint filled");
+
+  const unsigned r0 = unsigned(std::lround(range_bin));
+  const unsigned d0 = unsigned(std::lround(doppler_bin) + int(p.N_d)) % p.N_d;
+  bool found = false;
+  for (const Detection &d : out.cfar.detections) found = found || (d.r == r0 && d.d == d0 && d.band_shift == d0 / p.W);
+  if (!found)
+    for (const Detection &d : out.cfar.detections)
+      std::printf("       detection r %u u %u d %u q %u M %u Z %u\n", d.r, d.u, d.d, d.band_shift, d.m, d.z);
+  check(found, std::string(name) + ": target detected at range bin " + std::to_string(r0) + ", Doppler bin " +
+                   std::to_string(d0) + ", band shift " + std::to_string(d0 / p.W));
+
+  std::vector<int16_t> params = {int16_t(p.R), int16_t(p.L), int16_t(p.N_d), int16_t(p.dop_shift),
+                                 int16_t(largest_exponent(out.range)), int16_t(n_tx)};
+  for (unsigned t = 0; t < n_tx; ++t) params.push_back(int16_t(p.band_shift[t]));
+  for (unsigned n = 0; n < p.R; ++n) params.push_back(p.range_window[n]);
+  for (unsigned l = 0; l < p.L; ++l) params.push_back(p.doppler_window[l]);
+  std::vector<int16_t> rd;
+  for (const Sample &x : out.rd.data) {
+    rd.push_back(x.i);
+    rd.push_back(x.q);
+  }
+  std::vector<int64_t> gathered;
+  for (const Detection &d : out.cfar.detections) {
+    gathered.insert(gathered.end(), {int64_t(d.r), int64_t(d.d)});
+    for (const Sample &x : gather(p, out.rd, d.r, d.d)) gathered.insert(gathered.end(), {x.i, x.q});
+  }
+  write_binary(std::string("ddm_") + name + "_params.bin", params);
+  write_binary(std::string("ddm_") + name + "_input.bin", flat);
+  write_binary(std::string("ddm_") + name + "_rd.bin", rd);
+  write_binary(std::string("ddm_") + name + "_gather.bin", gathered);
+}
+
 // a full-scale target through the whole chain
 
 void sqnr_case(const char *name, unsigned range_log2, unsigned n_tx, unsigned loops, unsigned dop_log2) {
@@ -807,6 +934,9 @@ void sqnr_case(const char *name, unsigned range_log2, unsigned n_tx, unsigned lo
   for (const Detection &d : out.cfar.detections) found = found || (d.r == r0 && d.d == d0);
   std::printf("info   %s: %zu detections, largest exponent %u, frame record word 6 %u\n", name,
               out.cfar.detections.size(), largest_exponent(out.range), frame_record(out.summary)[6]);
+  if (!found)
+    for (const Detection &d : out.cfar.detections)
+      std::printf("       detection r %u u %u d %u q %u M %u Z %u\n", d.r, d.u, d.d, d.band_shift, d.m, d.z);
   check(found, std::string(name) + ": target detected at range bin " + std::to_string(r0) + ", Doppler bin " +
                    std::to_string(d0));
 }
@@ -814,11 +944,17 @@ void sqnr_case(const char *name, unsigned range_log2, unsigned n_tx, unsigned lo
 }  // namespace
 
 int main(int argc, char **argv) {
-  if (argc != 2) {
-    std::printf("usage: model_selftest <output folder>\n");
+  if (argc < 2 || argc > 3 || (argc == 3 && std::string(argv[2]) != "ddm_headroom")) {
+    std::printf("usage: model_selftest <output folder> [ddm_headroom]\n");
     return 2;
   }
   out_dir = argv[1];
+
+  // twelve transmitters in DDM at dop_shift = dop_log2, each echo at 1/12 of full scale
+  if (argc == 3) {
+    ddm_frame_case("r512_tx12_d256_shift8", 9, 8, 8, 200, 4, {0, 16, 48, 80, 96, 112, 144, 176, 192, 208, 224, 240});
+    return failures ? 1 : 0;
+  }
   std::printf("model self-test, C++ part\n");
   fft_cases();
   crc_cases();
@@ -834,6 +970,11 @@ int main(int argc, char **argv) {
   ddm_cfar_cases();
   gather_cases();
   tdm_phase_cases();
+  tdm_gather_data();
+  ddm_cfar_data();
+  ddm_frame_case("r256_tx3_d128_shift7", 8, 7, 7, 100, 2, {0, 32, 96});
+  ddm_frame_case("r256_tx3_d128_shift6", 8, 7, 6, 100, 2, {0, 32, 96});
+  ddm_frame_case("r512_tx12_d256_shift5", 9, 8, 5, 200, 4, {0, 16, 48, 80, 96, 112, 144, 176, 192, 208, 224, 240});
   sqnr_case("r512_d128", 9, 1, 128, 7);
   sqnr_case("r1024_tx2_d64", 10, 2, 40, 6);
   sqnr_case("r128_tx4_d32", 7, 4, 20, 5);
