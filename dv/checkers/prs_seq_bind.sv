@@ -21,5 +21,8 @@ bind prs_seq prs_seq_chk u_prs_seq_chk (
     .axi_seq_inflight     (axi_seq_inflight),
     .half_valid           (u_frames.half_valid_q),
     .half_frame           (u_frames.half_frame_q),
-    .err_overflow         (err_overflow)
+    .err_overflow         (err_overflow),
+    .steer_held           (u_commit.u_steer.held_q),
+    .steer_fill           (axi_seq_rdat_valid),
+    .steer_fill_free      (!u_commit.u_steer.filled_q[u_commit.u_steer.fill_addr])
 );

@@ -23,7 +23,10 @@ module prs_seq_chk
     input prs_inflight_t   [INFLIGHT_ENTRIES-1:0]              axi_seq_inflight,
     input logic            [                 1:0]              half_valid,
     input logic            [                 1:0][FRAME_W-1:0] half_frame,
-    input logic                                                err_overflow
+    input logic                                                err_overflow,
+    input logic            [                 7:0]              steer_held,
+    input logic                                                steer_fill,
+    input logic                                                steer_fill_free
 );
 
   logic [1:0] start_open_q;
@@ -131,6 +134,19 @@ module prs_seq_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(
       seq_all_abort.valid
   ) && (!seq_all_abort.valid || seq_all_abort.reason != RSN_NONE));
+
+  a_abort_once :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      seq_all_abort.valid ##1 seq_all_abort.valid |-> seq_all_abort.frame != $past(
+      seq_all_abort.frame
+  ));
+
+  // steering-matrix reorder buffer: space reserved per burst, and no beat overwrites another
+  a_steer_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) steer_held <= 8'd128);
+
+  a_steer_fill_free :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) steer_fill |-> steer_fill_free);
 
   a_ecc_one_kind :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
