@@ -1291,18 +1291,19 @@ int main(int argc, char **argv) {
     commit_write(0, crc_words(slot_e.image, PRS_IMG_WORDS));
     check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed for the abort cases");
 
-    enum Source { kFraming, kTimeout, kOverrun, kEcc, kAxi, kSteer, kWatchdog };
+    enum Source { kFraming, kTimeout, kOverrun, kEcc, kAxi, kSteer, kWatchdog, kIngressReset };
     enum State { kCapture, kQueued, kProcess, kClosed };
     const char *source_names[] = {"framing", "chirp timeout", "capture overrun", "ECC", "AXI error", "steering CRC",
-                                  "watchdog"};
+                                  "watchdog", "ingress reset"};
     const char *state_names[] = {"capturing", "job queued", "processing", "closed with bursts in flight"};
     const unsigned source_reasons[] = {PRS_RSN_CHIRP_END, PRS_RSN_CHIRP_TIMEOUT, PRS_RSN_CAPTURE_OVR,
-                                       PRS_RSN_ECC_DATA, PRS_RSN_AXI_RESP, PRS_RSN_STEER_CRC, PRS_RSN_WATCHDOG};
+                                       PRS_RSN_ECC_DATA, PRS_RSN_AXI_RESP, PRS_RSN_STEER_CRC, PRS_RSN_WATCHDOG,
+                                       PRS_RSN_INGRESS_RESET};
     const std::vector<std::pair<Source, State>> combos = {
         {kFraming, kCapture}, {kTimeout, kCapture}, {kOverrun, kCapture}, {kEcc, kCapture},
         {kEcc, kQueued},      {kEcc, kProcess},     {kEcc, kClosed},      {kAxi, kCapture},
         {kAxi, kQueued},      {kAxi, kProcess},     {kAxi, kClosed},      {kSteer, kProcess},
-        {kSteer, kClosed},    {kWatchdog, kQueued}, {kWatchdog, kProcess},
+        {kSteer, kClosed},    {kWatchdog, kQueued}, {kWatchdog, kProcess}, {kIngressReset, kCapture},
     };
     auto job_of = [](unsigned frame) -> const Job * {
       for (const Job &j : jobs)
@@ -1334,6 +1335,7 @@ int main(int argc, char **argv) {
 
       switch (source) {
         case kFraming:
+        case kIngressReset:
           top->evt_aborted = 1;
           top->evt_reason = reason;
           evt(f, false, false, true);
