@@ -207,6 +207,7 @@ struct Frame {
   int post_abort_after = -1;        // seq abort cycles after the first beam reaches prs_post
   bool post_abort_at_eof = false;   // seq abort three cycles after the end marker reaches prs_post
   bool write_error = false;         // the first ring write response of the frame is an error
+  bool abort_before_post = false;   // seq abort after prs_angle takes the end marker, before prs_post sees the start marker
   bool late_abort = false;          // aborted after prs_angle passed its end marker
   // expectations
   std::vector<prs::BeamResult> beams;
@@ -294,9 +295,12 @@ void prepare_frame(Frame &f) {
   }
 }
 
+uint64_t link_hold_until = 0;
+
 void queue_frame(size_t index) {
   Frame &f = frames[index];
   f.started = true;
+  if (f.abort_before_post) link_hold_until = cycle + 3000;
   // the cube is written only now, because frames two apart share a half
   prepare_frame(f);
   if (f.keep_unread >= 0) set_unread(unsigned(f.keep_unread));
@@ -538,7 +542,7 @@ void tick() {
     }
     write_responses.pop_front();
   }
-  dut->link_stall = chance(30);
+  dut->link_stall = chance(30) || cycle < link_hold_until;
   dut->ring_tail = ring_tail_rtl;
   dut->mark_valid = mark_valid;
   dut->mark_frame = mark_frame;
@@ -560,6 +564,13 @@ void tick() {
     items.pop_front();
     det_presenting = false;
     Frame &f = frames[it.frame_index];
+    if (it.kind == kKindEof && f.abort_before_post) {
+      aborts.push_back({cycle + 5, {f.frame, kReasonEccData}});
+      link_hold_until = cycle + 100;
+      f.aborted = true;
+      f.late_abort = true;
+      f.abort_reason = kReasonEccData;
+    }
     if (it.kind == kKindData && !f.first_det) {
       f.first_det = true;
       f.first_det_cycle = cycle;
@@ -792,6 +803,7 @@ int main(int argc, char **argv) {
   add(1, 4);
   { Frame &f = add(0, 0); f.post_abort_at_eof = true; }  // a frame without detections
   { Frame &f = add(0, 7); f.write_error = true; }        // ring write error response
+  { Frame &f = add(0, 8); f.abort_before_post = true; }  // abort before prs_post sees the start marker
   add(0, 3);
 
   // run
