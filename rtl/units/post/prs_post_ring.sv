@@ -26,16 +26,16 @@ module prs_post_ring
     output logic                     ring_post_idle,
 
     // memory writes
-    output logic        post_axi_wr_valid,
-    input  logic        axi_post_wr_ready,
-    output prs_wr_req_t post_axi_wr,
-    output logic        post_axi_wdat_valid,
-    input  logic        axi_post_wdat_ready,
-    output prs_wr_dat_t post_axi_wdat,
-    input  logic        axi_post_wrsp_valid,
-    input  prs_wr_rsp_t axi_post_wrsp,
-    output logic        ring_post_wr_err,
-    output logic [FRAME_W-1:0] ring_post_wr_err_frame,
+    output logic                      post_axi_wr_valid,
+    input  logic                      axi_post_wr_ready,
+    output prs_wr_req_t               post_axi_wr,
+    output logic                      post_axi_wdat_valid,
+    input  logic                      axi_post_wdat_ready,
+    output prs_wr_dat_t               post_axi_wdat,
+    input  logic                      axi_post_wrsp_valid,
+    input  prs_wr_rsp_t               axi_post_wrsp,
+    output logic                      ring_post_wr_err,
+    output logic        [FRAME_W-1:0] ring_post_wr_err_frame,
 
     // ecc
     input  logic         post_ring_inj_arm,

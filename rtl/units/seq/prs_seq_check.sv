@@ -5,6 +5,7 @@ module prs_seq_check
     input  logic                             core_rst_n,
     input  logic                             check_en,
     input  logic      [          10:0][31:0] scalar,
+    input  logic      [AXI_ADDR_W-1:0]       half_size,
 
     // image words in scan order, for the band table
     input  logic                             scan_start,
@@ -12,7 +13,6 @@ module prs_seq_check
     input  logic      [IMAGE_ADDR_W-1:0]     word_addr,
     input  logic      [           8:0]       band_shift,
 
-    input  logic      [AXI_ADDR_W-1:0]       half_size,
     output logic                             range_ok,
     output logic                             foot_ok,
     output prs_prof_t                        prof
