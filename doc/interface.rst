@@ -333,8 +333,8 @@ Slot image
        half, *b* in the high half
    * - 1,040 to 1,055
      - DDM band table, the Doppler shift of transmitter *t* in bins in
-       word 1,040 + *t*, bits 8:0, for *t* < ``n_tx`` (words for *t* >=
-       ``n_tx`` and all words in TDM are not checked)
+       word 1,040 + *t*, bits 8:0, for *t* < ``n_tx`` (bits 31:9, words
+       for *t* >= ``n_tx`` and all words in TDM are not checked)
    * - 1,056 to 2,047
      - reserved, write 0, not checked
 
@@ -845,8 +845,10 @@ DDM band fold and band search
    equal no (*q* + *b*\ :sub:`t`) mod *K*, as an exact sum. The band shift
    is the *q* with the least *E*\ (*q*), the lowest such *q* on a tie. The
    detection reports the Doppler bin *d* = *u* + *q* *W* and the band shift
-   *q*. *M* here is the unfolded map cell of the formula above. DDM
-   detections are reported in order of increasing *r*, then increasing *u*.
+   *q*. *M* here is the unfolded map cell of the formula above. The cell
+   power, noise estimate and neighbour cells that a DDM detection carries
+   (and its detection record reports) are those of *F*. DDM detections are
+   reported in order of increasing *r*, then increasing *u*.
 
 Only the first ``max_dets`` detections of a frame are kept; later ones are
 dropped, counted and flagged (word 2 bit 18), and the frame status becomes
@@ -873,8 +875,8 @@ TDM phase compensation
    becomes *y*.I = sat16(rnd(*x*.I *c* + *x*.Q *s*, 15)), *y*.Q =
    sat16(rnd(*x*.Q *c* - *x*.I *s*, 15)), with *c* and *s* the twiddle
    values of *i* as defined under FFT arithmetic, here for every *i* from 0
-   to 1,023. With *i* = 0, for transmitter 0 and in DDM the sample passes
-unchanged (*y* = *x*).
+   to 1,023. The sample passes unchanged (*y* = *x*) when *i* = 0, for
+   transmitter 0 and in DDM.
 
 Each *y*\ :sub:`v` is then calibrated with the gain *g*\ :sub:`v` (signed
 2.14): *x'* = sat16(rnd(*y* *g*, 14)) as a complex product, I part *y*.I
