@@ -7,6 +7,7 @@
 namespace prs {
 
 unsigned tdm_phase_index(const Profile &p, unsigned t, unsigned d) {
+  if (p.n_tx == 0) return 0;
   const int64_t signed_bin = d >= p.N_d / 2 ? int64_t(d) - p.N_d : int64_t(d);
   const int64_t inverse = std::min<int64_t>(65535, int64_t(std::floor(65536.0 / p.n_tx + 0.5)));
   return unsigned(rnd(signed_bin * t * inverse, p.dop_log2 + 6) & 1023);

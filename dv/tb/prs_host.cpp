@@ -100,6 +100,18 @@ std::vector<uint32_t> steering_matrix(const prs::Profile &p) {
   return steer;
 }
 
+SlotSetup prepare_slot(const prs::Profile &profile, uint64_t steer_base, const std::vector<uint32_t> &steer) {
+  SlotSetup s;
+  prs::Profile p = profile;
+  p.steer_base = steer_base;
+  s.steer = steer;
+  p.steer_crc = prs::crc32_words(s.steer);
+  s.image = encode_image(p);
+  s.profile = prs::decode_profile(s.image);
+  s.seal = prs::crc32_words(s.image);
+  return s;
+}
+
 SlotSetup prepare_slot(const prs::Profile &profile, uint64_t steer_base) {
   SlotSetup s;
   prs::Profile p = profile;

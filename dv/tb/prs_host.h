@@ -32,6 +32,8 @@ prs::Image encode_image(const prs::Profile &profile);
 std::vector<uint32_t> steering_matrix(const prs::Profile &profile);
 // derived values, steering matrix and its CRC, image and seal
 SlotSetup prepare_slot(const prs::Profile &profile, uint64_t steer_base);
+// the same with a given steering matrix of beams x V words
+SlotSetup prepare_slot(const prs::Profile &profile, uint64_t steer_base, const std::vector<uint32_t> &steer);
 
 struct RingFrame {
   prs::Record record{};

@@ -121,7 +121,7 @@ FrameSamples make_frame(const prs::Profile &p, const Scene &scene) {
   std::mt19937_64 rng(scene.seed);
   std::normal_distribution<double> noise(0.0, scene.noise_rms > 0.0 ? scene.noise_rms : 1.0);
   const double n_d = double(p.N_d ? p.N_d : 1);
-  const unsigned n_tx = p.n_tx ? p.n_tx : 1;
+  const unsigned n_tx = std::min(12u, std::max(1u, p.n_tx));
   const unsigned senders = p.mimo ? n_tx : 1;
   const double fs = 32767.0;
   using Phasor = std::complex<double>;

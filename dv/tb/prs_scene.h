@@ -38,7 +38,7 @@ struct BeamGrid {
 // n_az x n_el beams evenly spaced in sine up to +/- the given sines (0 for a single row or column)
 BeamGrid sine_grid(unsigned n_az, unsigned n_el, double az_sine, double el_sine);
 unsigned nearest_beam(const BeamGrid &grid, double azimuth, double elevation);
-// beams x V words, a(b, v) = amplitude exp(-j phase(v, beam)), rows in grid order
+// beams x V words, a(b, v) = amplitude exp(-j phase(v, beam)), rows in grid order; see prepare_slot
 std::vector<uint32_t> steering_matrix(const prs::Profile &profile, const ArrayGeometry &geometry,
                                       const BeamGrid &grid, double amplitude = 4096.0);
 
