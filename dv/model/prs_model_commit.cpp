@@ -113,7 +113,7 @@ bool ranges_legal(const Profile &p) {
   // derived ranges
   if (uint64_t(p.R) * p.Nc > 262144) return false;
   if (uint64_t(p.C) * p.N_d > 8192) return false;
-  if (2 * (p.dp_guard + p.t_d) + 1 > p.W) return false;
+  if (2 * (p.dp_guard + p.t_d) + 1 > (p.mimo ? p.W : p.N_d)) return false;
 
   // DDM band table
   if (p.mimo) {
