@@ -273,10 +273,11 @@ first failed check, in this order: ``COMMIT_ECC`` (a double-bit error in the
 image), ``COMMIT_CRC``, ``COMMIT_RANGE``, ``COMMIT_FOOT``, ``COMMIT_STEER``.
 A passed commit moves the slot to LOADING, copies its tables into the units'
 working RAMs over the configuration bus, and moves it to ARMED. The image scan
-reads one word per cycle and the table load copies 992 words. The steering matrix is read with
-up to eight 16-beat bursts in flight, returned beats may arrive in any order,
-and the CRC takes one beat (eight words) per cycle in address order, so the
-matrix check takes about one cycle per beat plus the memory latency.
+reads one word per cycle and the table load copies 992 words. The steering
+matrix is read with up to eight 16-beat bursts in flight, returned beats may
+arrive in any order, and the CRC takes one beat (eight words) per cycle in
+address order, so the matrix check takes about one cycle per beat plus the
+memory latency.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is
