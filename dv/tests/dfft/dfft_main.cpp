@@ -1,5 +1,7 @@
 // Doppler FFT and CFAR unit test: range cubes in a memory model, results against the reference model
+#include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
@@ -30,6 +32,9 @@ struct Case {
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
   unsigned ecc_after = 0;   // cycles after the job is taken
+  unsigned mimo = 0;        // 1 for DDM
+  unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
+  unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
 };
 
 struct Memory {
@@ -40,7 +45,7 @@ struct Memory {
 };
 
 struct Det {
-  unsigned kind, frame, status, reason, r, d;
+  unsigned kind, frame, status, reason, r, d, q;
   uint32_t m, z, rlo, rhi, dlo, dhi;
   unsigned count, drops, drop_fifo, drop_max;
 };
@@ -59,7 +64,7 @@ struct Job {
   unsigned eof_status = 0, eof_reason = 0;
   std::vector<Det> dets;
   bool taken = false;
-  uint64_t taken_cycle = 0, eof_cycle = 0;
+  uint64_t taken_cycle = 0, eof_cycle = 0, det_end_cycle = 0;
   unsigned corrected = 0, uncorrectable = 0;
   bool ecc_armed = false, ecc_injected = false, ecc_aborted = false;
   bool det_done() const { return !dets.empty() && dets.back().kind == 2; }
@@ -98,7 +103,7 @@ class Bench {
     top_->core_clk = 1;
     top_->eval();
     ++cycle_;
-    if (cycle_ > kWatchdogCycles) {
+    if (cycle_ > group_start_ + kWatchdogCycles) {
       std::printf("FAIL: watchdog at cycle %llu\n", (unsigned long long)cycle_);
       std::exit(1);
     }
@@ -149,7 +154,7 @@ class Bench {
 
   std::mt19937 rng_;
   std::unique_ptr<Vprs_dfft_tb> top_;
-  uint64_t cycle_ = 0;
+  uint64_t cycle_ = 0, group_start_ = 0;
   Memory memory_;
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
@@ -168,19 +173,42 @@ class Bench {
 void Bench::prepare(Job &job) {
   const Case &c = job.c;
 
-  // slot image: scalars, cfar words and doppler window
+  // slot image: scalars, cfar words, doppler window and band table
   prs::Image image(prs::kImageWords, 0);
-  image[0] = c.range_log2 | (c.n_tx << 12) | (c.loops << 16);
-  image[4] = c.dop_log2 | (c.dop_shift << 4);
+  image[0] = c.range_log2 | (c.mimo << 8) | (c.n_tx << 12) | (c.loops << 16);
+  image[4] = c.dop_log2 | (c.dop_shift << 4) | (c.bands_log2 << 8);
   image[5] = c.cfar0;
   image[6] = c.cfar1;
+  const double pi = std::acos(-1.0);
   for (unsigned n = 0; n < 512; n += 2) {
-    auto coef = [&]() -> uint32_t {
+    auto coef = [&](unsigned l) -> uint32_t {
+      if (c.scene == 1) return uint16_t(int16_t(std::lround(32767 * 0.5 * (1 - std::cos(2 * pi * l / c.loops)))));
+      if (c.scene >= 2) return 32767;
       return uint16_t(int16_t(pick(0, 1) ? 32767 - int(pick(0, 20000)) : -int(pick(0, 32768))));
     };
-    uint32_t low = coef();
-    image[576 + n / 2] = low | (coef() << 16);
+    uint32_t low = coef(n);
+    image[576 + n / 2] = low | (coef(n + 1) << 16);
   }
+  // distinct bands for the transmitters, shifts in bins
+  const unsigned bands = 1u << c.bands_log2;
+  std::vector<unsigned> band_order(bands);
+  for (unsigned k = 0; k < bands; ++k) band_order[k] = k;
+  // a table whose occupied bands repeat under a cyclic shift leaves the band search ambiguous
+  auto symmetric = [&]() {
+    for (unsigned shift = 1; shift < bands; ++shift) {
+      bool same = true;
+      for (unsigned t = 0; t < c.n_tx && same; ++t) {
+        unsigned moved = (band_order[t] + shift) % bands;
+        same = std::find(band_order.begin(), band_order.begin() + c.n_tx, moved) != band_order.begin() + c.n_tx;
+      }
+      if (same) return true;
+    }
+    return false;
+  };
+  do std::shuffle(band_order.begin(), band_order.end(), rng_);
+  while (c.mimo && symmetric());
+  for (unsigned t = 0; t < 16; ++t)
+    image[1040 + t] = c.mimo && t < c.n_tx ? band_order[t] * ((1u << c.dop_log2) / bands) : pick(0, 511);
   job.p = prs::decode_profile(image);
   const prs::Profile &p = job.p;
 
@@ -195,6 +223,14 @@ void Bench::prepare(Job &job) {
     top_->cfg_data = image[576 + a];
     tick();
   }
+  for (unsigned a = 0; a < 16; ++a) {
+    top_->cfg_valid = 1;
+    top_->cfg_table = 4;
+    top_->cfg_slot = c.slot;
+    top_->cfg_addr = a;
+    top_->cfg_data = image[1040 + a];
+    tick();
+  }
   top_->cfg_valid = 0;
 
   // range cube with per-chirp exponents
@@ -204,8 +240,45 @@ void Bench::prepare(Job &job) {
     s.i = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
     s.q = int16_t(int(pick(0, 2 * c.amplitude)) - int(c.amplitude));
   }
-  for (unsigned ch = 0; ch < p.Nc; ++ch) cube.exponent[ch] = uint8_t(pick(0, c.frame % 4));
-  cube.exponent[pick(0, p.Nc - 1)] = uint8_t(c.frame % 4);
+  if (c.scene == 0) {
+    for (unsigned ch = 0; ch < p.Nc; ++ch) cube.exponent[ch] = uint8_t(pick(0, c.frame % 4));
+    cube.exponent[pick(0, p.Nc - 1)] = uint8_t(c.frame % 4);
+  } else {
+    for (unsigned ch = 0; ch < p.Nc; ++ch) cube.exponent[ch] = 0;
+  }
+  if (c.scene == 3) {
+    // an impulse on the first chirp gives every cell the same power, so every cell is a detection
+    for (auto &x : cube.data) x = prs::Sample{};
+    for (unsigned r = 0; r < p.R; ++r)
+      for (unsigned rx = 0; rx < prs::kReceivers; ++rx) cube.at(r, 0, rx) = prs::Sample{int16_t(c.amplitude), 0};
+  }
+  if (c.scene == 2) {
+    // a spectrum of period N_d / 2 leaves the two bands equal, so the band search ties
+    for (unsigned ch = 1; ch < p.Nc; ch += 2)
+      for (unsigned r = 0; r < p.R; ++r)
+        for (unsigned rx = 0; rx < prs::kReceivers; ++rx) cube.at(r, ch, rx) = prs::Sample{};
+  }
+  if (c.scene == 1) {
+    // DDM targets: transmitter t adds its tone shifted by its band table entry
+    for (unsigned n = 0; n < 24; ++n) {
+      unsigned r0 = pick(2, p.R - 3), d0 = pick(0, p.N_d - 1);
+      double amplitude = 300 + pick(0, 1200);
+      std::vector<double> phase(16 * c.n_tx);
+      for (double &ph : phase) ph = 2 * pi * pick(0, 1023) / 1024;
+      for (unsigned l = 0; l < p.Nc; ++l)
+        for (unsigned rx = 0; rx < prs::kReceivers; ++rx) {
+          double re = 0, im = 0;
+          for (unsigned t = 0; t < c.n_tx; ++t) {
+            double a = 2 * pi * double((d0 + p.band_shift[t]) % p.N_d) * l / p.N_d + phase[16 * t + rx];
+            re += amplitude * std::cos(a);
+            im += amplitude * std::sin(a);
+          }
+          prs::Sample &x = cube.at(r0, l, rx);
+          x.i = int16_t(std::clamp<long>(x.i + std::lround(re), -32768, 32767));
+          x.q = int16_t(std::clamp<long>(x.q + std::lround(im), -32768, 32767));
+        }
+    }
+  }
   job.max_exp = prs::largest_exponent(cube);
   std::vector<uint8_t> &h = halves_[c.half];
   h.assign(p.footprint, 0xa5);
@@ -344,11 +417,12 @@ void Bench::sample_outputs() {
       const Case &c = job->c;
       if (job->stream_pos < job->stream.size()) {
         const auto &e = job->stream[job->stream_pos];
-        unsigned g = unsigned(job->stream_pos % (c.n_tx * 4));
-        unsigned cell = unsigned(job->stream_pos / (c.n_tx * 4));
+        unsigned groups = job->p.C / 4;
+        unsigned g = unsigned(job->stream_pos % groups);
+        unsigned cell = unsigned(job->stream_pos / groups);
         unsigned d = cell % (1u << c.dop_log2), r = cell >> c.dop_log2;
         bool ok = top_->rd_stream_range == r && top_->rd_stream_dop == d && top_->rd_stream_group == g &&
-                  bool(top_->rd_stream_cell_last) == (g == c.n_tx * 4 - 1);
+                  bool(top_->rd_stream_cell_last) == (g == groups - 1);
         for (int w = 0; w < 4; ++w) ok = ok && top_->rd_stream_smp[w] == e[w];
         char text[96];
         std::snprintf(text, sizeof text, "frame %u r %u d %u group %u", c.frame, r, d, g);
@@ -370,6 +444,7 @@ void Bench::sample_outputs() {
     d.reason = top_->det_reason;
     d.r = top_->det_range;
     d.d = top_->det_dop;
+    d.q = top_->det_band_shift;
     d.m = top_->det_power;
     d.z = top_->det_noise;
     d.rlo = top_->det_range_lo;
@@ -382,7 +457,10 @@ void Bench::sample_outputs() {
     d.drop_max = top_->det_drop_max;
     Job *job = job_of(d.frame);
     check(job != nullptr, "detection frame names a job");
-    if (job) job->dets.push_back(d);
+    if (job) {
+      job->dets.push_back(d);
+      if (d.kind == 2) job->det_end_cycle = cycle_;
+    }
   }
 
   // error injection and reports
@@ -436,8 +514,9 @@ void Bench::finish(Job &job) {
   const Case &c = job.c;
   const prs::Profile &p = job.p;
   const std::vector<Det> &dets = job.dets;
-  std::printf("case %s: frame %u, R %u, n_tx %u, L %u, N_d %u, status %u, abort %ld\n", c.name.c_str(), c.frame,
-              p.R, c.n_tx, c.loops, p.N_d, c.status, c.abort_after);
+  std::printf("case %s: frame %u, R %u, n_tx %u, L %u, N_d %u, %s, status %u, abort %ld\n", c.name.c_str(),
+              c.frame, p.R, c.n_tx, c.loops, p.N_d, c.mimo ? ("DDM K " + std::to_string(p.K)).c_str() : "TDM",
+              c.status, c.abort_after);
 
   // detection stream: start marker, detections, end marker
   check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
@@ -460,11 +539,11 @@ void Bench::finish(Job &job) {
       bool ok = e < cfar.detections.size();
       if (ok) {
         const prs::Detection &x = cfar.detections[e];
-        ok = g.kind == 0 && g.r == x.r && g.d == x.d && g.m == x.m && g.z == x.z && g.rlo == x.range_lo &&
-             g.rhi == x.range_hi && g.dlo == x.dop_lo && g.dhi == x.dop_hi;
+        ok = g.kind == 0 && g.r == x.r && g.d == x.d && g.q == x.band_shift && g.m == x.m && g.z == x.z &&
+             g.rlo == x.range_lo && g.rhi == x.range_hi && g.dlo == x.dop_lo && g.dhi == x.dop_hi;
         if (!ok && bad < 4)
-          std::printf("  detection %zu: got r %u d %u m %u z %u, expected r %u d %u m %u z %u\n", i, g.r, g.d, g.m,
-                      g.z, x.r, x.d, x.m, x.z);
+          std::printf("  detection %zu: got r %u d %u q %u m %u z %u, expected r %u d %u q %u m %u z %u\n", i, g.r,
+                      g.d, g.q, g.m, g.z, x.r, x.d, x.band_shift, x.m, x.z);
       }
       bad += !ok;
       ++e;
@@ -477,6 +556,33 @@ void Bench::finish(Job &job) {
           "detection end marker counts and status");
     std::printf("  %zu detections kept, %zu by the model, %u over max_dets\n", got, cfar.detections.size(),
                 cfar.over_max);
+
+    // band search: shifts other than 0, and detections whose least empty-band power is shared
+    if (c.mimo) {
+      unsigned shifted = 0, ties = 0;
+      for (const prs::Detection &x : cfar.detections) {
+        std::vector<uint64_t> energy(p.K, 0);
+        for (unsigned q = 0; q < p.K; ++q)
+          for (unsigned k = 0; k < p.K; ++k) {
+            bool occupied = false;
+            for (unsigned t = 0; t < p.n_tx; ++t) occupied = occupied || (q + p.band_shift[t] / p.W) % p.K == k;
+            if (!occupied) energy[q] += cfar.map[size_t(x.r) * p.N_d + x.u + k * p.W];
+          }
+        uint64_t least = *std::min_element(energy.begin(), energy.end());
+        ties += std::count(energy.begin(), energy.end(), least) > 1;
+        shifted += x.band_shift != 0;
+      }
+      std::printf("  band search: %u detections with a shift, %u with a tie\n", shifted, ties);
+      if (c.scene < 2) check(shifted > 0, "band search finds shifts other than 0");
+      if (c.scene == 2) check(ties > 0, "band search meets ties");
+    }
+
+    // drain of the last range lines against T_cfar of the frame-timing rule
+    uint64_t t_cfar = uint64_t(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
+    uint64_t drain = job.det_end_cycle - job.eof_cycle;
+    std::printf("  %llu cycles from the stream end marker to the detection end marker, T_cfar %llu\n",
+                (unsigned long long)drain, (unsigned long long)t_cfar);
+    if (memory_.det_ready >= 0.9) check(drain <= t_cfar, "CFAR drain within T_cfar");
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
     check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : 13u), "detection end marker reason");
@@ -518,11 +624,13 @@ void Bench::finish(Job &job) {
     uint64_t cycles = job.eof_cycle - job.taken_cycle;
     std::printf("  %llu cycles from job to end marker, %.3f of R C N_d / 4\n", (unsigned long long)cycles,
                 cycles / ideal);
+    if (c.scene == 3) check(cycles < 1.1 * ideal, "CFAR keeps up with the stream with every cell a detection");
   }
 }
 
 void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool expect_stall, long reset_after) {
   memory_ = memory;
+  group_start_ = cycle_;
   jobs_.clear();
   std::vector<unsigned> order;
   for (const Case &c : cases) {
@@ -659,6 +767,8 @@ int main(int argc, char **argv) {
   Memory random_memory;
   Memory slow_consumer = random_memory;
   slow_consumer.det_ready = 0.002;
+  Memory slower_consumer = random_memory;
+  slower_consumer.det_ready = 0.001;
   Memory reference = random_memory;
   reference.min_latency = reference.max_latency = 173;
   reference.data = 0.8;
@@ -724,6 +834,63 @@ int main(int argc, char **argv) {
   bench.run_group({{"nd32_tx1_stall", 2, 9, 0, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 0),
                     cfar1(300, 4, 1024)}},
                   slow_consumer, true);
+
+
+  // DDM: fold of K bands, CFAR on the folded line, band search on the unfolded cells
+  auto ddm = [](Case c, unsigned bands_log2, unsigned scene) {
+    c.mimo = 1;
+    c.bands_log2 = bands_log2;
+    c.scene = scene;
+    return c;
+  };
+  bench.run_group({ddm({"ddm_tx12_k16_ca", 0, 20, 0, 7, 12, 128, 7, 3, 0, -1, 1000, cfar0(0, 0, 2, 2, 1, 1),
+                        cfar1(600, 4, 1024)},
+                       4, 1),
+                   {"nd32_tx1_after_ddm", 1, 21, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
+  // the folded line at its limit: 2 (g_d + t_d) + 1 = 15 of W = 16
+  bench.run_group({ddm({"ddm_tx4_k8_go", 2, 22, 0, 7, 4, 100, 7, 3, 0, -1, 1000, cfar0(1, 2, 3, 1, 2, 2),
+                        cfar1(500, 4, 1024)},
+                       3, 1),
+                   ddm({"ddm_tx2_k4_limit_so", 3, 23, 1, 7, 2, 64, 6, 3, 0, -1, 1000, cfar0(2, 1, 1, 1, 3, 2),
+                        cfar1(450, 4, 1024)},
+                       2, 1)},
+                  random_memory);
+  bench.run_group({ddm({"ddm_tx3_k4_os", 0, 24, 0, 7, 3, 200, 8, 4, 0, -1, 1000, cfar0(3, 0, 4, 3, 4, 4, 0, 12, 20),
+                        cfar1(500, 5, 1024)},
+                       2, 1)},
+                  random_memory);
+  bench.run_group({ddm({"ddm_tx1_k2_tie", 1, 25, 1, 7, 1, 512, 9, 6, 0, -1, 3000, cfar0(0, 0, 1, 1, 2, 2),
+                        cfar1(350, 6, 1024)},
+                       1, 2)},
+                  random_memory);
+  bench.run_group({ddm({"ddm_tx12_k16_every_cell", 2, 28, 0, 8, 12, 128, 7, 0, 0, -1, 4000,
+                        cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                       4, 3)},
+                  random_memory);
+  // a frame aborted in mid-line leaves no candidate behind for the next frame
+  bench.run_group({{"aborted_nd256", 3, 29, 1, 7, 1, 200, 8, 4, 0, 60000, 1000, cfar0(0, 0, 1, 1, 1, 1),
+                    cfar1(30, 4, 1024)},
+                   ddm({"ddm_tx4_k8_after_abort", 0, 30, 0, 7, 4, 100, 7, 3, 0, -1, 1000, cfar0(1, 2, 3, 1, 2, 2),
+                        cfar1(500, 4, 1024)},
+                       3, 1)},
+                  slow_consumer);
+  bench.run_group({ddm({"ddm_tx4_k8_stall", 2, 26, 0, 7, 4, 200, 8, 4, 0, -1, 1000, cfar0(0, 0, 1, 1, 1, 1, 0),
+                        cfar1(30, 4, 1024)},
+                       3, 0)},
+                  slower_consumer, true);
+  bench.run_group({ddm({"ddm_tx4_k8_drop", 3, 27, 1, 7, 4, 200, 8, 4, 0, -1, 1000, cfar0(0, 0, 1, 1, 1, 1, 1),
+                        cfar1(30, 4, 1024)},
+                       3, 0)},
+                  slower_consumer);
+
+  // an abort while candidates wait in the band search; it runs last because a job that follows an
+  // abort at this point stops in prs_dfft (see the known issues)
+  bench.run_group({ddm({"ddm_aborted", 1, 31, 1, 7, 4, 200, 8, 4, 0, 60000, 1000, cfar0(0, 0, 1, 1, 1, 1),
+                        cfar1(30, 4, 1024)},
+                       3, 0)},
+                  slow_consumer);
 
   std::printf("dfft: %u checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;
