@@ -241,14 +241,14 @@ release, is at most
    * - *T*\ :sub:`beam`
      - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *V* + 300)
 
-*C* is the number of cube channels, *V* the number of virtual channels,
-*N*\ :sub:`d` the Doppler size and
-*B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
-running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
-captured at the 300 ns memory latency of the reference system. The host keeps
-the start of frame *N* + 2 later than the release of frame *N*, which is the
-end of capture of frame *N* plus *T* when frame *N* + 1 is captured during
-the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
+*C* is the number of cube channels (16 in DDM), *V* the number of virtual
+channels, *N*\ :sub:`d` the Doppler size (in DDM too, although the CFAR
+window runs on lines of *W* cells) and *B*\ :sub:`w` the write-back rate in
+beats per cycle: 0.5 with no capture running, and ``dfft_capture_limit`` x 16
+/ (173 + 16) while a frame is being captured at the 300 ns memory latency of
+the reference system. The host keeps the start of frame *N* + 2 later than
+the release of frame *N*, which is the end of capture of frame *N* plus *T*
+when frame *N* + 1 is captured during the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
 never silently.
 
 Commit
@@ -1003,8 +1003,9 @@ the start marker.
    * - ``prs_cfar`` to ``prs_angle``
      - ``prs_det_t``
      - valid and ready
-     - detections in order of range bin, then Doppler bin; the end marker
-       carries the detection and drop counts and the capture statistics
+     - detections in order of range bin, then Doppler bin (the folded
+       index *u* in DDM); the end marker carries the detection and drop
+       counts and the capture statistics
    * - ``prs_angle`` to ``prs_post``
      - ``prs_beam_t``
      - valid and ready
