@@ -337,7 +337,9 @@ module prs_cfar
   logic band_ecc_uncorr;
   logic [15:0] band_ecc_addr;
 
-  prs_cfar_band u_band (
+  prs_cfar_band #(
+      .LINES(UNFOLDED_LINES)
+  ) u_band (
       .clk        (core_clk),
       .rst_n      (core_rst_n),
       .frame_start(frame_start),
@@ -368,13 +370,12 @@ module prs_cfar
       .ecc_addr   (band_ecc_addr)
   );
 
-  // detection limits and overflow policy
+  // detection limits and overflow policy; with policy STALL a detection waits in the band
+  // search while the fifo is full
+  logic hit_take;
   logic over_max;
   logic hit_push;
   logic hit_drop_fifo;
-
-  // with policy STALL a detection waits in the band search while the fifo is full
-  logic hit_take;
 
   assign hit_take      = hit_valid && !eval_stop;
   assign hit_ready     = prof_q.policy == POLICY_DROP || !fifo_full || over_max;

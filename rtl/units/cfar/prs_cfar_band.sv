@@ -2,7 +2,8 @@ module prs_cfar_band
   import prs_pkg::*;
   import prs_cfar_pkg::*;
 #(
-    localparam int LINES       = 16,
+    parameter  int LINES       = 16,
+    localparam int LINE_W      = $clog2(LINES),
     localparam int BANK_DEPTH  = LINES * DOP_MAX / BAND_MAX,
     localparam int BANK_ADDR_W = $clog2(BANK_DEPTH)
 ) (
@@ -150,7 +151,7 @@ module prs_cfar_band
       write_data_q <= '0;
     end else if (cell_valid && ddm) begin
       write_bank_q <= BAND_W'(cell_band << spread_log2) | (BAND_W'(cell_index) & spread_mask);
-      write_addr_q <= {cell_range[3:0], 5'(cell_index >> spread_log2)};
+      write_addr_q <= {cell_range[LINE_W-1:0], (BANK_ADDR_W - LINE_W)'(cell_index >> spread_log2)};
       write_data_q <= cell_power;
     end
   end
@@ -161,7 +162,7 @@ module prs_cfar_band
   logic [BAND_MAX-1:0] bank_read;
 
   assign read_issue = ahead_valid && ddm;
-  assign read_addr  = {eval_line[3:0], 5'(ahead_dop >> spread_log2)};
+  assign read_addr  = {eval_line[LINE_W-1:0], (BANK_ADDR_W - LINE_W)'(ahead_dop >> spread_log2)};
   assign read_phase = BAND_W'(ahead_dop) & spread_mask;
 
   always_comb begin
@@ -410,6 +411,6 @@ module prs_cfar_band
   end
 
   logic unused_band;
-  assign unused_band = ^{bank_inj_done, cell_range[RANGE_W-1:4], eval_line[RANGE_W:4]};
+  assign unused_band = ^{bank_inj_done, cell_range[RANGE_W-1:LINE_W], eval_line[RANGE_W:LINE_W]};
 
 endmodule
