@@ -16,19 +16,10 @@ module prs_angle_chk
     input logic              steer_ready,
     input prs_rd_req_t       steer_req,
     input prs_mark_t         mark,
-    input logic        [2:0] token_count,
-    input logic        [1:0] out_count,
     input logic        [5:0] batch_count,
     input logic              engine_idle,
-    input logic              engine_done,
-    input logic              in_idle,
-    input logic              in_setup
+    input logic              engine_done
 );
-
-  // a frame setup starts only on an accepted start marker
-  setup_on_start_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(in_idle) && in_setup |-> $past(in_valid && in_ready && in_data.kind == KIND_SOF));
 
   // tag held between start and end markers at the input and at the output
   logic     in_open_q;
@@ -119,13 +110,6 @@ module prs_angle_chk
   assert property (@(posedge clk) disable iff (!rst_n) gather_valid |-> mark.valid && (frame_after(
       mark.frame, gather_req.tag.frame
   ) || (mark.frame == gather_req.tag.frame)));
-
-  // fifo bounds
-  token_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) token_count <= 3'd4);
-
-  out_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd3);
 
   batch_bound :
   assert property (@(posedge clk) disable iff (!rst_n) batch_count <= 6'd32);

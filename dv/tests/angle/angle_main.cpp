@@ -29,6 +29,8 @@ constexpr unsigned kReasonSteerCrc = 14;
 constexpr unsigned kReasonNoHalf = 9;
 constexpr unsigned kReasonRingFull = 27;
 constexpr unsigned kReasonNoRecord = 28;
+constexpr unsigned kTableCal = 2;
+constexpr unsigned kTableBand = 4;
 
 std::unique_ptr<Vprs_angle_tb> dut;
 uint64_t cycle = 0;
@@ -700,6 +702,8 @@ int main(int argc, char **argv) {
     dut->prof_we = 1;
     dut->prof_slot = s;
     dut->prof_range_log2 = p.range_log2;
+    dut->prof_mimo = p.mimo;
+    dut->prof_bands_log2 = p.bands_log2;
     dut->prof_n_tx = p.n_tx;
     dut->prof_loops = p.loops;
     dut->prof_dop_log2 = p.dop_log2;
@@ -712,6 +716,7 @@ int main(int argc, char **argv) {
     dut->prof_we = 0;
     for (unsigned v = 0; v < 192; ++v) {
       dut->cfg_valid = 1;
+      dut->cfg_table = kTableCal;
       dut->cfg_slot = s;
       dut->cfg_addr = v;
       dut->cfg_data = prs::unpack_sample(p.calibration[v]);

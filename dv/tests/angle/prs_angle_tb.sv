@@ -32,6 +32,8 @@ module prs_angle_tb
     input logic        prof_we,
     input logic [ 1:0] prof_slot,
     input logic [ 3:0] prof_range_log2,
+    input logic        prof_mimo,
+    input logic [ 2:0] prof_bands_log2,
     input logic [ 3:0] prof_n_tx,
     input logic [ 9:0] prof_loops,
     input logic [ 3:0] prof_dop_log2,
@@ -41,8 +43,9 @@ module prs_angle_tb
     input logic [39:0] prof_steer_base,
     input logic [31:0] prof_steer_crc,
 
-    // calibration table writes
+    // calibration and band table writes
     input logic        cfg_valid,
+    input logic [ 2:0] cfg_table,
     input logic [ 1:0] cfg_slot,
     input logic [ 8:0] cfg_addr,
     input logic [31:0] cfg_data,
@@ -207,6 +210,8 @@ module prs_angle_tb
       prof_q <= '0;
     end else if (prof_we) begin
       prof_q[prof_slot].range_log2 <= prof_range_log2;
+      prof_q[prof_slot].mimo       <= prs_mimo_e'(prof_mimo);
+      prof_q[prof_slot].bands_log2 <= prof_bands_log2;
       prof_q[prof_slot].n_tx       <= prof_n_tx;
       prof_q[prof_slot].loops      <= prof_loops;
       prof_q[prof_slot].dop_log2   <= prof_dop_log2;
@@ -221,7 +226,7 @@ module prs_angle_tb
 
   always_comb begin
     cfg                = '0;
-    cfg.table_id       = TBL_CAL;
+    cfg.table_id       = prs_table_e'(cfg_table);
     cfg.slot           = cfg_slot;
     cfg.addr           = cfg_addr;
     cfg.data           = cfg_data;
@@ -358,9 +363,9 @@ module prs_angle_tb
   assign engine_aborted = u_angle.u_engine.engine_angle_aborted;
 
   // the cycle in which a partial batch closes, for the race of a detection with the close
-  assign close_window = u_angle.in_state_q == 2'd2 && !u_angle.closed_q && u_angle.count_q != '0
-                        && u_angle.engine_idle && u_angle.gather_idle;
-  assign batch_empty = u_angle.count_q == '0;
+  assign close_window = u_angle.u_batch.in_state_q == 2'd2 && !u_angle.u_batch.closed_q
+                        && u_angle.batch_count != '0 && u_angle.engine_idle && u_angle.gather_idle;
+  assign batch_empty = u_angle.batch_count == '0;
 
   // optional trace of batch events
   logic trace_q;
@@ -369,13 +374,13 @@ module prs_angle_tb
     if (trace_q && u_angle.close_batch)
       $display(
           "claim count %0d buf %0d frame %0d",
-          u_angle.count_q,
-          u_angle.buf_q,
-          u_angle.in_tag_q.frame
+          u_angle.batch_count,
+          u_angle.batch_buf,
+          u_angle.batch_tag.frame
       );
-    if (trace_q && u_angle.handover) $display("handover buf %0d", u_angle.buf_q);
+    if (trace_q && u_angle.handover) $display("handover buf %0d", u_angle.batch_buf);
     if (trace_q && u_angle.accept_det)
-      $display("accept lane %0d buf %0d", u_angle.count_q, u_angle.buf_q);
+      $display("accept lane %0d buf %0d", u_angle.batch_count, u_angle.batch_buf);
     if (trace_q && u_angle.u_engine.state_q == 3'd2 && u_angle.u_engine.steer_done && u_angle.u_engine.ready_q)
       $display("stream done");
     if (trace_q && u_angle.engine_release) $display("release");
