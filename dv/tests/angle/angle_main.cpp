@@ -7,6 +7,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -68,11 +69,20 @@ struct Slot {
 };
 Slot slots[4];
 
+// bands_log2 above 0 selects DDM, with the transmitters on distinct random bands
 prs::Profile make_profile(unsigned range_log2, unsigned n_tx, unsigned loops, unsigned dop_log2, unsigned n_az,
-                          unsigned n_el, unsigned beam_shift, uint64_t steer_base) {
+                          unsigned n_el, unsigned beam_shift, uint64_t steer_base, unsigned bands_log2 = 0) {
   prs::Image image(prs::kImageWords, 0);
-  image[0] = range_log2 | (n_tx << 12) | (loops << 16);
-  image[4] = dop_log2;
+  const unsigned mimo = bands_log2 > 0 ? 1 : 0;
+  image[0] = range_log2 | (mimo << 8) | (n_tx << 12) | (loops << 16);
+  image[4] = dop_log2 | (bands_log2 << 8);
+  if (mimo) {
+    std::vector<unsigned> bands(1u << bands_log2);
+    for (unsigned k = 0; k < bands.size(); ++k) bands[k] = k;
+    std::shuffle(bands.begin(), bands.end(), rng);
+    const unsigned width = (1u << dop_log2) >> bands_log2;
+    for (unsigned t = 0; t < n_tx; ++t) image[1040 + t] = bands[t] * width;
+  }
   image[7] = n_az | (n_el << 16) | (beam_shift << 28);
   image[8] = uint32_t(steer_base);
   image[9] = uint32_t(steer_base >> 32);
@@ -203,6 +213,8 @@ struct Frame {
   bool expect_crc_abort = false;
   bool full_scale = false;          // cube samples at full scale saturate the beams
   bool race_close = false;          // offer detections only as a partial batch closes
+  bool fast = false;                // TDM targets at the largest Doppler bins
+  unsigned sensitive = 0;           // detections whose uncompensated beam result differs
   // expectations
   std::vector<prs::BeamResult> beams;
   std::vector<prs::Record> records;
@@ -243,6 +255,12 @@ unsigned engine_slot = 0;
 uint64_t overhead_max = 0;
 unsigned batches = 0;
 
+// gather time of a batch, from its first read request to its handover, per MIMO mode
+bool gather_running = false;
+uint64_t gather_start = 0;
+unsigned gather_mode = 0;
+uint64_t gather_max[2] = {0, 0};
+
 // scheduled seq aborts
 std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
 
@@ -270,21 +288,42 @@ void prepare_frame(Frame &f) {
   const prs::Profile &p = s.profile;
   const uint64_t half = kCubeBase[f.frame & 1];
   const int amplitude = f.full_scale ? 32767 : int(uniform(500, 6000));
+  prs::RdCube cube;
+  cube.resize(p.R, p.N_d, p.C);
+  std::set<std::pair<unsigned, unsigned>> filled;
+  auto fill = [&](unsigned r, unsigned d, bool silent) {
+    if (!filled.insert({r, d}).second) return;
+    for (unsigned v = 0; v < p.C; ++v) {
+      prs::Sample &x = cube.at(r, d, v);
+      x.i = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      x.q = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
+      if (uniform(0, 999) == 0) x.i = -32768;
+      put_word(half + prs::rd_cube_offset(p, r, d, v), prs::unpack_sample(x));
+    }
+  };
   unsigned index = 0;
-  for (prs::Detection &det : f.dets) {
-    std::vector<prs::Sample> channels(p.C);
+  for (const prs::Detection &det : f.dets) {
     // an all-zero cell ties every beam, so the lowest beam must win
     const bool silent = (index++ % 7) == 3;
-    for (unsigned v = 0; v < p.C; ++v) {
-      channels[v].i = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
-      channels[v].q = silent ? 0 : int16_t(int(uniform(0, 2 * amplitude)) - amplitude);
-      if (uniform(0, 999) == 0) channels[v].i = -32768;
-      put_word(half + prs::rd_cube_offset(p, det.r, det.d, v), prs::unpack_sample(channels[v]));
+    if (p.mimo == 1) {
+      for (unsigned t = 0; t < p.n_tx; ++t) fill(det.r, (det.d + p.band_shift[t]) % p.N_d, silent);
+    } else {
+      fill(det.r, det.d, silent);
     }
-    if (!s.corrupt && f.abort_after < 0) {
-      prs::BeamResult beam = prs::beamform(p, channels, s.steer);
-      f.beams.push_back(beam);
-      f.records.push_back(prs::detection_record(f.frame, det, beam));
+  }
+  if (s.corrupt || f.abort_after >= 0) return;
+  for (const prs::Detection &det : f.dets) {
+    prs::BeamResult beam = prs::beamform_cell(p, cube, det.r, det.d, s.steer);
+    f.beams.push_back(beam);
+    f.records.push_back(prs::detection_record(f.frame, det, beam));
+    if (p.mimo == 0) {
+      // the same cell without the phase compensation
+      std::vector<prs::Sample> raw(p.V);
+      for (unsigned v = 0; v < p.V; ++v) raw[v] = cube.at(det.r, det.d, v);
+      prs::BeamResult plain = prs::beamform(p, raw, s.steer);
+      if (plain.beam != beam.beam || plain.power != beam.power ||
+          prs::unpack_sample(plain.peak) != prs::unpack_sample(beam.peak))
+        ++f.sensitive;
     }
   }
 }
@@ -336,6 +375,7 @@ void drive_item() {
     const prs::Detection &d = f.dets[it.det_index];
     dut->det_range = d.r;
     dut->det_dop = d.d;
+    dut->det_band_shift = d.band_shift;
     dut->det_power = d.m;
     dut->det_noise = d.z;
     dut->det_range_lo = d.range_lo;
@@ -345,6 +385,7 @@ void drive_item() {
   } else {
     dut->det_range = 0;
     dut->det_dop = 0;
+    dut->det_band_shift = 0;
     dut->det_power = dut->det_noise = 0;
     dut->det_range_lo = dut->det_range_hi = dut->det_dop_lo = dut->det_dop_hi = 0;
   }
@@ -549,6 +590,11 @@ void tick() {
       std::printf("gather cycle %llu frame %u addr %llx len %u offset %x\n", (unsigned long long)cycle, frame,
                   (unsigned long long)dut->g_req_addr, unsigned(dut->g_req_len), unsigned(dut->g_req_offset));
     read_request(gather_port, dut->g_req_addr, dut->g_req_len, dut->g_req_offset, frame, "gather");
+    if (!gather_running && f != nullptr) {
+      gather_running = true;
+      gather_start = cycle;
+      gather_mode = slots[f->slot].profile.mimo;
+    }
   }
   if (dut->s_req_valid && dut->s_req_ready) {
     unsigned slot = (dut->s_req_tag >> 16) & 3;
@@ -597,12 +643,16 @@ void tick() {
   } else if (!dut->engine_busy && engine_was_busy) {
     const prs::Profile &p = slots[engine_slot].profile;
     if (!slots[engine_slot].corrupt && !dut->engine_aborted) {
-      uint64_t overhead = cycle - engine_start - uint64_t(p.beams) * p.C;
+      uint64_t overhead = cycle - engine_start - uint64_t(p.beams) * p.V;
       overhead_max = std::max(overhead_max, overhead);
       ++batches;
     }
   }
   engine_was_busy = dut->engine_busy;
+  if (gather_running && (dut->batch_handover || dut->batch_discard)) {
+    if (dut->batch_handover) gather_max[gather_mode] = std::max(gather_max[gather_mode], cycle - gather_start);
+    gather_running = false;
+  }
 
   dut->clk = 1;
   dut->eval();
@@ -617,10 +667,12 @@ void tick() {
   }
 }
 
-std::vector<prs::Detection> make_dets(const prs::Profile &p, unsigned count) {
+// fast targets sit at signed Doppler bins of at least N_d / 4 in magnitude
+std::vector<prs::Detection> make_dets(const prs::Profile &p, unsigned count, bool fast = false) {
   std::vector<std::pair<unsigned, unsigned>> cells;
   while (cells.size() < count) {
-    auto cell = std::make_pair(uniform(0, p.R - 1), uniform(0, p.N_d - 1));
+    unsigned d = fast ? uniform(p.N_d / 4, 3 * p.N_d / 4 - 1) : uniform(0, p.N_d - 1);
+    auto cell = std::make_pair(uniform(0, p.R - 1), d);
     if (std::find(cells.begin(), cells.end(), cell) == cells.end()) cells.push_back(cell);
   }
   std::sort(cells.begin(), cells.end());
@@ -629,6 +681,12 @@ std::vector<prs::Detection> make_dets(const prs::Profile &p, unsigned count) {
     prs::Detection d;
     d.r = cell.first;
     d.d = cell.second;
+    if (p.mimo == 1) {
+      d.u = d.d % p.W;
+      d.band_shift = d.d / p.W;
+    } else {
+      d.u = d.d;
+    }
     auto power = [&]() -> uint32_t {
       switch (uniform(0, 4)) {
         case 0: return 0;
@@ -648,6 +706,74 @@ std::vector<prs::Detection> make_dets(const prs::Profile &p, unsigned count) {
   return dets;
 }
 
+// steering matrix in memory, then the profile, calibration and band tables over the configuration bus
+void program_slot(unsigned s, const prs::Profile &profile, bool corrupt) {
+  Slot &slot = slots[s];
+  slot.profile = profile;
+  slot.corrupt = corrupt;
+  prs::Profile &p = slot.profile;
+  slot.steer.resize(size_t(p.beams) * p.V);
+  for (uint32_t &w : slot.steer) {
+    int ci = int(uniform(0, 40000)) - 20000, cq = int(uniform(0, 40000)) - 20000;
+    w = uint32_t(uint16_t(ci)) | (uint32_t(uint16_t(cq)) << 16);
+  }
+  p.steer_crc = prs::crc32_words(slot.steer);
+  for (size_t k = 0; k < slot.steer.size(); ++k) put_word(p.steer_base + 4 * k, slot.steer[k]);
+  if (corrupt) put_word(p.steer_base + 4 * 7, slot.steer[7] ^ 0x00010000u);
+
+  dut->prof_we = 1;
+  dut->prof_slot = s;
+  dut->prof_range_log2 = p.range_log2;
+  dut->prof_mimo = p.mimo;
+  dut->prof_bands_log2 = p.bands_log2;
+  dut->prof_n_tx = p.n_tx;
+  dut->prof_loops = p.loops;
+  dut->prof_dop_log2 = p.dop_log2;
+  dut->prof_n_az = p.n_az;
+  dut->prof_n_el = p.n_el;
+  dut->prof_beam_shift = p.beam_shift;
+  dut->prof_steer_base = p.steer_base;
+  dut->prof_steer_crc = p.steer_crc;
+  tick();
+  dut->prof_we = 0;
+  dut->cfg_valid = 1;
+  dut->cfg_slot = s;
+  for (unsigned v = 0; v < 192; ++v) {
+    dut->cfg_table = kTableCal;
+    dut->cfg_addr = v;
+    dut->cfg_data = prs::unpack_sample(p.calibration[v]);
+    tick();
+  }
+  for (unsigned t = 0; t < 16; ++t) {
+    dut->cfg_table = kTableBand;
+    dut->cfg_addr = t;
+    dut->cfg_data = t < p.band_shift.size() ? p.band_shift[t] : 0;
+    tick();
+  }
+  dut->cfg_valid = 0;
+}
+
+// frames in list order; a frame starts when the one before has closed, or has only been queued
+void run_frames(size_t next) {
+  while (cycle < kWatchdogCycles) {
+    bool all_closed = true;
+    for (const Frame &f : frames) all_closed = all_closed && f.closed;
+    if (all_closed && items.empty()) break;
+    if (next < frames.size()) {
+      bool previous_closed = next == 0 || frames[next - 1].closed;
+      bool previous_queued = items.empty();
+      if ((frames[next].wait_before && previous_closed && previous_queued) ||
+          (!frames[next].wait_before && previous_queued)) {
+        if (frames[next].keep_unread < 0 && frames[next].wait_before) set_unread(0);
+        queue_frame(next);
+        ++next;
+      }
+    }
+    tick();
+  }
+  for (int k = 0; k < 500; ++k) tick();
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -657,25 +783,6 @@ int main(int argc, char **argv) {
     if (std::string(argv[k]).rfind("+seed=", 0) == 0) seed = unsigned(std::stoul(argv[k] + 6));
   rng.seed(seed);
   dut = std::make_unique<Vprs_angle_tb>();
-
-  // slots: 0 C 32 with 32 beams, 1 C 16 with 256 beams, 2 C 192 with 8 beams, 3 a corrupt matrix
-  const uint64_t steer_base[4] = {0x300000000ull, 0x300100000ull, 0x300200000ull, 0x300300000ull};
-  slots[0].profile = make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[0]);
-  slots[1].profile = make_profile(8, 1, 64, 6, 16, 16, 3, steer_base[1]);
-  slots[2].profile = make_profile(7, 12, 32, 5, 4, 2, 5, steer_base[2]);
-  slots[3].profile = make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[3]);
-  slots[3].corrupt = true;
-  for (unsigned s = 0; s < 4; ++s) {
-    prs::Profile &p = slots[s].profile;
-    slots[s].steer.resize(size_t(p.beams) * p.C);
-    for (uint32_t &w : slots[s].steer) {
-      int ci = int(uniform(0, 40000)) - 20000, cq = int(uniform(0, 40000)) - 20000;
-      w = uint32_t(uint16_t(ci)) | (uint32_t(uint16_t(cq)) << 16);
-    }
-    p.steer_crc = prs::crc32_words(slots[s].steer);
-    for (size_t k = 0; k < slots[s].steer.size(); ++k) put_word(p.steer_base + 4 * k, slots[s].steer[k]);
-    if (slots[s].corrupt) put_word(p.steer_base + 4 * 7, slots[s].steer[7] ^ 0x00010000u);
-  }
 
   // reset
   dut->rst_n = 0;
@@ -696,42 +803,21 @@ int main(int argc, char **argv) {
   }
   dut->rst_n = 1;
 
-  // profiles and calibration tables
-  for (unsigned s = 0; s < 4; ++s) {
-    const prs::Profile &p = slots[s].profile;
-    dut->prof_we = 1;
-    dut->prof_slot = s;
-    dut->prof_range_log2 = p.range_log2;
-    dut->prof_mimo = p.mimo;
-    dut->prof_bands_log2 = p.bands_log2;
-    dut->prof_n_tx = p.n_tx;
-    dut->prof_loops = p.loops;
-    dut->prof_dop_log2 = p.dop_log2;
-    dut->prof_n_az = p.n_az;
-    dut->prof_n_el = p.n_el;
-    dut->prof_beam_shift = p.beam_shift;
-    dut->prof_steer_base = p.steer_base;
-    dut->prof_steer_crc = p.steer_crc;
-    tick();
-    dut->prof_we = 0;
-    for (unsigned v = 0; v < 192; ++v) {
-      dut->cfg_valid = 1;
-      dut->cfg_table = kTableCal;
-      dut->cfg_slot = s;
-      dut->cfg_addr = v;
-      dut->cfg_data = prs::unpack_sample(p.calibration[v]);
-      tick();
-    }
-    dut->cfg_valid = 0;
-  }
+  // slots: 0 C 32 with 32 beams, 1 C 16 with 256 beams, 2 C 192 with 8 beams, 3 a corrupt matrix
+  const uint64_t steer_base[4] = {0x300000000ull, 0x300100000ull, 0x300200000ull, 0x300300000ull};
+  program_slot(0, make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[0]), false);
+  program_slot(1, make_profile(8, 1, 64, 6, 16, 16, 3, steer_base[1]), false);
+  program_slot(2, make_profile(7, 12, 32, 5, 4, 2, 5, steer_base[2]), false);
+  program_slot(3, make_profile(7, 2, 32, 5, 8, 4, 2, steer_base[3]), true);
   for (int k = 0; k < 10; ++k) tick();
 
   // frame list
-  auto add = [&](unsigned slot, unsigned dets) -> Frame & {
+  auto add = [&](unsigned slot, unsigned dets, bool fast = false) -> Frame & {
     Frame f;
     f.frame = uint16_t(frames.size());
     f.slot = slot;
-    f.dets = make_dets(slots[slot].profile, dets);
+    f.fast = fast;
+    f.dets = make_dets(slots[slot].profile, dets, fast);
     frames.push_back(f);
     return frames.back();
   };
@@ -752,37 +838,51 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 12); f.race_close = true; }
   { Frame &f = add(1, 9); f.full_scale = true; }
 
-  // run
-  size_t next = 0;
-  while (cycle < kWatchdogCycles) {
-    bool all_closed = true;
-    for (const Frame &f : frames) all_closed = all_closed && f.closed;
-    if (all_closed && items.empty()) break;
-    if (next < frames.size()) {
-      bool previous_closed = next == 0 || frames[next - 1].closed;
-      bool previous_queued = items.empty();
-      if ((frames[next].wait_before && previous_closed && previous_queued) ||
-          (!frames[next].wait_before && previous_queued)) {
-        if (frames[next].keep_unread < 0 && frames[next].wait_before) set_unread(0);
-        queue_frame(next);
-        ++next;
-      }
-    }
-    tick();
-  }
-  for (int k = 0; k < 500; ++k) tick();
+  run_frames(0);
+
+  // MIMO profiles: 12-transmitter TDM with fast targets, 4 and 8 transmitters on zero-padded loops,
+  // 12-transmitter DDM on 16 bands
+  size_t first = frames.size();
+  program_slot(0, make_profile(7, 12, 17, 5, 8, 2, 5, steer_base[0]), false);
+  program_slot(1, make_profile(7, 4, 40, 6, 4, 4, 4, steer_base[1]), false);
+  program_slot(2, make_profile(8, 8, 20, 5, 8, 1, 5, steer_base[2]), false);
+  program_slot(3, make_profile(7, 12, 64, 6, 4, 2, 5, steer_base[3], 4), false);
+  add(0, 40, true);
+  add(1, 20);
+  add(2, 25);
+  add(3, 40);
+  { Frame &f = add(0, 10, true); f.wait_before = false; }
+  { Frame &f = add(3, 7); f.wait_before = false; }
+  run_frames(first);
+
+  // 4-transmitter DDM on 8 bands, and 12 transmitters on 16 bands of a 128-point line
+  first = frames.size();
+  program_slot(0, make_profile(8, 4, 32, 5, 8, 4, 3, steer_base[0], 3), false);
+  program_slot(1, make_profile(7, 12, 128, 7, 2, 2, 5, steer_base[1], 4), false);
+  add(0, 36);
+  add(1, 12);
+  { Frame &f = add(0, 5); f.wait_before = false; }
+  run_frames(first);
 
   check(cycle < kWatchdogCycles, "cycle watchdog");
   for (const Frame &f : frames) {
     check(f.closed, "frame " + std::to_string(f.frame) + " never closed");
     if (f.keep_unread == 59) check(f.ring_full_logged, "ring overflow logged for frame " + std::to_string(f.frame));
+    if (f.fast) {
+      // the case is sensitive: most model results change when the compensation is left out
+      std::printf("angle: frame %u, %u of %zu detections change without TDM compensation\n", unsigned(f.frame),
+                  f.sensitive, f.dets.size());
+      check(f.sensitive * 4 >= f.dets.size() * 3, "compensation sensitivity of frame " + std::to_string(f.frame));
+    }
   }
   check(gather_port.bursts.empty() && steer_port.bursts.empty(), "reads still outstanding at the end");
   check(write_requests.empty() && write_beats.empty() && write_responses.empty(), "writes left at the end");
   std::printf("angle: %u gather bursts, %u steering bursts, %u ring bursts, %llu cycles\n", gather_port.requests,
               steer_port.requests, write_bursts, (unsigned long long)cycle);
-  std::printf("angle: %u batches, engine time from vectors ready above beams x C at most %llu cycles\n", batches,
+  std::printf("angle: %u batches, engine time from vectors ready above beams x V at most %llu cycles\n", batches,
               (unsigned long long)overhead_max);
+  std::printf("angle: gather of a batch at most %llu cycles in TDM and %llu in DDM\n",
+              (unsigned long long)gather_max[0], (unsigned long long)gather_max[1]);
   std::printf("angle: %d checks, %d failures\n", checks, failures);
   dut->final();
   dut.reset();

@@ -15,6 +15,7 @@ module prs_angle_tb
     input  logic [ 4:0] det_reason,
     input  logic [ 9:0] det_range,
     input  logic [ 8:0] det_dop,
+    input  logic [ 3:0] det_band_shift,
     input  logic [31:0] det_power,
     input  logic [31:0] det_noise,
     input  logic [31:0] det_range_lo,
@@ -141,7 +142,9 @@ module prs_angle_tb
     output logic [ 1:0] engine_slot,
     output logic        engine_aborted,
     output logic        close_window,
-    output logic        batch_empty
+    output logic        batch_empty,
+    output logic        batch_handover,
+    output logic        batch_discard
 );
 
   prs_det_t                      det;
@@ -191,6 +194,7 @@ module prs_angle_tb
     det.half              = det_half;
     det.range_bin         = det_range;
     det.dop_bin           = det_dop;
+    det.band_shift        = det_band_shift;
     det.power             = det_power;
     det.noise             = det_noise;
     det.range_lo          = det_range_lo;
@@ -366,6 +370,8 @@ module prs_angle_tb
   assign close_window = u_angle.u_batch.in_state_q == 2'd2 && !u_angle.u_batch.closed_q
                         && u_angle.batch_count != '0 && u_angle.engine_idle && u_angle.gather_idle;
   assign batch_empty = u_angle.batch_count == '0;
+  assign batch_handover = u_angle.handover;
+  assign batch_discard = u_angle.discard;
 
   // optional trace of batch events
   logic trace_q;
