@@ -14,8 +14,11 @@ module prs_angle_batch_chk
 
   // a frame setup starts only on an accepted start marker
   setup_on_start_marker :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(in_idle) && in_setup |-> $past(in_valid && in_ready && in_data.kind == KIND_SOF));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      in_idle
+  ) && in_setup |-> $past(
+      in_valid && in_ready && in_data.kind == KIND_SOF
+  ));
 
   token_push_with_room :
   assert property (@(posedge clk) disable iff (!rst_n) token_push |-> !token_full);

@@ -1,27 +1,27 @@
 module prs_angle_gather_chk
   import prs_pkg::*;
 (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              ddm,
-    input logic        [3:0] n_tx,
-    input logic        [5:0] count,
-    input logic              flush,
-    input logic              reset,
-    input logic              a_valid,
-    input logic              a_taken,
-    input logic       [18:0] a_cell,
-    input logic              b_valid,
-    input logic              b_taken,
-    input logic       [28:0] b_offset,
-    input logic              c_valid,
-    input logic              c_taken,
-    input logic       [39:0] c_addr,
-    input logic              gather_valid,
-    input prs_rd_req_t       gather_req,
-    input logic        [9:0] issued,
-    input logic        [9:0] landed,
-    input logic              idle
+    input logic               clk,
+    input logic               rst_n,
+    input logic               ddm,
+    input logic        [ 3:0] n_tx,
+    input logic        [ 5:0] count,
+    input logic               flush,
+    input logic               reset,
+    input logic               a_valid,
+    input logic               a_taken,
+    input logic        [18:0] a_cell,
+    input logic               b_valid,
+    input logic               b_taken,
+    input logic        [28:0] b_offset,
+    input logic               c_valid,
+    input logic               c_taken,
+    input logic        [39:0] c_addr,
+    input logic               gather_valid,
+    input prs_rd_req_t        gather_req,
+    input logic        [ 9:0] issued,
+    input logic        [ 9:0] landed,
+    input logic               idle
 );
 
   logic [4:0] req_lane;
@@ -33,15 +33,21 @@ module prs_angle_gather_chk
   // a block waits in its stage until the next one takes it
   stage_a_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      a_valid && !a_taken && !flush |=> a_valid && $stable(a_cell));
+      a_valid && !a_taken && !flush |=> a_valid && $stable(
+      a_cell
+  ));
 
   stage_b_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      b_valid && !b_taken && !flush |=> b_valid && $stable(b_offset));
+      b_valid && !b_taken && !flush |=> b_valid && $stable(
+      b_offset
+  ));
 
   stage_c_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      c_valid && !c_taken && !flush |=> c_valid && $stable(c_addr));
+      c_valid && !c_taken && !flush |=> c_valid && $stable(
+      c_addr
+  ));
 
   // a DDM burst is one 64-byte block of 16 receivers, a TDM burst stays inside the cell's C channels
   ddm_burst_block :

@@ -47,24 +47,24 @@ module prs_angle
   localparam int CAL_ADDR_W = 7;
   localparam int BEAM_IDX_W = 8;
 
-  prs_abort_t local_abort_q;
+  prs_abort_t                        local_abort_q;
 
   // batches of detections
-  logic                        token_full;
-  logic                        token_push;
-  prs_angle_token_t            token_in;
-  logic                        engine_idle;
-  logic                        gather_idle;
-  logic                        accept_det;
-  logic                        close_batch;
-  logic                        handover;
-  logic                        discard;
-  logic                        batch_buf;
-  logic      [ANGLE_LANE_W:0]  batch_count;
-  logic                        batch_aborted;
-  prs_tag_t                    batch_tag;
-  prs_prof_t                   batch_prof;
-  logic      [AXI_ADDR_W-1:0]  cube_base;
+  logic                              token_full;
+  logic                              token_push;
+  prs_angle_token_t                  token_in;
+  logic                              engine_idle;
+  logic                              gather_idle;
+  logic                              accept_det;
+  logic                              close_batch;
+  logic                              handover;
+  logic                              discard;
+  logic                              batch_buf;
+  logic             [ANGLE_LANE_W:0] batch_count;
+  logic                              batch_aborted;
+  prs_tag_t                          batch_tag;
+  prs_prof_t                         batch_prof;
+  logic             [AXI_ADDR_W-1:0] cube_base;
 
   prs_angle_batch u_batch (
       .core_clk               (core_clk),
@@ -145,10 +145,10 @@ module prs_angle
   assign inj_vec = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_VEC);
   assign inj_acc = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_ACC);
 
-  logic                                          lane_we;
-  logic      [    ANGLE_LANE_W-1:0]              lane_sel;
-  logic      [ANGLE_VEC_ADDR_W-1:0]              lane_waddr;
-  prs_cplx_t [                 7:0]              lane_wdata;
+  logic                             lane_we;
+  logic      [    ANGLE_LANE_W-1:0] lane_sel;
+  logic      [ANGLE_VEC_ADDR_W-1:0] lane_waddr;
+  prs_cplx_t [                 7:0] lane_wdata;
 
   prs_angle_gather u_gather (
       .core_clk             (core_clk),
@@ -177,10 +177,10 @@ module prs_angle
   );
 
   // tdm phase compensation and calibration of the landed beats
-  logic                        cal_inj_done;
-  logic [7:0]                  cal_corr;
-  logic [7:0]                  cal_uncorr;
-  logic [7:0][CAL_ADDR_W-1:0]  cal_ecc_addr;
+  logic                       cal_inj_done;
+  logic [7:0]                 cal_corr;
+  logic [7:0]                 cal_uncorr;
+  logic [7:0][CAL_ADDR_W-1:0] cal_ecc_addr;
 
   prs_angle_land u_land (
       .core_clk             (core_clk),
@@ -209,30 +209,30 @@ module prs_angle
   );
 
   // engine
-  logic                                   engine_done;
-  logic                                   engine_aborted;
-  logic                                   engine_crc_fail;
-  prs_tag_t                               engine_tag;
-  logic                                   engine_buf;
-  logic      [ANGLE_LANE_W:0]                 engine_count;
-  logic                                   engine_release;
-  logic                                   engine_abort;
-  logic      [ANGLE_LANE_W-1:0]                 out_lane;
-  prs_cplx_t                              result_peak;
-  logic      [      31:0]                 result_power;
-  logic      [       7:0]                 result_az;
-  logic      [       7:0]                 result_el;
-  logic      [       3:0][          31:0] result_nb;
-  logic                                   engine_inj_done;
-  logic      [ANGLE_LANES-1:0]                 vec_corr;
-  logic      [ANGLE_LANES-1:0]                 vec_uncorr;
-  logic      [ANGLE_LANES-1:0][ANGLE_VEC_ADDR_W-1:0] vec_ecc_addr;
-  logic      [ANGLE_LANES-1:0]                 acc_corr;
-  logic      [ANGLE_LANES-1:0]                 acc_uncorr;
-  logic      [ANGLE_LANES-1:0][BEAM_IDX_W-1:0] acc_ecc_addr;
-  logic                                   steer_corr;
-  logic                                   steer_uncorr;
-  logic      [       5:0]                 steer_ecc_addr;
+  logic                                               engine_done;
+  logic                                               engine_aborted;
+  logic                                               engine_crc_fail;
+  prs_tag_t                                           engine_tag;
+  logic                                               engine_buf;
+  logic      [  ANGLE_LANE_W:0]                       engine_count;
+  logic                                               engine_release;
+  logic                                               engine_abort;
+  logic      [ANGLE_LANE_W-1:0]                       out_lane;
+  prs_cplx_t                                          result_peak;
+  logic      [            31:0]                       result_power;
+  logic      [             7:0]                       result_az;
+  logic      [             7:0]                       result_el;
+  logic      [             3:0][                31:0] result_nb;
+  logic                                               engine_inj_done;
+  logic      [ ANGLE_LANES-1:0]                       vec_corr;
+  logic      [ ANGLE_LANES-1:0]                       vec_uncorr;
+  logic      [ ANGLE_LANES-1:0][ANGLE_VEC_ADDR_W-1:0] vec_ecc_addr;
+  logic      [ ANGLE_LANES-1:0]                       acc_corr;
+  logic      [ ANGLE_LANES-1:0]                       acc_uncorr;
+  logic      [ ANGLE_LANES-1:0][      BEAM_IDX_W-1:0] acc_ecc_addr;
+  logic                                               steer_corr;
+  logic                                               steer_uncorr;
+  logic      [             5:0]                       steer_ecc_addr;
 
   assign engine_abort = abort_hit(seq_angle_abort, local_abort_q, engine_tag.frame);
 
@@ -361,11 +361,11 @@ module prs_angle
       src_tag[bank]    = batch_tag;
     end
     for (int lane = 0; lane < ANGLE_LANES; lane++) begin
-      src_corr[8+lane]         = vec_corr[lane];
-      src_uncorr[8+lane]       = vec_uncorr[lane];
-      src_ram[8+lane]          = RAM_ANGLE_VEC;
-      src_addr[8+lane]         = 16'({lane[4:0], vec_ecc_addr[lane]});
-      src_tag[8+lane]          = engine_tag;
+      src_corr[8+lane]               = vec_corr[lane];
+      src_uncorr[8+lane]             = vec_uncorr[lane];
+      src_ram[8+lane]                = RAM_ANGLE_VEC;
+      src_addr[8+lane]               = 16'({lane[4:0], vec_ecc_addr[lane]});
+      src_tag[8+lane]                = engine_tag;
       src_corr[8+ANGLE_LANES+lane]   = acc_corr[lane];
       src_uncorr[8+ANGLE_LANES+lane] = acc_uncorr[lane];
       src_ram[8+ANGLE_LANES+lane]    = RAM_ANGLE_ACC;

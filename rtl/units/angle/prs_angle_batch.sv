@@ -9,26 +9,26 @@ module prs_angle_batch
     output logic     angle_cfar_ready,
     input  prs_det_t cfar_angle_data,
 
-    input prs_prof_t  [ NUM_SLOTS-1:0] seq_angle_prof,
+    input prs_prof_t  [  NUM_SLOTS-1:0] seq_angle_prof,
     input logic       [AXI_ADDR_W-13:0] regs_angle_cube_page0,
     input logic       [AXI_ADDR_W-13:0] regs_angle_cube_page1,
-    input prs_abort_t                  seq_angle_abort,
-    input prs_abort_t                  angle_batch_local_abort,
+    input prs_abort_t                   seq_angle_abort,
+    input prs_abort_t                   angle_batch_local_abort,
 
     // batch handshakes with the gather, the engine and the token fifo
-    input  logic                        engine_batch_idle,
-    input  logic                        gather_batch_idle,
-    input  logic                        emit_batch_token_full,
-    output logic                        batch_angle_accept,
-    output logic                        batch_angle_close,
-    output logic                        batch_angle_handover,
-    output logic                        batch_angle_discard,
-    output logic                        batch_angle_buf,
-    output logic     [ANGLE_LANE_W:0]   batch_angle_count,
-    output logic                        batch_angle_aborted,
-    output prs_tag_t                    batch_angle_tag,
-    output prs_prof_t                   batch_angle_prof,
-    output logic     [  AXI_ADDR_W-1:0] batch_angle_cube_base,
+    input  logic                       engine_batch_idle,
+    input  logic                       gather_batch_idle,
+    input  logic                       emit_batch_token_full,
+    output logic                       batch_angle_accept,
+    output logic                       batch_angle_close,
+    output logic                       batch_angle_handover,
+    output logic                       batch_angle_discard,
+    output logic                       batch_angle_buf,
+    output logic      [ANGLE_LANE_W:0] batch_angle_count,
+    output logic                       batch_angle_aborted,
+    output prs_tag_t                   batch_angle_tag,
+    output prs_prof_t                  batch_angle_prof,
+    output logic      [AXI_ADDR_W-1:0] batch_angle_cube_base,
 
     // ordered tokens to the output side
     output logic             batch_emit_token_push,
@@ -88,7 +88,7 @@ module prs_angle_batch
           angle_cfar_ready = batch_empty && gather_batch_idle && !emit_batch_token_full;
         end
       end
-      default: angle_cfar_ready = in_data || !emit_batch_token_full;
+      default:  angle_cfar_ready = in_data || !emit_batch_token_full;
     endcase
   end
 
@@ -150,7 +150,7 @@ module prs_angle_batch
     end else begin
       if (in_fire && in_sof) begin
         in_aborted_q <= pending_abort_q.valid && (pending_abort_q.frame == cfar_angle_data.tag.frame);
-        in_reason_q  <= pending_abort_q.reason;
+        in_reason_q <= pending_abort_q.reason;
       end else if (in_abort_now && !in_aborted_q) begin
         in_aborted_q <= 1'b1;
         in_reason_q  <= abort_reason(seq_angle_abort, angle_batch_local_abort, in_tag_q.frame);
@@ -222,24 +222,23 @@ module prs_angle_batch
     batch_emit_token_push = 1'b0;
     batch_emit_token      = '0;
     if (close_batch) begin
-      batch_emit_token_push     = 1'b1;
-      batch_emit_token.kind     = TOKEN_BATCH;
-      batch_emit_token.det.tag  = in_tag_q;
-    end else if (in_fire && in_sof) begin
       batch_emit_token_push    = 1'b1;
-      batch_emit_token.kind    = TOKEN_SOF;
-      batch_emit_token.det     = cfar_angle_data;
+      batch_emit_token.kind    = TOKEN_BATCH;
+      batch_emit_token.det.tag = in_tag_q;
+    end else if (in_fire && in_sof) begin
+      batch_emit_token_push = 1'b1;
+      batch_emit_token.kind = TOKEN_SOF;
+      batch_emit_token.det = cfar_angle_data;
       batch_emit_token.aborted = pending_abort_q.valid
                                  && (pending_abort_q.frame == cfar_angle_data.tag.frame);
-      batch_emit_token.reason  = pending_abort_q.reason;
+      batch_emit_token.reason = pending_abort_q.reason;
     end else if (in_fire && in_eof && (in_state_q != IN_SETUP)) begin
-      batch_emit_token_push    = 1'b1;
-      batch_emit_token.kind    = TOKEN_EOF;
-      batch_emit_token.det     = cfar_angle_data;
+      batch_emit_token_push = 1'b1;
+      batch_emit_token.kind = TOKEN_EOF;
+      batch_emit_token.det = cfar_angle_data;
       batch_emit_token.aborted = in_aborted_q || in_abort_now;
-      batch_emit_token.reason  = in_aborted_q ? in_reason_q
-                                              : abort_reason(seq_angle_abort, angle_batch_local_abort,
-                                                             in_tag_q.frame);
+      batch_emit_token.reason = in_aborted_q ? in_reason_q :
+          abort_reason(seq_angle_abort, angle_batch_local_abort, in_tag_q.frame);
     end
   end
 

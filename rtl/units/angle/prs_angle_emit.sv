@@ -24,15 +24,15 @@ module prs_angle_emit
     output logic                      emit_angle_crc_abort,
 
     // lane read-out: descriptor and lane result, one cycle after the read
-    output logic                                      emit_desc_re,
-    output logic            [       ANGLE_LANE_W:0]   emit_desc_raddr,
-    input  prs_angle_desc_t                           desc_emit_data,
-    output logic            [     ANGLE_LANE_W-1:0]   emit_engine_lane,
-    input  prs_cplx_t                                 engine_emit_peak,
-    input  logic            [                 31:0]   engine_emit_power,
-    input  logic            [                  7:0]   engine_emit_az,
-    input  logic            [                  7:0]   engine_emit_el,
-    input  logic            [                  3:0][31:0] engine_emit_nb,
+    output logic                                     emit_desc_re,
+    output logic            [  ANGLE_LANE_W:0]       emit_desc_raddr,
+    input  prs_angle_desc_t                          desc_emit_data,
+    output logic            [ANGLE_LANE_W-1:0]       emit_engine_lane,
+    input  prs_cplx_t                                engine_emit_peak,
+    input  logic            [            31:0]       engine_emit_power,
+    input  logic            [             7:0]       engine_emit_az,
+    input  logic            [             7:0]       engine_emit_el,
+    input  logic            [             3:0][31:0] engine_emit_nb,
 
     output logic      angle_post_valid,
     input  logic      post_angle_ready,
@@ -60,8 +60,9 @@ module prs_angle_emit
       token_wr_q    <= '0;
     end else begin
       for (int index = 0; index < ANGLE_TOKENS; index++) begin
-        if (!token_q[index].aborted
-            && abort_hit(seq_angle_abort, angle_emit_local_abort, token_q[index].det.tag.frame)) begin
+        if (!token_q[index].aborted && abort_hit(
+                seq_angle_abort, angle_emit_local_abort, token_q[index].det.tag.frame
+            )) begin
           token_q[index].aborted <= 1'b1;
           token_q[index].reason <= abort_reason(
               seq_angle_abort, angle_emit_local_abort, token_q[index].det.tag.frame
@@ -88,20 +89,20 @@ module prs_angle_emit
     OUT_RELEASE
   } out_state_e;
 
-  out_state_e                      out_state_q;
-  logic        [      FRAME_W-1:0] out_frame_q;
-  logic                            out_aborted_q;
-  prs_reason_e                     out_reason_q;
-  logic        [   ANGLE_LANE_W:0] emit_lane_q;
-  logic                            emit_read;
-  logic                            emit_read_q;
-  logic        [ ANGLE_LANE_W-1:0] emit_read_lane_q;
-  logic                            out_abort_now;
-  logic        [              1:0] out_count_q;
-  logic                            out_push;
-  prs_beam_t                       out_in;
-  logic                            marker_push;
-  logic                            out_room;
+  out_state_e                     out_state_q;
+  logic        [     FRAME_W-1:0] out_frame_q;
+  logic                           out_aborted_q;
+  prs_reason_e                    out_reason_q;
+  logic        [  ANGLE_LANE_W:0] emit_lane_q;
+  logic                           emit_read;
+  logic                           emit_read_q;
+  logic        [ANGLE_LANE_W-1:0] emit_read_lane_q;
+  logic                           out_abort_now;
+  logic        [             1:0] out_count_q;
+  logic                           out_push;
+  prs_beam_t                      out_in;
+  logic                           marker_push;
+  logic                           out_room;
 
   assign out_abort_now = abort_hit(seq_angle_abort, angle_emit_local_abort, out_frame_q);
 
@@ -217,10 +218,8 @@ module prs_angle_emit
         out_in.det = end_marker(
           token_head.det,
           token_head.aborted || out_aborted_q || out_abort_now,
-          token_head.aborted ? token_head.reason
-                             : (out_aborted_q ? out_reason_q
-                                              : abort_reason(seq_angle_abort, angle_emit_local_abort,
-                                                             out_frame_q))
+          token_head.aborted ? token_head.reason : (out_aborted_q ? out_reason_q : abort_reason(
+            seq_angle_abort, angle_emit_local_abort, out_frame_q))
         );
       end else begin
         out_in.det = token_head.det;

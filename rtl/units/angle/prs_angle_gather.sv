@@ -11,7 +11,7 @@ module prs_angle_gather
     input logic core_rst_n,
 
     // frame constants
-    input prs_tag_t                  angle_gather_tag,
+    input prs_tag_t                   angle_gather_tag,
     // the base is 4 KB aligned
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      [AXI_ADDR_W-1:0] angle_gather_base,
@@ -78,7 +78,7 @@ module prs_angle_gather
   // block select: one block of C channels in TDM, one block of 16 receivers per transmitter in DDM
   logic                    ddm;
   logic [        TX_W-1:0] blocks;
-  logic [ ANGLE_LANE_W:0]  sel_lane_q;
+  logic [  ANGLE_LANE_W:0] sel_lane_q;
   logic [        TX_W-1:0] sel_block_q;
   logic [ANGLE_LANE_W-1:0] sel_index;
   logic [     RANGE_W-1:0] sel_range;
@@ -102,7 +102,8 @@ module prs_angle_gather
   assign lane_pending = (sel_lane_q < angle_gather_count) && !angle_gather_stop;
   assign mark_ok = dfft_angle_mark.valid && (frame_after(
       dfft_angle_mark.frame, angle_gather_tag.frame
-  ) || ((dfft_angle_mark.frame == angle_gather_tag.frame) && (dfft_angle_mark.range_bin >= sel_range)));
+  ) || ((dfft_angle_mark.frame == angle_gather_tag.frame) &&
+        (dfft_angle_mark.range_bin >= sel_range)));
   assign sel_go = lane_pending && mark_ok && a_ready;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -177,13 +178,13 @@ module prs_angle_gather
   end
 
   // stage c: block address, split at bit 12
-  logic                        c_valid_q;
-  logic [    AXI_ADDR_W-1:0]   c_addr_q;
-  logic [ANGLE_LANE_W-1:0]     c_lane_q;
-  logic [ANGLE_WORD_W-1:0]     c_word_q;
-  logic [ANGLE_WORD_W-1:0]     c_beats_q;
-  logic                        d_take;
-  logic [AXI_ADDR_W-1:0]       offset_full;
+  logic                    c_valid_q;
+  logic [  AXI_ADDR_W-1:0] c_addr_q;
+  logic [ANGLE_LANE_W-1:0] c_lane_q;
+  logic [ANGLE_WORD_W-1:0] c_word_q;
+  logic [ANGLE_WORD_W-1:0] c_beats_q;
+  logic                    d_take;
+  logic [  AXI_ADDR_W-1:0] offset_full;
 
   assign c_ready = !c_valid_q || d_take;
   assign offset_full = AXI_ADDR_W'(b_offset_q);
@@ -200,26 +201,28 @@ module prs_angle_gather
     end else if (c_ready) begin
       c_valid_q <= b_valid_q;
       if (b_valid_q) begin
-        c_addr_q  <= {angle_gather_base[AXI_ADDR_W-1:12] + offset_full[AXI_ADDR_W-1:12], offset_full[11:0]};
-        c_lane_q  <= b_lane_q;
-        c_word_q  <= {b_block_q, 1'b0};
+        c_addr_q <= {
+          angle_gather_base[AXI_ADDR_W-1:12] + offset_full[AXI_ADDR_W-1:12], offset_full[11:0]
+        };
+        c_lane_q <= b_lane_q;
+        c_word_q <= {b_block_q, 1'b0};
         c_beats_q <= ddm ? ANGLE_WORD_W'(2) : {angle_gather_n_tx, 1'b0};
       end
     end
   end
 
   // stage d: bursts of at most 16 beats within a 4 KB page
-  logic                        d_valid_q;
-  logic [    AXI_ADDR_W-1:0]   d_addr_q;
-  logic [ANGLE_LANE_W-1:0]     d_lane_q;
-  logic [ANGLE_WORD_W-1:0]     d_word_q;
-  logic [ANGLE_WORD_W-1:0]     d_remain_q;
-  logic [               7:0]   to_page;
-  logic [               4:0]   burst_beats;
-  logic                        req_fire;
-  logic                        port_free;
-  logic                        d_form;
-  logic                        d_last;
+  logic                    d_valid_q;
+  logic [  AXI_ADDR_W-1:0] d_addr_q;
+  logic [ANGLE_LANE_W-1:0] d_lane_q;
+  logic [ANGLE_WORD_W-1:0] d_word_q;
+  logic [ANGLE_WORD_W-1:0] d_remain_q;
+  logic [             7:0] to_page;
+  logic [             4:0] burst_beats;
+  logic                    req_fire;
+  logic                    port_free;
+  logic                    d_form;
+  logic                    d_last;
 
   assign to_page = 8'd128 - {1'b0, d_addr_q[11:5]};
   assign req_fire = gather_axi_rd_valid && axi_gather_rd_ready;

@@ -70,7 +70,7 @@ module prs_angle_land
   logic                           push_q;
   logic        [ANGLE_LANE_W-1:0] push_lane_q;
   logic signed [         DOP_W:0] push_bin_q;
-  logic signed [      STEP_W-1:0] step_q       [ANGLE_LANES];
+  logic signed [      STEP_W-1:0] step_q        [ANGLE_LANES];
   logic        [         DOP_W:0] bin_wide;
   logic                           bin_negative;
 
@@ -89,8 +89,11 @@ module prs_angle_land
       push_q        <= angle_land_push;
       if (angle_land_push) begin
         push_lane_q <= angle_land_lane;
-        push_bin_q  <= bin_negative ? $signed(bin_wide - ((DOP_W + 1)'(1) << angle_land_dop_log2))
-                                    : $signed(bin_wide);
+        push_bin_q <= bin_negative ? $signed(
+            bin_wide - ((DOP_W + 1)'(1) << angle_land_dop_log2)
+        ) : $signed(
+            bin_wide
+        );
       end
     end
   end
@@ -102,11 +105,11 @@ module prs_angle_land
   end
 
   // landing: offset gives buffer, lane and word, and the word gives the transmitter
-  logic                          valid_l1;
-  pos_t                          pos_l1;
-  logic             [       3:0] tx_l1;
-  prs_cplx_t        [       7:0] data_l1;
-  logic             [BUF_OFFSET_W-1:0] land_offset;
+  logic                         valid_l1;
+  pos_t                         pos_l1;
+  logic      [             3:0] tx_l1;
+  prs_cplx_t [             7:0] data_l1;
+  logic      [BUF_OFFSET_W-1:0] land_offset;
 
   assign land_offset = axi_gather_rdat.offset;
 
@@ -174,10 +177,10 @@ module prs_angle_land
   end
 
   // rnd(phase, dop_log2 + 6) mod 1024 is ((phase >>> (dop_log2 + 5)) + 1) >> 1 in 11 bits
-  logic               valid_l4;
-  pos_t               pos_l4;
-  prs_cplx_t   [ 7:0] data_l4;
-  logic        [10:0] half_l4;
+  logic             valid_l4;
+  pos_t             pos_l4;
+  prs_cplx_t [ 7:0] data_l4;
+  logic      [10:0] half_l4;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -195,10 +198,10 @@ module prs_angle_land
     end
   end
 
-  logic                              valid_l5;
-  pos_t                              pos_l5;
-  prs_cplx_t [                  7:0] data_l5;
-  logic      [TWIDDLE_INDEX_W-1:0]   index_l5;
+  logic                            valid_l5;
+  pos_t                            pos_l5;
+  prs_cplx_t [                7:0] data_l5;
+  logic      [TWIDDLE_INDEX_W-1:0] index_l5;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -217,12 +220,12 @@ module prs_angle_land
   end
 
   // rotation values; index 0 and DDM pass the sample unchanged
-  logic                      valid_l6;
-  pos_t                      pos_l6;
-  prs_cplx_t   [ 7:0]        data_l6;
-  logic signed [15:0]        cos_l6;
-  logic signed [15:0]        sin_l6;
-  logic                      pass_l6;
+  logic               valid_l6;
+  pos_t               pos_l6;
+  prs_cplx_t   [ 7:0] data_l6;
+  logic signed [15:0] cos_l6;
+  logic signed [15:0] sin_l6;
+  logic               pass_l6;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -243,14 +246,14 @@ module prs_angle_land
   end
 
   // rotation products
-  logic                           valid_l7;
-  pos_t                           pos_l7;
-  prs_cplx_t   [7:0]              data_l7;
-  logic                           pass_l7;
-  logic signed [7:0][31:0]        rot_ic_l7;
-  logic signed [7:0][31:0]        rot_qs_l7;
-  logic signed [7:0][31:0]        rot_qc_l7;
-  logic signed [7:0][31:0]        rot_is_l7;
+  logic                    valid_l7;
+  pos_t                    pos_l7;
+  prs_cplx_t   [7:0]       data_l7;
+  logic                    pass_l7;
+  logic signed [7:0][31:0] rot_ic_l7;
+  logic signed [7:0][31:0] rot_qs_l7;
+  logic signed [7:0][31:0] rot_qc_l7;
+  logic signed [7:0][31:0] rot_is_l7;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -275,12 +278,12 @@ module prs_angle_land
   end
 
   // rotation sums
-  logic                           valid_l8;
-  pos_t                           pos_l8;
-  prs_cplx_t   [7:0]              data_l8;
-  logic                           pass_l8;
-  logic signed [7:0][32:0]        rot_i_l8;
-  logic signed [7:0][32:0]        rot_q_l8;
+  logic                    valid_l8;
+  pos_t                    pos_l8;
+  prs_cplx_t   [7:0]       data_l8;
+  logic                    pass_l8;
+  logic signed [7:0][32:0] rot_i_l8;
+  logic signed [7:0][32:0] rot_q_l8;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -303,12 +306,12 @@ module prs_angle_land
   end
 
   // round by 15
-  logic                           valid_l9;
-  pos_t                           pos_l9;
-  prs_cplx_t   [7:0]              data_l9;
-  logic                           pass_l9;
-  logic signed [7:0][18:0]        rot_i_l9;
-  logic signed [7:0][18:0]        rot_q_l9;
+  logic                    valid_l9;
+  pos_t                    pos_l9;
+  prs_cplx_t   [7:0]       data_l9;
+  logic                    pass_l9;
+  logic signed [7:0][18:0] rot_i_l9;
+  logic signed [7:0][18:0] rot_q_l9;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -331,9 +334,9 @@ module prs_angle_land
   end
 
   // saturate, and read the gains of the word
-  logic                      valid_l10;
-  pos_t                      pos_l10;
-  prs_cplx_t [7:0]           comp_l10;
+  logic            valid_l10;
+  pos_t            pos_l10;
+  prs_cplx_t [7:0] comp_l10;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -354,12 +357,12 @@ module prs_angle_land
   end
 
   // calibration banks, bank k holds the gains of channels 8 j + k
-  logic [CAL_ADDR_W-1:0]       cfg_addr;
-  logic                        cfg_cal;
-  logic [CAL_ADDR_W-1:0]       cal_raddr;
-  logic [           7:0][31:0] cal_rdata;
-  logic [           7:0]       cal_inj_done;
-  prs_cplx_t [7:0]             gain;
+  logic      [CAL_ADDR_W-1:0]       cfg_addr;
+  logic                             cfg_cal;
+  logic      [CAL_ADDR_W-1:0]       cal_raddr;
+  logic      [           7:0][31:0] cal_rdata;
+  logic      [           7:0]       cal_inj_done;
+  prs_cplx_t [           7:0]       gain;
 
   function automatic logic [CAL_ADDR_W-1:0] cal_index(input logic [SLOT_W-1:0] slot,
                                                       input logic [ANGLE_WORD_W-1:0] word);
@@ -396,12 +399,12 @@ module prs_angle_land
   assign land_angle_inj_done = |cal_inj_done;
 
   // calibration products
-  logic                           valid_l11;
-  pos_t                           pos_l11;
-  logic signed [7:0][31:0]        cal_ii_l11;
-  logic signed [7:0][31:0]        cal_qq_l11;
-  logic signed [7:0][31:0]        cal_iq_l11;
-  logic signed [7:0][31:0]        cal_qi_l11;
+  logic                    valid_l11;
+  pos_t                    pos_l11;
+  logic signed [7:0][31:0] cal_ii_l11;
+  logic signed [7:0][31:0] cal_qq_l11;
+  logic signed [7:0][31:0] cal_iq_l11;
+  logic signed [7:0][31:0] cal_qi_l11;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -424,10 +427,10 @@ module prs_angle_land
   end
 
   // calibration sums
-  logic                           valid_l12;
-  pos_t                           pos_l12;
-  logic signed [7:0][32:0]        cal_i_l12;
-  logic signed [7:0][32:0]        cal_q_l12;
+  logic                    valid_l12;
+  pos_t                    pos_l12;
+  logic signed [7:0][32:0] cal_i_l12;
+  logic signed [7:0][32:0] cal_q_l12;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -448,10 +451,10 @@ module prs_angle_land
   end
 
   // round by 14
-  logic                           valid_l13;
-  pos_t                           pos_l13;
-  logic signed [7:0][18:0]        cal_i_l13;
-  logic signed [7:0][18:0]        cal_q_l13;
+  logic                    valid_l13;
+  pos_t                    pos_l13;
+  logic signed [7:0][18:0] cal_i_l13;
+  logic signed [7:0][18:0] cal_q_l13;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

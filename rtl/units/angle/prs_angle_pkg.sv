@@ -46,8 +46,8 @@ package prs_angle_pkg;
            || (local_abort.valid && (local_abort.frame == frame));
   endfunction
 
-  function automatic prs_reason_e abort_reason(input prs_abort_t seq_abort, input prs_abort_t local_abort,
-                                               input logic [FRAME_W-1:0] frame);
+  function automatic prs_reason_e abort_reason(
+      input prs_abort_t seq_abort, input prs_abort_t local_abort, input logic [FRAME_W-1:0] frame);
     return (seq_abort.valid && (seq_abort.frame == frame)) ? seq_abort.reason : local_abort.reason;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

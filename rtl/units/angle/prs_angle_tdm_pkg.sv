@@ -3,7 +3,21 @@ package prs_angle_tdm_pkg;
 
   localparam int unsigned TDM_STEP_SIZE = 13;
 
-  localparam logic [15:0] TDM_STEP[TDM_STEP_SIZE] = '{16'd0, 16'd65535, 16'd32768, 16'd21845, 16'd16384, 16'd13107, 16'd10923, 16'd9362, 16'd8192, 16'd7282, 16'd6554, 16'd5958, 16'd5461};
+  localparam logic [15:0] TDM_STEP[TDM_STEP_SIZE] = '{
+      16'd0,
+      16'd65535,
+      16'd32768,
+      16'd21845,
+      16'd16384,
+      16'd13107,
+      16'd10923,
+      16'd9362,
+      16'd8192,
+      16'd7282,
+      16'd6554,
+      16'd5958,
+      16'd5461
+  };
 
   function automatic logic [15:0] tdm_step(input logic [3:0] n_tx);
     return (n_tx < 4'(TDM_STEP_SIZE)) ? TDM_STEP[n_tx] : 16'd0;
