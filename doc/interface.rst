@@ -239,17 +239,24 @@ release, is at most
    * - *T*\ :sub:`cfar`
      - (*g*\ :sub:`r` + *t*\ :sub:`r` + 2) x *N*\ :sub:`d` x max(4, *C* / 4)
    * - *T*\ :sub:`beam`
-     - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *V* + 300)
+     - ceil(*n*\ :sub:`det` / 32 + 1) x (max(*beams* x *V*, *G*) + 300)
 
 *C* is the number of cube channels, *V* the number of virtual channels,
-*N*\ :sub:`d` the Doppler size and
+*G* the gather time of a batch, *N*\ :sub:`d` the Doppler size and
 *B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
 running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
-captured at the 300 ns memory latency of the reference system. The host keeps
-the start of frame *N* + 2 later than the release of frame *N*, which is the
-end of capture of frame *N* plus *T* when frame *N* + 1 is captured during
-the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
-never silently.
+captured at the 300 ns memory latency of the reference system. A batch of 32
+detections gathers 2 ``n_tx`` beats per detection in *b* bursts, while the
+batch before it computes: *b* = ``n_tx`` bursts of 2 beats in DDM, and *b* =
+ceil(``n_tx`` / 8) in TDM, plus one where the channels of a detection cross a
+4 KB boundary. With *n*\ :sub:`g` gather reads in flight at that latency, *G*
+is about max(64 ``n_tx``, 32 *b* x 175 / *n*\ :sub:`g`) cycles, which is 350
+``n_tx`` in DDM with all 16 read IDs. The gather therefore sets the pace of
+DDM profiles, and of TDM profiles with one transmitter, that have fewer than
+22 beams. The host keeps the start of frame *N* + 2 later than the release of
+frame *N*, which is the end of capture of frame *N* plus *T* when frame *N* +
+1 is captured during the whole of *T*. Frames that break the rule are dropped
+with ``NO_HALF``, never silently.
 
 Commit
 ------
