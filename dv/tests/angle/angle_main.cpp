@@ -853,6 +853,8 @@ int main(int argc, char **argv) {
   add(3, 40);
   { Frame &f = add(0, 10, true); f.wait_before = false; }
   { Frame &f = add(3, 7); f.wait_before = false; }
+  { Frame &f = add(3, 30); f.abort_after = 40; }          // aborted while DDM blocks are in flight
+  { Frame &f = add(0, 12, true); f.race_close = true; }
   run_frames(first);
 
   // 4-transmitter DDM on 8 bands, and 12 transmitters on 16 bands of a 128-point line
