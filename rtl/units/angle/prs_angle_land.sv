@@ -65,14 +65,14 @@ module prs_angle_land
   endfunction
 
   // phase step per lane, signed doppler bin times Q[n_tx]
-  logic                           ddm;
-  logic        [            15:0] step_factor_q;
-  logic                           push_q;
-  logic        [ANGLE_LANE_W-1:0] push_lane_q;
-  logic signed [         DOP_W:0] push_bin_q;
-  logic signed [      STEP_W-1:0] step_q        [ANGLE_LANES];
-  logic        [         DOP_W:0] bin_wide;
-  logic                           bin_negative;
+  logic                                       ddm;
+  logic        [            15:0]             step_factor_q;
+  logic                                       push_q;
+  logic        [ANGLE_LANE_W-1:0]             push_lane_q;
+  logic signed [         DOP_W:0]             push_bin_q;
+  logic        [ ANGLE_LANES-1:0][STEP_W-1:0] step_q;
+  logic        [         DOP_W:0]             bin_wide;
+  logic                                       bin_negative;
 
   assign ddm = angle_land_mimo == MIMO_DDM;
   assign bin_wide = {1'b0, angle_land_dop};
@@ -150,7 +150,7 @@ module prs_angle_land
       pos_l2  <= pos_l1;
       tx_l2   <= tx_l1;
       data_l2 <= data_l1;
-      step_l2 <= step_q[pos_l1.lane];
+      step_l2 <= $signed(step_q[pos_l1.lane]);
     end
   end
 
