@@ -747,7 +747,9 @@ void program_slot(unsigned s, const prs::Profile &profile, bool corrupt) {
   for (unsigned t = 0; t < 16; ++t) {
     dut->cfg_table = kTableBand;
     dut->cfg_addr = t;
-    dut->cfg_data = t < p.band_shift.size() ? p.band_shift[t] : 0;
+    // words of absent transmitters, and every word in TDM, are not checked, so they carry noise here
+    const bool used = p.mimo == 1 && t < p.n_tx;
+    dut->cfg_data = used ? p.band_shift[t] : uint32_t(rng());
     tick();
   }
   dut->cfg_valid = 0;
