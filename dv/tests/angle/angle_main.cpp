@@ -866,6 +866,7 @@ int main(int argc, char **argv) {
   add(0, 36);
   add(1, 12);
   { Frame &f = add(0, 5); f.wait_before = false; }
+  { Frame &f = add(1, 20); f.mark_step = 30; }            // DDM blocks behind a slow watermark
   run_frames(first);
 
   check(cycle < kWatchdogCycles, "cycle watchdog");
