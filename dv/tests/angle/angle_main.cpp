@@ -859,10 +859,15 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 12, true); f.race_close = true; }
   run_frames(first);
 
-  // 4-transmitter DDM on 8 bands, and 12 transmitters on 16 bands of a 128-point line
+  // 4-transmitter DDM on 8 bands, 12 transmitters on 16 bands of a 128-point line, and TDM on the
+  // longest Doppler lines its channel count allows
   first = frames.size();
   program_slot(0, make_profile(8, 4, 32, 5, 8, 4, 3, steer_base[0], 3), false);
   program_slot(1, make_profile(7, 12, 128, 7, 2, 2, 5, steer_base[1], 4), false);
+  program_slot(2, make_profile(7, 2, 200, 8, 4, 4, 3, steer_base[2]), false);
+  program_slot(3, make_profile(7, 3, 100, 7, 4, 2, 4, steer_base[3]), false);
+  add(2, 33, true);
+  add(3, 20, true);
   add(0, 36);
   add(1, 12);
   { Frame &f = add(0, 5); f.wait_before = false; }
