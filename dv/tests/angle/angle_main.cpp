@@ -747,9 +747,9 @@ void program_slot(unsigned s, const prs::Profile &profile, bool corrupt) {
   for (unsigned t = 0; t < 16; ++t) {
     dut->cfg_table = kTableBand;
     dut->cfg_addr = t;
-    // words of absent transmitters, and every word in TDM, are not checked, so they carry noise here
+    // bits 31:9, words of absent transmitters and every word in TDM are not checked, so they carry noise
     const bool used = p.mimo == 1 && t < p.n_tx;
-    dut->cfg_data = used ? p.band_shift[t] : uint32_t(rng());
+    dut->cfg_data = used ? (p.band_shift[t] | (uint32_t(rng()) << 9)) : uint32_t(rng());
     tick();
   }
   dut->cfg_valid = 0;
