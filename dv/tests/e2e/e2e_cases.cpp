@@ -394,8 +394,9 @@ void accuracy_detect(Env &env) {
   Bench b(env, layout);
   const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
   const prs::Profile &p = s0.profile;
-  if (!b.bring_up(0, s0)) return;
+  // the targets are drawn before bring-up, so commit timing cannot change them
   std::mt19937_64 rng(env.rng());
+  if (!b.bring_up(0, s0)) return;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const char *frames_env = std::getenv("E2E_DETECT_FRAMES");
   const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 14;
