@@ -6,7 +6,7 @@ DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl
   dv/checkers/prs_dfft_chk.sv dv/checkers/prs_dfft_bind.sv \
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/tests/dfft/prs_dfft_tb.sv
 
-.PHONY: test-dfft
+.PHONY: test-dfft test-dfft-abort_next
 
 $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	mkdir -p $(DFFT_BUILD)
@@ -19,5 +19,9 @@ $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MO
 test-dfft: $(DFFT_BUILD)/Vprs_dfft_tb
 	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
 
-TEST_TARGETS += test-dfft
+test-dfft-abort_next: $(DFFT_BUILD)/Vprs_dfft_tb
+	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
+	  +only=abort_next
+
+TEST_TARGETS += test-dfft test-dfft-abort_next
 LINT_FILELISTS += rtl/units/dfft/prs_dfft.f rtl/units/cfar/prs_cfar.f

@@ -105,6 +105,10 @@ class Bench {
     ++cycle_;
     if (cycle_ > group_start_ + kWatchdogCycles) {
       std::printf("FAIL: watchdog at cycle %llu\n", (unsigned long long)cycle_);
+      for (auto &entry : jobs_)
+        std::printf("  job %s: %zu of %zu stream beats, end marker %s, %zu detection stream entries\n",
+                    entry.second.c.name.c_str(), entry.second.stream_pos, entry.second.stream.size(),
+                    entry.second.eof ? "seen" : "not seen", entry.second.dets.size());
       std::exit(1);
     }
   }
@@ -749,8 +753,11 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
 int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
-  for (int i = 1; i < argc; ++i)
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = uint32_t(std::atoi(argv[i] + 6));
+    if (std::string(argv[i]).rfind("+only=", 0) == 0) only = argv[i] + 6;
+  }
   Bench bench(seed);
   bench.reset();
 
@@ -770,6 +777,17 @@ int main(int argc, char **argv) {
   Memory slower_consumer = random_memory;
   slower_consumer.det_ready = 0.001;
   Memory reference = random_memory;
+
+  // a job that follows a job aborted in mid-frame must run to its end
+  if (only == "abort_next") {
+    bench.run_group({{"aborted_nd256_l200", 3, 29, 1, 7, 1, 200, 8, 4, 0, 60000, 1000, cfar0(0, 0, 1, 1, 1, 1),
+                      cfar1(30, 4, 1024)},
+                     {"nd128_after_abort", 0, 30, 0, 7, 1, 100, 7, 3, 0, -1, 1000, cfar0(1, 2, 3, 1, 2, 2),
+                      cfar1(500, 4, 1024)}},
+                    random_memory);
+    std::printf("dfft abort_next: %u checks, %d failures\n", checks, failures);
+    return failures ? 1 : 0;
+  }
   reference.min_latency = reference.max_latency = 173;
   reference.data = 0.8;
 
