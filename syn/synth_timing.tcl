@@ -58,6 +58,7 @@ foreach inst [$top getInsts] {
   incr top_cells
   set top_area [expr { $top_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
 }
+set total_macros [dict create]
 lassign [count_module $top $dbu total_macros] total_cells total_area
 puts $report [format "unit top prs_top cells %d area %.1f" $top_cells $top_area]
 puts $report [format "total cells %d area %.1f" $total_cells $total_area]
