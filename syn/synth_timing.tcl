@@ -12,8 +12,7 @@ proc endpoint_name { path_end } {
 }
 
 proc startpoint_name { path_end } {
-  set pins [[$path_end path] pins]
-  return [get_full_name [lindex $pins end]]
+  return [get_full_name [[[$path_end path] start_path] pin]]
 }
 
 # cells and area per unit
@@ -75,7 +74,11 @@ repair_design -pre_placement
 
 # slack per clock
 puts $report "section clocks $scene"
-foreach clock [lsort [get_full_name [all_clocks]]] {
+set clock_names [list]
+foreach clock_object [all_clocks] {
+  lappend clock_names [get_property $clock_object name]
+}
+foreach clock [lsort $clock_names] {
   set worst [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
     -group_path_count 1 -endpoint_path_count 1]
   if { [llength $worst] == 0 } {
