@@ -44,7 +44,7 @@ puts $report "section units"
 set top [$block getTopModule]
 set units [list]
 foreach child [$top getChildren] {
-  set name [$child getName]
+  set name [string map {"\\" ""} [$child getName]]
   set module [lindex [split [[$child getMaster] getName] "$"] 0]
   lassign [count_module [$child getMaster] $dbu macro_count] cells area
   lappend units $name
