@@ -69,9 +69,30 @@ module prs_rfft_delay #(
     logic             read_pending_q;
     logic [WIDTH-1:0] read_data;
     logic [WIDTH-1:0] hold_q;
+    logic              write_pending_q;
+    logic [ADDR_W-1:0] write_addr_q;
+    logic [ WIDTH-1:0] write_entry_q;
 
     // read the next head in the cycle of the advance, so it is ready one cycle later
     assign read_enable = advance && (primed_q || pointer_q == LAST);
+
+    // the write is registered, so the butterfly that produces the entry does not share a
+    // cycle with the encoder and the macro setup. An entry is read DEPTH - 1 advances after
+    // its write at the earliest, long after the registered write has taken place.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        write_pending_q <= 1'b0;
+      end else begin
+        write_pending_q <= advance;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (advance) begin
+        write_addr_q  <= pointer_q;
+        write_entry_q <= write_entry;
+      end
+    end
 
     prs_ram_1r1w #(
         .DEPTH (DEPTH),
@@ -79,9 +100,9 @@ module prs_rfft_delay #(
     ) u_ram (
         .clk       (clk),
         .rst_n     (rst_n),
-        .we        (advance),
-        .waddr     (pointer_q),
-        .wdata     (write_entry),
+        .we        (write_pending_q),
+        .waddr     (write_addr_q),
+        .wdata     (write_entry_q),
         .re        (read_enable),
         .raddr     (pointer_next),
         .rdata     (read_data),
