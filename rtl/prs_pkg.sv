@@ -414,6 +414,16 @@ package prs_pkg;
     prs_reason_e        reason;
   } prs_abort_t;
 
+  // cube half state from prs_seq, looked up by the frame that a unit starts or works on
+  typedef struct packed {
+    logic               owned;
+    logic [FRAME_W-1:0] frame;
+    logic               aborted;
+    prs_reason_e        reason;
+  } prs_half_t;
+
+  localparam int unsigned NUM_HALVES = 2;
+
   // error event into prs_safe_regs
   typedef enum logic [1:0] {
     SEV_INFO  = 2'd0,

@@ -84,6 +84,7 @@ module prs_top
   logic                             seq_all_cfg_valid;
   prs_cfg_wr_t                      seq_all_cfg;
   prs_abort_t                       seq_all_abort;
+  prs_half_t [NUM_HALVES-1:0]       seq_all_half;
 
   // ecc reporting and injection
   prs_ecc_inj_t                     regs_all_ecc_inj;
@@ -272,7 +273,7 @@ module prs_top
     .seq_dfft_cfg_valid     (seq_all_cfg_valid),
     .seq_dfft_cfg           (seq_all_cfg),
     .regs_dfft_cfg          (regs_all_cfg),
-    .seq_dfft_abort         (seq_all_abort),
+    .seq_dfft_half          (seq_all_half),
     .dfft_axi_rd_valid      (req_axi_rd_valid[RD_PORT_DFFT]),
     .axi_dfft_rd_ready      (axi_req_rd_ready[RD_PORT_DFFT]),
     .dfft_axi_rd            (req_axi_rd[RD_PORT_DFFT]),
@@ -454,6 +455,7 @@ module prs_top
     .seq_all_cfg_valid      (seq_all_cfg_valid),
     .seq_all_cfg            (seq_all_cfg),
     .seq_all_abort          (seq_all_abort),
+    .seq_all_half           (seq_all_half),
     .ing_seq_start_req      (ing_seq_start_req),
     .ing_seq_start_frame    (ing_seq_start_frame),
     .seq_ing_start_done     (seq_ing_start_done),

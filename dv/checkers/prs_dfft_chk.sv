@@ -10,6 +10,11 @@ module prs_dfft_chk
     input prs_job_t job,
     input logic     job_active,
     input prs_tag_t job_tag,
+    input prs_job_t job_cur,
+    input logic     job_start,
+
+    // cube half state from the sequencer
+    input prs_half_t [NUM_HALVES-1:0] half_in,
     input logic     cfar_valid,
     input logic     cfar_ready,
     input prs_rd_t  cfar_data,
@@ -167,6 +172,44 @@ module prs_dfft_chk
   ) |-> $past(
       write_outstanding
   ) == '0);
+
+  // a job starts only while its half is owned by its frame and not aborted, and no burst of it is
+  // offered later than HALF_LAG cycles after the half was lost
+  localparam int HALF_LAG = 4;
+
+  function automatic logic half_good(input prs_half_t [NUM_HALVES-1:0] halves, input prs_job_t job);
+    return halves[job.half].owned && halves[job.half].frame == job.tag.frame && !halves[job.half].aborted;
+  endfunction
+
+  logic rd_held_q;
+  logic wr_held_q;
+  logic rd_new;
+  logic wr_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_held_q <= 1'b0;
+      wr_held_q <= 1'b0;
+    end else begin
+      rd_held_q <= rd_valid && !rd_ready;
+      wr_held_q <= wr_valid && !wr_ready;
+    end
+  end
+
+  assign rd_new = rd_valid && !rd_held_q;
+  assign wr_new = wr_valid && !wr_held_q;
+
+  a_start_half :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> half_good($past(half_in, 2), job_cur));
+
+  a_rd_half :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_new |-> half_good($past(half_in, HALF_LAG), job_cur));
+
+  a_wr_half :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_new |-> half_good($past(half_in, HALF_LAG), job_cur));
+
+  a_start_good :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_cur.status == FST_GOOD);
 
   logic unused;
   assign unused = ^{job_active, rdat, wdat.last};

@@ -16,6 +16,7 @@ bind prs_seq prs_seq_chk u_prs_seq_chk (
     .seq_all_cfg_valid    (seq_all_cfg_valid),
     .seq_all_cfg          (seq_all_cfg),
     .seq_all_abort        (seq_all_abort),
+    .seq_all_half         (seq_all_half),
     .seq_regs_stat        (seq_regs_stat),
     .seq_regs_ecc_evt     (seq_regs_ecc_evt),
     .axi_seq_inflight     (axi_seq_inflight),

@@ -18,6 +18,7 @@ module prs_seq_chk
     input logic                                                seq_all_cfg_valid,
     input prs_cfg_wr_t                                         seq_all_cfg,
     input prs_abort_t                                          seq_all_abort,
+    input prs_half_t       [      NUM_HALVES-1:0]              seq_all_half,
     input prs_seq_stat_t                                       seq_regs_stat,
     input prs_ecc_evt_t                                        seq_regs_ecc_evt,
     input prs_inflight_t   [INFLIGHT_ENTRIES-1:0]              axi_seq_inflight,
@@ -140,6 +141,46 @@ module prs_seq_chk
       seq_all_abort.valid ##1 seq_all_abort.valid |-> seq_all_abort.frame != $past(
       seq_all_abort.frame
   ));
+
+  // exported half state: the table itself, an abort is visible there before it is broadcast, and a
+  // frame that lost its half never owns it again unaborted
+  for (genvar half = 0; half < NUM_HALVES; half++) begin : g_export
+    a_export_table :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        seq_all_half[half].owned == half_valid[half]
+        && (!half_valid[half] || seq_all_half[half].frame == half_frame[half]));
+
+    a_export_reason :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        seq_all_half[half].owned && seq_all_half[half].aborted |-> seq_all_half[half].reason != RSN_NONE);
+
+    a_export_sticky :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        $past(
+        seq_all_half[half].owned && seq_all_half[half].aborted
+    ) && seq_all_half[half].owned && seq_all_half[half].frame == $past(
+        seq_all_half[half].frame
+    ) |-> seq_all_half[half].aborted);
+
+    // a unit that looks the half up one or two cycles late still sees the abort
+    a_export_visible :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        $rose(
+        seq_all_half[half].owned && seq_all_half[half].aborted
+    ) |=> seq_all_half[half].owned && seq_all_half[half].aborted && $stable(
+        seq_all_half[half].frame
+    ));
+  end
+
+  a_export_distinct :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      seq_all_half[0].owned && seq_all_half[1].owned |-> seq_all_half[0].frame != seq_all_half[1].frame);
+
+  a_broadcast_after_export :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) seq_all_abort.valid |->
+      ($past(seq_all_half[0].owned && seq_all_half[0].aborted) && $past(seq_all_half[0].frame) == seq_all_abort.frame)
+      || ($past(seq_all_half[1].owned && seq_all_half[1].aborted)
+          && $past(seq_all_half[1].frame) == seq_all_abort.frame));
 
   // steering-matrix reorder buffer: space reserved per burst, and no beat overwrites another
   a_steer_held :

@@ -30,7 +30,21 @@ struct Case {
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
   unsigned ecc_after = 0;   // cycles after the job is taken
+  long abort_at = -1;       // cycle of the group at which the sequencer aborts the frame, -1 for none
+  unsigned abort_reason = 13;
 };
+
+// cube half as the sequencer exports it
+struct Half {
+  bool owned = false;
+  unsigned frame = 0;
+  bool aborted = false;
+  unsigned reason = 0;
+  uint64_t aborted_cycle = 0;
+};
+
+// the lookup of a frame in its half may lag the sequencer by this many cycles before bursts stop
+constexpr uint64_t kHalfLag = 4;
 
 struct Memory {
   unsigned min_latency = 20, max_latency = 120;
@@ -58,7 +72,7 @@ struct Job {
   bool sof = false, eof = false;
   unsigned eof_status = 0, eof_reason = 0;
   std::vector<Det> dets;
-  bool taken = false;
+  bool taken = false, aborted = false;
   uint64_t taken_cycle = 0, eof_cycle = 0;
   unsigned corrected = 0, uncorrectable = 0;
   bool ecc_armed = false, ecc_injected = false, ecc_aborted = false;
@@ -134,6 +148,9 @@ class Bench {
     top_->inj_arm = 0;
   }
   void prepare(Job &job);
+  void assign_halves(const std::vector<unsigned> &order, bool settle = true);
+  void abort_frame(unsigned frame, unsigned reason);
+  void drive_halves();
   void drive_memory();
   void sample_outputs();
   void finish(Job &job);
@@ -163,7 +180,84 @@ class Bench {
   bool mark_seen_ = false;
   unsigned mark_frame_ = 0, mark_bin_ = 0;
   uint64_t stream_stalls_ = 0;
+  Half halves_state_[2];
+  std::vector<unsigned> half_queue_[2];
+  uint64_t group_start_ = 0;
+  std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> broadcasts_;
+  std::deque<std::pair<uint64_t, unsigned>> handovers_;
 };
+
+// every half goes to the first frame that uses it; later frames of that half wait for a hand-over
+void Bench::assign_halves(const std::vector<unsigned> &order, bool settle) {
+  for (unsigned h = 0; h < 2; ++h) {
+    halves_state_[h] = Half();
+    half_queue_[h].clear();
+  }
+  broadcasts_.clear();
+  handovers_.clear();
+  for (unsigned frame : order) {
+    const Case &c = jobs_[frame].c;
+    if (c.status == 3) continue;
+    half_queue_[c.half].push_back(frame);
+  }
+  for (unsigned h = 0; h < 2; ++h) {
+    if (half_queue_[h].empty()) continue;
+    halves_state_[h].owned = true;
+    halves_state_[h].frame = half_queue_[h].front();
+  }
+
+  // the sequencer allocates a half long before it offers the job, so the state settles first
+  top_->job_valid = 0;
+  for (int i = 0; settle && i < 4; ++i) {
+    drive_halves();
+    tick();
+  }
+}
+
+// the sequencer marks the half at once and broadcasts a cycle later; a half whose frame has not been
+// taken yet goes to the next frame of that half two cycles later, as a new frame start would take it
+void Bench::abort_frame(unsigned frame, unsigned reason) {
+  Job *job = job_of(frame);
+  for (unsigned h = 0; h < 2; ++h) {
+    Half &half = halves_state_[h];
+    if (!half.owned || half.frame != frame || half.aborted) continue;
+    half.aborted = true;
+    half.reason = reason;
+    half.aborted_cycle = cycle_;
+    broadcasts_.push_back({cycle_ + 1, {frame, reason}});
+    if (job && !job->taken) handovers_.push_back({cycle_ + 3, h});
+  }
+  if (job) job->aborted = true;
+}
+
+void Bench::drive_halves() {
+  while (!handovers_.empty() && handovers_.front().first <= cycle_) {
+    unsigned h = handovers_.front().second;
+    handovers_.pop_front();
+    std::vector<unsigned> &queue = half_queue_[h];
+    if (!queue.empty()) queue.erase(queue.begin());
+    halves_state_[h] = Half();
+    if (!queue.empty()) {
+      halves_state_[h].owned = true;
+      halves_state_[h].frame = queue.front();
+    }
+  }
+  top_->abort_valid = 0;
+  while (!broadcasts_.empty() && broadcasts_.front().first <= cycle_) {
+    top_->abort_valid = 1;
+    top_->abort_frame = broadcasts_.front().second.first;
+    top_->abort_reason = broadcasts_.front().second.second;
+    broadcasts_.pop_front();
+    break;
+  }
+  for (unsigned h = 0; h < 2; ++h) {
+    const Half &half = halves_state_[h];
+    top_->half_owned = (top_->half_owned & ~(1u << h)) | (unsigned(half.owned) << h);
+    top_->half_aborted = (top_->half_aborted & ~(1u << h)) | (unsigned(half.aborted) << h);
+    top_->half_frame[h] = half.frame;
+    top_->half_reason[h] = half.reason;
+  }
+}
 
 void Bench::prepare(Job &job) {
   const Case &c = job.c;
@@ -290,6 +384,10 @@ void Bench::sample_outputs() {
     Job *job = job_of(top_->wr_frame);
     check(job != nullptr, "write tag names a job");
     if (job) {
+      const Half &half = halves_state_[job->c.half];
+      check(half.owned && half.frame == job->c.frame && (!half.aborted || cycle_ <= half.aborted_cycle + kHalfLag),
+            "write burst into a half owned by its frame and not aborted",
+            "frame " + std::to_string(job->c.frame));
       ++job->requests;
       ++job->outstanding_writes;
     }
@@ -442,7 +540,7 @@ void Bench::finish(Job &job) {
   // detection stream: start marker, detections, end marker
   check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
   bool drop_policy = (c.cfar0 >> 31) & 1;
-  if (c.status == 0 && c.abort_after < 0 && c.ecc != 2 && dets.size() >= 2) {
+  if (c.status == 0 && c.abort_after < 0 && c.abort_at < 0 && c.ecc != 2 && dets.size() >= 2) {
     prs::CfarResult cfar = prs::cfar_frame(p, job.expected);
     size_t got = dets.size() - 2;
     const Det &end = dets.back();
@@ -479,7 +577,7 @@ void Bench::finish(Job &job) {
                 cfar.over_max);
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
-    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : 13u), "detection end marker reason");
+    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : c.abort_reason), "detection end marker reason");
   }
 
   if (c.ecc) {
@@ -496,6 +594,12 @@ void Bench::finish(Job &job) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
     check(job.stream_pos == 0 && job.requests == 0, "skipped job has no data and no memory traffic");
     check(dets.size() == 2, "skipped job has no detections");
+  } else if (c.abort_at >= 0) {
+    // aborted while offered: the job is taken and skipped, however many aborts came after it
+    check(job.eof_status == 1 && job.eof_reason == c.abort_reason, "end marker of a job aborted while it waited",
+          "status " + std::to_string(job.eof_status) + " reason " + std::to_string(job.eof_reason));
+    check(job.stream_pos == 0 && job.requests == 0, "job aborted while it waited has no data and no memory traffic");
+    check(dets.size() == 2, "job aborted while it waited has no detections");
   } else if (c.abort_after >= 0) {
     check(job.eof_status == 1 && job.eof_reason == 13, "end marker of an aborted job");
     check(job.outstanding_writes == 0, "aborted job drained its writes");
@@ -532,6 +636,8 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
     order.push_back(c.frame);
   }
   stream_stalls_ = 0;
+  assign_halves(order);
+  group_start_ = cycle_;
 
   // jobs are offered back to back: the next one waits on the ready of the unit only
   size_t next = 0;
@@ -560,19 +666,20 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       jobs_.erase(order[0]);
       order.erase(order.begin());
       --next;
+      assign_halves(order, false);
       top_->core_rst_n = 1;
       reset_done = true;
       reset_release = cycle_;
       continue;
     }
     drive_memory();
-    top_->abort_valid = 0;
     for (auto &entry : jobs_) {
       Job &job = entry.second;
-      if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after)) {
-        top_->abort_valid = 1;
-        top_->abort_frame = job.c.frame;
-        top_->abort_reason = 13;
+      if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after))
+        abort_frame(job.c.frame, 13);
+      if (job.c.abort_at >= 0 && cycle_ == group_start_ + uint64_t(job.c.abort_at)) {
+        check(!job.taken, "frame aborted while its job waits", job.c.name);
+        abort_frame(job.c.frame, job.c.abort_reason);
       }
     }
     // error injection held until taken; an uncorrectable event aborts its frame as the sequencer would
@@ -586,21 +693,20 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
-        top_->abort_valid = 1;
-        top_->abort_frame = job.c.frame;
-        top_->abort_reason = 11;
+        abort_frame(job.c.frame, 11);
         job.ecc_aborted = true;
       }
     }
+    drive_halves();
     top_->job_valid = 0;
-    if (next < order.size()) {
+    if (next < order.size() && (!reset_done || cycle_ >= reset_release + 4)) {
       const Case &c = jobs_[order[next]].c;
       top_->job_valid = 1;
       top_->job_slot = c.slot;
       top_->job_frame = c.frame;
       top_->job_half = c.half;
       top_->job_status = c.status;
-      top_->job_reason = c.status ? 9 : 0;
+      top_->job_reason = c.status == 1 ? c.abort_reason : c.status ? 9 : 0;
       top_->job_max_exp = jobs_[order[next]].max_exp;
       top_->job_sat_count = 0x123456;
       top_->job_blank_count = 0x654321;
@@ -675,6 +781,23 @@ int main(int argc, char **argv) {
   bench.run_group({{"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)}},
                   random_memory);
+  // frame 21 waits behind frame 20 and is aborted, its half passes to frame 22, which is aborted in turn,
+  // and then to frame 23; job 21 must still be skipped and frame 23 must find its cube untouched
+  {
+    Case busy = {"waits_busy_frame", 0, 20, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
+                 cfar1(300, 6, 1024)};
+    Case waiting = {"waits_aborted", 1, 21, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+    waiting.abort_at = 2000;
+    waiting.abort_reason = 13;
+    Case framing = {"waits_framing_error", 2, 22, 1, 7, 1, 17, 5, 2, 1, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+    framing.abort_at = 3000;
+    framing.abort_reason = 3;
+    Case after = {"waits_next_in_half", 3, 23, 1, 7, 2, 20, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                  cfar1(400, 4, 1024)};
+    bench.run_group({busy, waiting, framing, after}, random_memory);
+  }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
                    {"nd128_tx2_l100_max_dets", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1),

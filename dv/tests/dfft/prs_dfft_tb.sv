@@ -30,6 +30,10 @@ module prs_dfft_tb
     input logic                  abort_valid,
     input logic [   FRAME_W-1:0] abort_frame,
     input logic [           4:0] abort_reason,
+    input logic [NUM_HALVES-1:0] half_owned,
+    input logic [NUM_HALVES-1:0] half_aborted,
+    input logic [   FRAME_W-1:0] half_frame [NUM_HALVES],
+    input logic [           4:0] half_reason[NUM_HALVES],
 
     // read port
     output logic                    rd_valid,
@@ -117,6 +121,7 @@ module prs_dfft_tb
   prs_cfg_wr_t cfg;
   prs_regs_cfg_t regs;
   prs_abort_t abort_in;
+  prs_half_t [NUM_HALVES-1:0] half_in;
   prs_rd_req_t rd;
   prs_rd_dat_t rdat;
   prs_wr_req_t wr;
@@ -179,6 +184,12 @@ module prs_dfft_tb
     abort_in.valid = abort_valid;
     abort_in.frame = abort_frame;
     abort_in.reason = prs_reason_e'(abort_reason);
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      half_in[h].owned = half_owned[h];
+      half_in[h].frame = half_frame[h];
+      half_in[h].aborted = half_aborted[h];
+      half_in[h].reason = prs_reason_e'(half_reason[h]);
+    end
     rdat = '0;
     rdat.data = rdat_data;
     rdat.offset = rdat_offset;
@@ -201,7 +212,7 @@ module prs_dfft_tb
       .seq_dfft_cfg_valid    (cfg_valid),
       .seq_dfft_cfg          (cfg),
       .regs_dfft_cfg         (regs),
-      .seq_dfft_abort        (abort_in),
+      .seq_dfft_half         (half_in),
       .dfft_axi_rd_valid     (rd_valid),
       .axi_dfft_rd_ready     (rd_ready),
       .dfft_axi_rd           (rd),

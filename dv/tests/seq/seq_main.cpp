@@ -222,6 +222,16 @@ ApbResult apb(bool write, uint32_t addr, uint32_t data) {
 }
 
 uint32_t rd(uint32_t addr) { return apb(false, addr, 0).data; }
+
+// exported state of cube half h
+bool half_is(unsigned h, bool owned, unsigned frame, bool aborted, unsigned reason) {
+  bool got_owned = (top->half_owned >> h) & 1;
+  bool got_aborted = (top->half_aborted >> h) & 1;
+  unsigned got_frame = (top->half_frames >> (16 * h)) & 0xFFFF;
+  unsigned got_reason = (top->half_reasons >> (5 * h)) & 0x1F;
+  if (!owned) return !got_owned;
+  return got_owned && got_frame == (frame & 0xFFFF) && got_aborted == aborted && got_reason == reason;
+}
 bool wr(uint32_t addr, uint32_t data) { return apb(true, addr, data).err; }
 
 // images
@@ -1358,6 +1368,8 @@ int main(int argc, char **argv) {
       steps(6);
 
       const bool aborted = state != kClosed;
+      check(half_is(r.half, true, f, aborted, aborted ? reason : 0), "%s: half %u shows frame %u %s", name.c_str(),
+            r.half, f, aborted ? "aborted with the reason" : "not aborted");
       if (!aborted) {
         check(aborts.empty(), "%s: no abort of a closed frame", name.c_str());
       } else if (source == kOverrun) {
@@ -1415,6 +1427,99 @@ int main(int argc, char **argv) {
       steps(4);
       check(top->capture == 0 && aborts.size() <= 1, "%s: capture idle, no further abort", name.c_str());
     }
+  }
+
+  // the half state that the Doppler and angle stages look up, while the job of one frame is held and
+  // two later aborts pass; frames e and f take the two halves, g and h take the half of f in turn
+  printf("half state while a job waits\n");
+  {
+    aborts.clear();
+    jobs.clear();
+    unsigned fe = next_frame;
+    StartRsp re = start_frame();
+    evt(fe, false, false, true);
+    unsigned ff = next_frame;
+    StartRsp rf = start_frame();
+    evt(ff, false, false, true);
+    check(re.accept && rf.accept && re.half != rf.half, "frames %u and %u take both halves", fe, ff);
+    const unsigned he = re.half, hf = rf.half;
+    steps(2);
+    check(half_is(he, true, fe, false, 0) && half_is(hf, true, ff, false, 0), "halves owned by frames %u and %u",
+          fe, ff);
+
+    // e is taken and keeps a burst in flight, f waits with its job offered
+    set_inflight(0, true, fe, 2);
+    cube_done(fe);
+    steps(4);
+    job_hold = true;
+    cube_done(ff);
+    steps(4);
+    check(top->job_valid && top->job_frame == ff && top->job_status == 0, "job of frame %u offered good", ff);
+
+    // f keeps a burst in flight, so its aborted half is handed over rather than released
+    set_inflight(1, true, ff, 1);
+    top->axi_err_valid = 1;
+    top->axi_err_frame = ff;
+    step();
+    steps(4);
+    check(half_is(hf, true, ff, true, PRS_RSN_AXI_RESP), "half %u: frame %u aborted AXI_RESP", hf, ff);
+
+    unsigned fg = next_frame;
+    StartRsp rg = start_frame();
+    steps(2);
+    check(rg.accept && rg.half == hf && half_is(hf, true, fg, false, 0), "frame %u takes half %u, not aborted", fg, hf);
+    top->evt_aborted = 1;
+    top->evt_reason = PRS_RSN_GROUP_ORDER;
+    evt(fg, false, false, true);
+    steps(4);
+    check(half_is(hf, true, fg, true, PRS_RSN_GROUP_ORDER), "half %u: frame %u aborted GROUP_ORDER", hf, fg);
+    set_inflight(1, false, 0, 0);
+    cube_done(fg, 1, PRS_RSN_GROUP_ORDER);
+    steps(3);
+
+    unsigned fh = next_frame;
+    StartRsp rh = start_frame();
+    evt(fh, false, false, true);
+    unsigned fi = next_frame;
+    StartRsp ri = start_frame();
+    steps(2);
+    check(rh.accept && rh.half == hf, "frame %u takes half %u", fh, hf);
+    check(!ri.accept && ri.reason == PRS_RSN_NO_HALF, "frame %u dropped NO_HALF", fi);
+    check(half_is(he, true, fe, false, 0) && half_is(hf, true, fh, false, 0),
+          "a drop changes no half: %u in half %u, %u in half %u", fe, he, fh, hf);
+    check(aborts.size() == 2 && aborts[0].frame == ff && aborts[1].frame == fg, "broadcasts of %u then %u", ff, fg);
+    check(top->job_valid && top->job_frame == ff && top->job_status == 0,
+          "job of frame %u still offered unchanged while its half belongs to %u", ff, fh);
+
+    // the held jobs go; a closed frame keeps its half until its last burst has its response
+    job_hold = false;
+    steps(4);
+    bool order_ok = jobs.size() == 3 && jobs[0].frame == fe && jobs[1].frame == ff && jobs[2].frame == fg;
+    check(order_ok, "jobs %u to %u in order (%zu)", fe, fg, jobs.size());
+    if (order_ok) {
+      check(jobs[1].status == 0 && jobs[2].status == 1 && jobs[2].reason == PRS_RSN_GROUP_ORDER,
+            "job %u good as offered, %u aborted GROUP_ORDER", ff, fg);
+    }
+    close_frame(fe, 0, 0);
+    steps(3);
+    check(half_is(he, true, fe, false, 0), "half %u kept by closed frame %u with a burst in flight", he, fe);
+    set_inflight(0, false, 0, 0);
+    steps(3);
+    check(half_is(he, false, 0, false, 0), "half %u released", he);
+    close_frame(ff, 0, 1);
+    close_frame(fg, 0, 1);
+    close_frame(fi, 0, 3);
+    steps(2);
+    check(half_is(hf, true, fh, false, 0), "closes of %u and %u leave half %u to frame %u", ff, fg, hf, fh);
+    cube_done(fh);
+    steps(4);
+    check(jobs.size() == 5 && jobs[3].frame == fh && jobs[3].status == 0 && jobs[4].frame == fi &&
+              jobs[4].status == 3,
+          "job %u good, then %u dropped", fh, fi);
+    close_frame(fh, 0, 0);
+    steps(3);
+    check(half_is(0, false, 0, false, 0) && half_is(1, false, 0, false, 0), "both halves free");
+    check(aborts.size() == 2, "no further abort");
   }
 
   // the whole largest matrix, 256 beams x 192 channels, from a memory that returns beats out of order

@@ -105,6 +105,10 @@ module seq_tb
     output logic        abort_valid,
     output logic [15:0] abort_frame,
     output logic [ 4:0] abort_reason,
+    output logic [ 1:0] half_owned,
+    output logic [ 1:0] half_aborted,
+    output logic [31:0] half_frames,
+    output logic [ 9:0] half_reasons,
     output logic        commit_valid,
     output logic        inj_arm,
     output logic        cfg_enable,
@@ -132,6 +136,7 @@ module seq_tb
   logic                                    seq_all_cfg_valid;
   prs_cfg_wr_t                             seq_all_cfg;
   prs_abort_t                              seq_all_abort;
+  prs_half_t        [      NUM_HALVES-1:0] seq_all_half;
   prs_ecc_inj_t                            regs_all_ecc_inj;
   prs_ecc_evt_t     [        ECC_SRCS-1:0] all_regs_ecc_evt;
   logic             [        ECC_SRCS-1:0] all_regs_ecc_inj_done;
@@ -249,6 +254,7 @@ module seq_tb
       .seq_all_cfg_valid    (seq_all_cfg_valid),
       .seq_all_cfg          (seq_all_cfg),
       .seq_all_abort        (seq_all_abort),
+      .seq_all_half         (seq_all_half),
       .ing_seq_start_req    (start_req),
       .ing_seq_start_frame  (start_frame),
       .seq_ing_start_done   (start_done),
@@ -347,6 +353,10 @@ module seq_tb
   assign abort_valid        = seq_all_abort.valid;
   assign abort_frame        = seq_all_abort.frame;
   assign abort_reason       = seq_all_abort.reason;
+  assign half_owned         = {seq_all_half[1].owned, seq_all_half[0].owned};
+  assign half_aborted       = {seq_all_half[1].aborted, seq_all_half[0].aborted};
+  assign half_frames        = {seq_all_half[1].frame, seq_all_half[0].frame};
+  assign half_reasons       = {seq_all_half[1].reason, seq_all_half[0].reason};
   assign commit_valid       = regs_seq_commit_valid;
   assign inj_arm            = regs_all_ecc_inj.arm;
   assign cfg_enable         = regs_all_cfg.enable;

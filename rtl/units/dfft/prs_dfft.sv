@@ -5,14 +5,14 @@ module prs_dfft
     input logic core_rst_n,
 
     // jobs from the sequencer
-    input  logic                          seq_dfft_job_valid,
-    output logic                          dfft_seq_job_ready,
-    input  prs_job_t                      seq_dfft_job,
-    input  prs_prof_t     [NUM_SLOTS-1:0] seq_dfft_prof,
-    input  logic                          seq_dfft_cfg_valid,
-    input  prs_cfg_wr_t                   seq_dfft_cfg,
-    input  prs_regs_cfg_t                 regs_dfft_cfg,
-    input  prs_abort_t                    seq_dfft_abort,
+    input  logic                           seq_dfft_job_valid,
+    output logic                           dfft_seq_job_ready,
+    input  prs_job_t                       seq_dfft_job,
+    input  prs_prof_t     [ NUM_SLOTS-1:0] seq_dfft_prof,
+    input  logic                           seq_dfft_cfg_valid,
+    input  prs_cfg_wr_t                    seq_dfft_cfg,
+    input  prs_regs_cfg_t                  regs_dfft_cfg,
+    input  prs_half_t     [NUM_HALVES-1:0] seq_dfft_half,
 
     // range cube reads
     output logic        dfft_axi_rd_valid,
@@ -62,14 +62,20 @@ module prs_dfft
   logic skip_q;
   prs_fstat_e end_status_q;
   prs_reason_e end_reason_q;
-  logic last_abort_valid_q;
-  logic [FRAME_W-1:0] last_abort_frame_q;
-  prs_reason_e last_abort_reason_q;
+  prs_half_t [NUM_HALVES-1:0] half_q;
+  logic offer_lost_q;
+  prs_reason_e offer_reason_q;
+  logic job_lost_q;
+  prs_reason_e job_lost_reason_q;
 
   logic job_fire;
   logic job_start;
-  logic abort_hit;
-  logic job_aborted_before;
+  logic offer_watch;
+  logic offer_hit;
+  logic job_watch;
+  logic job_hit;
+  logic job_owner;
+  logic offer_owner;
   logic reader_idle;
   logic feed_done;
   logic sched_done;
@@ -83,21 +89,49 @@ module prs_dfft
   assign job_prof = seq_dfft_prof[seq_dfft_job.tag.slot];
   assign dfft_seq_job_ready = state_q == ST_IDLE;
   assign job_fire = seq_dfft_job_valid && dfft_seq_job_ready;
-  assign job_start = state_q == ST_START;
-  assign abort_hit = seq_dfft_abort.valid && seq_dfft_abort.frame == job_q.tag.frame &&
-      state_q != ST_IDLE && state_q != ST_EOF;
-  assign job_aborted_before = last_abort_valid_q && last_abort_frame_q == seq_dfft_job.tag.frame;
+  assign job_start = state_q == ST_START && !job_lost_q;
 
-  // an abort may name a frame whose job is still queued
+  // half state of the sequencer, one register stage from its table
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      last_abort_valid_q  <= 1'b0;
-      last_abort_frame_q  <= '0;
-      last_abort_reason_q <= RSN_NONE;
-    end else if (seq_dfft_abort.valid) begin
-      last_abort_valid_q  <= 1'b1;
-      last_abort_frame_q  <= seq_dfft_abort.frame;
-      last_abort_reason_q <= seq_dfft_abort.reason;
+      half_q <= '0;
+    end else begin
+      half_q <= seq_dfft_half;
+    end
+  end
+
+  // a good job is lost once its half is aborted or owned by another frame. The offered job is
+  // watched as well as the taken one, because any number of aborts can pass while a job waits.
+  assign offer_owner = half_q[seq_dfft_job.half].owned &&
+      half_q[seq_dfft_job.half].frame == seq_dfft_job.tag.frame;
+  assign offer_watch = seq_dfft_job_valid && seq_dfft_job.status == FST_GOOD;
+  assign offer_hit = offer_watch && (!offer_owner || half_q[seq_dfft_job.half].aborted);
+  assign job_owner = half_q[job_q.half].owned && half_q[job_q.half].frame == job_q.tag.frame;
+  assign job_watch = state_q != ST_IDLE && state_q != ST_EOF && job_q.status == FST_GOOD;
+  assign job_hit = job_watch && (!job_owner || half_q[job_q.half].aborted);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      offer_lost_q      <= 1'b0;
+      offer_reason_q    <= RSN_NONE;
+      job_lost_q        <= 1'b0;
+      job_lost_reason_q <= RSN_NONE;
+    end else begin
+      if (job_fire) begin
+        offer_lost_q <= 1'b0;
+      end else if (offer_hit && !offer_lost_q) begin
+        offer_lost_q   <= 1'b1;
+        offer_reason_q <= offer_owner ? half_q[seq_dfft_job.half].reason : seq_dfft_job.reason;
+      end
+
+      if (job_fire) begin
+        job_lost_q <= offer_lost_q || offer_hit;
+        job_lost_reason_q <= offer_lost_q ? offer_reason_q
+                           : offer_owner ? half_q[seq_dfft_job.half].reason : seq_dfft_job.reason;
+      end else if (job_hit && !job_lost_q) begin
+        job_lost_q        <= 1'b1;
+        job_lost_reason_q <= job_owner ? half_q[job_q.half].reason : job_q.reason;
+      end
     end
   end
 
@@ -123,36 +157,37 @@ module prs_dfft
             base_q       <= seq_dfft_job.half ? regs_dfft_cfg.cube_base1 : regs_dfft_cfg.cube_base0;
             run_q        <= 1'b0;
             stop_q       <= 1'b0;
-            skip_q       <= seq_dfft_job.status != FST_GOOD || job_aborted_before;
-            end_status_q <= job_aborted_before ? FST_ABORTED : seq_dfft_job.status;
-            end_reason_q <= job_aborted_before ? last_abort_reason_q : seq_dfft_job.reason;
+            skip_q       <= seq_dfft_job.status != FST_GOOD;
+            end_status_q <= seq_dfft_job.status;
+            end_reason_q <= seq_dfft_job.reason;
           end
         end
         ST_SOF: begin
-          if (abort_hit) begin
+          if (job_lost_q) begin
             skip_q       <= 1'b1;
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
+            end_reason_q <= job_lost_reason_q;
           end
           if (marker_ready) begin
-            state_q <= (skip_q || abort_hit) ? ST_EOF : ST_START;
+            state_q <= (skip_q || job_lost_q) ? ST_EOF : ST_START;
           end
         end
+        // nothing has been issued yet, so a job lost here ends without a drain
         ST_START: begin
-          run_q   <= 1'b1;
-          state_q <= ST_RUN;
-          if (abort_hit) begin
-            stop_q       <= 1'b1;
+          if (job_lost_q) begin
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
-            state_q      <= ST_DRAIN;
+            end_reason_q <= job_lost_reason_q;
+            state_q      <= ST_EOF;
+          end else begin
+            run_q   <= 1'b1;
+            state_q <= ST_RUN;
           end
         end
         ST_RUN: begin
-          if (abort_hit) begin
+          if (job_lost_q) begin
             stop_q       <= 1'b1;
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
+            end_reason_q <= job_lost_reason_q;
             state_q      <= ST_DRAIN;
           end else if (reader_idle && feed_done && sched_done && writer_done) begin
             state_q <= ST_EOF;

@@ -23,6 +23,7 @@ module prs_seq
     output logic                        seq_all_cfg_valid,
     output prs_cfg_wr_t                 seq_all_cfg,
     output prs_abort_t                  seq_all_abort,
+    output prs_half_t   [NUM_HALVES-1:0] seq_all_half,
 
     // ingress
     input  logic                         ing_seq_start_req,
@@ -207,6 +208,7 @@ module prs_seq
       .axi_seq_err_tag     (axi_seq_err_tag),
       .all_seq_ecc_evt     (all_seq_ecc_evt),
       .seq_all_abort       (seq_all_abort),
+      .seq_all_half        (seq_all_half),
       .drop_valid          (drop_valid),
       .drop_reason         (drop_reason),
       .drop_frame          (drop_frame),

@@ -53,6 +53,7 @@ module prs_seq_frames
     /* verilator lint_on UNUSEDSIGNAL */
     input  prs_ecc_evt_t  [        ECC_SRCS-1:0] all_seq_ecc_evt,
     output prs_abort_t                           seq_all_abort,
+    output prs_half_t     [      NUM_HALVES-1:0] seq_all_half,
 
     // error reports and status
     output logic                                   drop_valid,
@@ -67,7 +68,7 @@ module prs_seq_frames
 
   localparam int unsigned TABLE_DEPTH = 16;
   localparam int unsigned PTR_W = $clog2(TABLE_DEPTH);
-  localparam int unsigned HALVES = 2;
+  localparam int unsigned HALVES = NUM_HALVES;
   localparam int unsigned TIMER_W = 24;
   localparam int unsigned WATCHDOG_W = 32;
   localparam int unsigned REQ_TIMEOUT = 0;
@@ -582,6 +583,18 @@ module prs_seq_frames
   assign seq_dfft_job_valid = job_valid_q;
   assign seq_dfft_job = job_q;
   assign seq_all_abort = abort_q;
+
+  // half state straight from the table flops; the units register it before use
+  always_comb begin
+    for (int half = 0; half < HALVES; half++) begin
+      seq_all_half[half] = '{
+          owned: half_valid_q[half],
+          frame: half_frame_q[half],
+          aborted: half_aborted_q[half],
+          reason: half_reason_q[half]
+      };
+    end
+  end
   assign drop_valid = drop_valid_q;
   assign drop_reason = drop_reason_q;
   assign drop_frame = drop_frame_q;
