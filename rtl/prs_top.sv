@@ -325,7 +325,7 @@ module prs_top
     .seq_angle_cfg_valid     (seq_all_cfg_valid),
     .seq_angle_cfg           (seq_all_cfg),
     .regs_angle_cfg          (regs_all_cfg),
-    .seq_angle_abort         (seq_all_abort),
+    .seq_angle_half          (seq_all_half),
     .dfft_angle_mark         (dfft_angle_mark),
     .gather_axi_rd_valid     (req_axi_rd_valid[RD_PORT_GATHER]),
     .axi_gather_rd_ready     (axi_req_rd_ready[RD_PORT_GATHER]),

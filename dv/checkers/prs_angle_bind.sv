@@ -16,7 +16,9 @@ bind prs_angle prs_angle_chk u_prs_angle_chk (
     .mark        (dfft_angle_mark),
     .batch_count (batch_count),
     .engine_idle (engine_idle),
-    .engine_done (engine_done)
+    .engine_done (engine_done),
+    .half_in     (seq_angle_half),
+    .in_aborted  (u_batch.in_aborted_q)
 );
 
 bind prs_angle_batch prs_angle_batch_chk u_prs_angle_batch_chk (

@@ -18,7 +18,11 @@ module prs_angle_chk
     input prs_mark_t         mark,
     input logic        [5:0] batch_count,
     input logic              engine_idle,
-    input logic              engine_done
+    input logic              engine_done,
+
+    // cube half state from the sequencer and the abort state of the input frame
+    input prs_half_t [NUM_HALVES-1:0] half_in,
+    input logic                       in_aborted
 );
 
   // tag held between start and end markers at the input and at the output
@@ -116,5 +120,37 @@ module prs_angle_chk
 
   engine_state :
   assert property (@(posedge clk) disable iff (!rst_n) !(engine_idle && engine_done));
+
+  // a good start marker whose half was lost is taken as aborted, and no gather of a frame is offered
+  // later than HALF_LAG cycles after its half was aborted or passed to another frame
+  localparam int HALF_LAG = 4;
+
+  function automatic logic frame_good(input prs_half_t [NUM_HALVES-1:0] halves,
+                                      input logic [FRAME_W-1:0] frame);
+    return (halves[0].owned && !halves[0].aborted && halves[0].frame == frame)
+           || (halves[1].owned && !halves[1].aborted && halves[1].frame == frame);
+  endfunction
+
+  logic gather_held_q;
+  logic gather_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gather_held_q <= 1'b0;
+    end else begin
+      gather_held_q <= gather_valid && !gather_ready;
+    end
+  end
+
+  assign gather_new = gather_valid && !gather_held_q;
+
+  start_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && in_ready && in_data.kind == KIND_SOF && in_data.status == FST_GOOD
+      && !frame_good($past(half_in), in_data.tag.frame) |=> in_aborted);
+
+  gather_half :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gather_new |-> frame_good($past(half_in, HALF_LAG), gather_req.tag.frame));
 
 endmodule

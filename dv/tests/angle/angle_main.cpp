@@ -27,6 +27,7 @@ constexpr uint64_t kRingBase = 0x200000F00ull;   // eight records before a 4 KB 
 constexpr uint64_t kCubeBase[2] = {0x100000000ull, 0x140000000ull};
 constexpr unsigned kReasonEccData = 11;
 constexpr unsigned kReasonAxiResp = 13;
+constexpr unsigned kReasonChirpEnd = 3;
 constexpr unsigned kReasonSteerCrc = 14;
 constexpr unsigned kReasonNoHalf = 9;
 constexpr unsigned kReasonRingFull = 27;
@@ -223,6 +224,11 @@ struct Frame {
   bool write_error = false;         // the first ring write response of the frame is an error
   bool abort_before_post = false;   // seq abort after prs_angle takes the end marker, before prs_post sees the start marker
   bool late_abort = false;          // aborted after prs_angle passed its end marker
+  int half = -1;                    // cube half, the parity of the frame number unless given
+  int early_abort_after = -1;       // seq abort this many cycles after the first detection of the
+  unsigned early_abort_of = 0;      // frame this many places earlier, before this frame is queued
+  unsigned early_reason = 0;
+  bool half_taken = false;
   // expectations
   std::vector<prs::BeamResult> beams;
   std::vector<prs::Record> records;
@@ -244,6 +250,7 @@ struct Item {
   int kind = kKindData;
   size_t frame_index = 0;
   size_t det_index = 0;
+  uint64_t not_before = 0;
 };
 std::deque<Item> items;
 bool det_presenting = false;
@@ -272,10 +279,40 @@ uint64_t gather_max[2] = {0, 0};
 // scheduled seq aborts
 std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
 
+// cube halves as the sequencer exports them: a frame takes its half when it is queued, or when its
+// abort before that is broadcast; the half is marked with the broadcast
+struct Half {
+  bool owned = false;
+  unsigned frame = 0;
+  bool aborted = false;
+  unsigned reason = 0;
+};
+Half halves[2];
+
 Frame *frame_by_number(unsigned number) {
   for (Frame &f : frames)
     if (f.frame == number) return &f;
   return nullptr;
+}
+
+unsigned half_of(const Frame &f) { return f.half >= 0 ? unsigned(f.half) : (f.frame & 1u); }
+
+// a frame takes its half once, at its start
+void take_half(Frame &f) {
+  if (f.dropped || f.half_taken) return;
+  f.half_taken = true;
+  Half &h = halves[half_of(f)];
+  h = Half();
+  h.owned = true;
+  h.frame = f.frame;
+}
+
+void mark_half(unsigned frame, unsigned reason) {
+  for (Half &h : halves)
+    if (h.owned && h.frame == frame && !h.aborted) {
+      h.aborted = true;
+      h.reason = reason;
+    }
 }
 
 uint32_t to_model_tail(uint32_t ptr) { return (ptr % kRingSize) | (ptr >= kRingSize ? 0x80000000u : 0); }
@@ -341,11 +378,13 @@ uint64_t link_hold_until = 0;
 void queue_frame(size_t index) {
   Frame &f = frames[index];
   f.started = true;
+  take_half(f);
   if (f.abort_before_post) link_hold_until = cycle + 3000;
   // the cube is written only now, because frames two apart share a half
   prepare_frame(f);
   if (f.keep_unread >= 0) set_unread(unsigned(f.keep_unread));
-  items.push_back({kKindSof, index, 0});
+  // the sequencer owns the half long before the start marker arrives, so the half state settles first
+  items.push_back({kKindSof, index, 0, cycle + 4});
   for (size_t k = 0; k < f.dets.size(); ++k) items.push_back({kKindData, index, k});
   items.push_back({kKindEof, index, 0});
   mark_valid = true;
@@ -361,6 +400,7 @@ void drive_item() {
     bool hold = false;
     if (!items.empty() && items.front().kind == kKindData && frames[items.front().frame_index].race_close)
       hold = !dut->close_window && !dut->batch_empty;
+    if (!items.empty() && items.front().not_before > cycle) hold = true;
     if (items.empty() || hold || !chance(70)) {
       dut->det_valid = 0;
       return;
@@ -373,7 +413,7 @@ void drive_item() {
   dut->det_kind = it.kind;
   dut->det_slot = f.slot;
   dut->det_frame = f.frame;
-  dut->det_half = f.frame & 1;
+  dut->det_half = half_of(f);
   dut->det_status = it.kind == kKindEof ? f.eof_status : 0;
   dut->det_reason = it.kind == kKindEof ? f.eof_reason : 0;
   dut->det_drop_count = it.kind == kKindEof ? f.drop_count : 0;
@@ -524,6 +564,7 @@ void on_beam() {
     return;
   }
   check(f->sof_seen && !f->eof_seen, "detection outside its frame markers");
+  check(f->early_abort_after < 0, "no beam of frame " + std::to_string(frame) + ", aborted before its start marker");
   if (f->post_abort_after >= 0 && !f->aborted) {
     aborts.push_back({cycle + unsigned(f->post_abort_after), {f->frame, kReasonEccData}});
     f->aborted = true;
@@ -595,8 +636,16 @@ void tick() {
     dut->abort_valid = 1;
     dut->abort_frame = aborts.front().second.first;
     dut->abort_reason = aborts.front().second.second;
+    // a frame aborted before it is queued has taken the half of the frame aborted before it
+    Frame *aborted = frame_by_number(aborts.front().second.first);
+    if (aborted != nullptr && aborted->early_abort_after >= 0 && !aborted->started) take_half(*aborted);
+    mark_half(aborts.front().second.first, aborts.front().second.second);
     aborts.pop_front();
   }
+  dut->half_owned = unsigned(halves[0].owned) | (unsigned(halves[1].owned) << 1);
+  dut->half_aborted = unsigned(halves[0].aborted) | (unsigned(halves[1].aborted) << 1);
+  dut->half_frames = (halves[0].frame & 0xFFFFu) | ((halves[1].frame & 0xFFFFu) << 16);
+  dut->half_reasons = (halves[0].reason & 0x1Fu) | ((halves[1].reason & 0x1Fu) << 5);
 
   dut->clk = 0;
   dut->eval();
@@ -617,6 +666,14 @@ void tick() {
     if (it.kind == kKindData && !f.first_det) {
       f.first_det = true;
       f.first_det_cycle = cycle;
+      // later frames aborted while this one runs, before their start markers are offered
+      for (Frame &later : frames) {
+        if (later.early_abort_after < 0 || later.frame != f.frame + later.early_abort_of) continue;
+        check(!later.started, "frame " + std::to_string(later.frame) + " aborted before it is queued");
+        aborts.push_back({cycle + unsigned(later.early_abort_after), {later.frame, later.early_reason}});
+        later.aborted = true;
+        later.abort_reason = later.early_reason;
+      }
       if (f.abort_after >= 0) {
         aborts.push_back({cycle + unsigned(f.abort_after), {f.frame, kReasonEccData}});
         f.aborted = true;
@@ -898,6 +955,16 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 7); f.write_error = true; }        // ring write error response
   { Frame &f = add(0, 8); f.abort_before_post = true; }  // abort before prs_post sees the start marker
   add(0, 3);
+  // while a frame of 256 beams runs, the next frame is aborted after some of its detections have left
+  // prs_cfar, its half passes to the frame after it, and that one is aborted by a framing error; the
+  // first of the two must still be skipped
+  add(1, 40);
+  { Frame &f = add(0, 12); f.early_abort_after = 300; f.early_abort_of = 1; f.early_reason = kReasonAxiResp;
+    f.eof_status = prs::kAborted; f.eof_reason = kReasonAxiResp; }
+  { Frame &f = add(0, 0); f.half = int(frames[frames.size() - 2].frame & 1); f.early_abort_after = 600;
+    f.early_abort_of = 2; f.early_reason = kReasonChirpEnd; f.eof_status = prs::kAborted;
+    f.eof_reason = kReasonChirpEnd; }
+  add(0, 6);
 
   run_frames(0);
 

@@ -62,6 +62,10 @@ module prs_angle_tb
     input logic        abort_valid,
     input logic [15:0] abort_frame,
     input logic [ 4:0] abort_reason,
+    input logic [ 1:0] half_owned,
+    input logic [ 1:0] half_aborted,
+    input logic [31:0] half_frames,
+    input logic [ 9:0] half_reasons,
     input logic        mark_valid,
     input logic [15:0] mark_frame,
     input logic [ 9:0] mark_bin,
@@ -153,6 +157,7 @@ module prs_angle_tb
   prs_cfg_wr_t                   cfg;
   prs_regs_cfg_t                 regs;
   prs_abort_t                    abort_bcast;
+  prs_half_t  [NUM_HALVES-1:0]   half_in;
   prs_mark_t                     mark;
   prs_rd_req_t                   g_req;
   prs_rd_dat_t                   g_dat;
@@ -246,6 +251,12 @@ module prs_angle_tb
     abort_bcast.valid  = abort_valid;
     abort_bcast.frame  = abort_frame;
     abort_bcast.reason = prs_reason_e'(abort_reason);
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      half_in[h].owned   = half_owned[h];
+      half_in[h].frame   = half_frames[16*h+:16];
+      half_in[h].aborted = half_aborted[h];
+      half_in[h].reason  = prs_reason_e'(half_reasons[5*h+:5]);
+    end
     mark               = '0;
     mark.valid         = mark_valid;
     mark.frame         = mark_frame;
@@ -273,7 +284,7 @@ module prs_angle_tb
       .seq_angle_cfg_valid    (cfg_valid),
       .seq_angle_cfg          (cfg),
       .regs_angle_cfg         (regs),
-      .seq_angle_abort        (abort_bcast),
+      .seq_angle_half         (half_in),
       .dfft_angle_mark        (mark),
       .gather_axi_rd_valid    (g_req_valid),
       .axi_gather_rd_ready    (g_req_ready),

@@ -9,15 +9,15 @@ module prs_angle
     output logic     angle_cfar_ready,
     input  prs_det_t cfar_angle_data,
 
-    input prs_prof_t     [NUM_SLOTS-1:0] seq_angle_prof,
-    input logic                          seq_angle_cfg_valid,
-    input prs_cfg_wr_t                   seq_angle_cfg,
+    input prs_prof_t     [ NUM_SLOTS-1:0] seq_angle_prof,
+    input logic                           seq_angle_cfg_valid,
+    input prs_cfg_wr_t                    seq_angle_cfg,
     // only the cube half bases are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input prs_regs_cfg_t                 regs_angle_cfg,
+    input prs_regs_cfg_t                  regs_angle_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input prs_abort_t                    seq_angle_abort,
-    input prs_mark_t                     dfft_angle_mark,
+    input prs_half_t     [NUM_HALVES-1:0] seq_angle_half,
+    input prs_mark_t                      dfft_angle_mark,
 
     output logic        gather_axi_rd_valid,
     input  logic        axi_gather_rd_ready,
@@ -47,7 +47,17 @@ module prs_angle
   localparam int CAL_ADDR_W = 7;
   localparam int BEAM_IDX_W = 8;
 
-  prs_abort_t                        local_abort_q;
+  prs_abort_t                  local_abort_q;
+  prs_half_t  [NUM_HALVES-1:0] half_q;
+
+  // half state of the sequencer, one register stage from its table
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      half_q <= '0;
+    end else begin
+      half_q <= seq_angle_half;
+    end
+  end
 
   // batches of detections
   logic                              token_full;
@@ -75,7 +85,7 @@ module prs_angle
       .seq_angle_prof         (seq_angle_prof),
       .regs_angle_cube_page0  (regs_angle_cfg.cube_base0[AXI_ADDR_W-1:12]),
       .regs_angle_cube_page1  (regs_angle_cfg.cube_base1[AXI_ADDR_W-1:12]),
-      .seq_angle_abort        (seq_angle_abort),
+      .angle_batch_half       (half_q),
       .angle_batch_local_abort(local_abort_q),
       .engine_batch_idle      (engine_idle),
       .gather_batch_idle      (gather_idle),
@@ -234,7 +244,7 @@ module prs_angle
   logic                                               steer_uncorr;
   logic      [             5:0]                       steer_ecc_addr;
 
-  assign engine_abort = abort_hit(seq_angle_abort, local_abort_q, engine_tag.frame);
+  assign engine_abort = abort_hit(half_q, local_abort_q, engine_tag.frame);
 
   prs_angle_engine u_engine (
       .core_clk                  (core_clk),
@@ -296,7 +306,7 @@ module prs_angle
       .batch_emit_token_push (token_push),
       .batch_emit_token      (token_in),
       .emit_batch_token_full (token_full),
-      .seq_angle_abort       (seq_angle_abort),
+      .angle_emit_half       (half_q),
       .angle_emit_local_abort(local_abort_q),
       .engine_emit_done      (engine_done),
       .engine_emit_aborted   (engine_aborted),

@@ -12,7 +12,7 @@ module prs_angle_batch
     input prs_prof_t  [  NUM_SLOTS-1:0] seq_angle_prof,
     input logic       [AXI_ADDR_W-13:0] regs_angle_cube_page0,
     input logic       [AXI_ADDR_W-13:0] regs_angle_cube_page1,
-    input prs_abort_t                   seq_angle_abort,
+    input prs_half_t  [ NUM_HALVES-1:0] angle_batch_half,
     input prs_abort_t                   angle_batch_local_abort,
 
     // batch handshakes with the gather, the engine and the token fifo
@@ -56,7 +56,8 @@ module prs_angle_batch
   logic                         buf_q;
   logic        [ANGLE_LANE_W:0] count_q;
   logic                         closed_q;
-  prs_abort_t                   pending_abort_q;
+  logic                         offer_lost_q;
+  prs_reason_e                  offer_reason_q;
 
   logic                         in_fire;
   logic                         in_data;
@@ -69,13 +70,30 @@ module prs_angle_batch
   logic                         accept_det;
   logic                         in_abort_now;
   logic                         batch_full;
+  logic                         sof_watch;
+  logic                         sof_owner;
+  logic                         sof_hit;
+  logic                         sof_lost;
+  prs_reason_e                  sof_reason;
 
   assign in_data = cfar_angle_data.kind == KIND_DATA;
   assign in_sof = cfar_angle_data.kind == KIND_SOF;
   assign in_eof = !in_data && !in_sof;
   assign batch_empty = (count_q == '0) && !closed_q;
   assign batch_full = count_q == (ANGLE_LANE_W + 1)'(ANGLE_LANES);
-  assign in_abort_now = abort_hit(seq_angle_abort, angle_batch_local_abort, in_tag_q.frame);
+  assign in_abort_now = abort_hit(angle_batch_half, angle_batch_local_abort, in_tag_q.frame);
+
+  // a start marker is looked up in its half while it is offered and when it is taken. A frame whose
+  // half has already passed to another frame ends with the reason of its end marker, or none.
+  assign sof_watch = cfar_angle_valid && in_sof && (cfar_angle_data.status == FST_GOOD);
+  assign sof_owner = angle_batch_half[cfar_angle_data.half].owned
+                     && (angle_batch_half[cfar_angle_data.half].frame == cfar_angle_data.tag.frame);
+  assign sof_hit = sof_watch && half_lost(
+      angle_batch_half[cfar_angle_data.half], cfar_angle_data.tag.frame
+  );
+  assign sof_lost = offer_lost_q || sof_hit;
+  assign sof_reason = offer_lost_q ? offer_reason_q
+                    : sof_owner ? angle_batch_half[cfar_angle_data.half].reason : RSN_NONE;
 
   always_comb begin
     angle_cfar_ready = 1'b0;
@@ -144,24 +162,23 @@ module prs_angle_batch
   // frame abort state
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      in_aborted_q    <= 1'b0;
-      in_reason_q     <= RSN_NONE;
-      pending_abort_q <= '0;
+      in_aborted_q   <= 1'b0;
+      in_reason_q    <= RSN_NONE;
+      offer_lost_q   <= 1'b0;
+      offer_reason_q <= RSN_NONE;
     end else begin
       if (in_fire && in_sof) begin
-        in_aborted_q <= pending_abort_q.valid && (pending_abort_q.frame == cfar_angle_data.tag.frame);
-        in_reason_q <= pending_abort_q.reason;
+        in_aborted_q <= sof_lost;
+        in_reason_q  <= sof_reason;
       end else if (in_abort_now && !in_aborted_q) begin
         in_aborted_q <= 1'b1;
-        in_reason_q  <= abort_reason(seq_angle_abort, angle_batch_local_abort, in_tag_q.frame);
+        in_reason_q  <= abort_reason(angle_batch_half, angle_batch_local_abort, in_tag_q.frame);
       end
-      // an abort of a frame not yet seen is kept for its start marker
-      if (seq_angle_abort.valid && frame_after(seq_angle_abort.frame, in_tag_q.frame)) begin
-        pending_abort_q <= seq_angle_abort;
-      end else if (in_fire && in_sof && pending_abort_q.valid && !frame_after(
-              pending_abort_q.frame, cfar_angle_data.tag.frame
-          )) begin
-        pending_abort_q.valid <= 1'b0;
+      if (in_fire && in_sof) begin
+        offer_lost_q <= 1'b0;
+      end else if (sof_hit && !offer_lost_q) begin
+        offer_lost_q   <= 1'b1;
+        offer_reason_q <= sof_reason;
       end
     end
   end
@@ -229,16 +246,15 @@ module prs_angle_batch
       batch_emit_token_push = 1'b1;
       batch_emit_token.kind = TOKEN_SOF;
       batch_emit_token.det = cfar_angle_data;
-      batch_emit_token.aborted = pending_abort_q.valid
-                                 && (pending_abort_q.frame == cfar_angle_data.tag.frame);
-      batch_emit_token.reason = pending_abort_q.reason;
+      batch_emit_token.aborted = sof_lost;
+      batch_emit_token.reason = sof_reason;
     end else if (in_fire && in_eof && (in_state_q != IN_SETUP)) begin
       batch_emit_token_push = 1'b1;
       batch_emit_token.kind = TOKEN_EOF;
       batch_emit_token.det = cfar_angle_data;
       batch_emit_token.aborted = in_aborted_q || in_abort_now;
       batch_emit_token.reason = in_aborted_q ? in_reason_q :
-          abort_reason(seq_angle_abort, angle_batch_local_abort, in_tag_q.frame);
+          abort_reason(angle_batch_half, angle_batch_local_abort, in_tag_q.frame);
     end
   end
 

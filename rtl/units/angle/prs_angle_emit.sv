@@ -10,7 +10,7 @@ module prs_angle_emit
     input  prs_angle_token_t batch_emit_token,
     output logic             emit_batch_token_full,
 
-    input prs_abort_t seq_angle_abort,
+    input prs_half_t [NUM_HALVES-1:0] angle_emit_half,
     input prs_abort_t angle_emit_local_abort,
 
     // batch results of the engine
@@ -61,11 +61,11 @@ module prs_angle_emit
     end else begin
       for (int index = 0; index < ANGLE_TOKENS; index++) begin
         if (!token_q[index].aborted && abort_hit(
-                seq_angle_abort, angle_emit_local_abort, token_q[index].det.tag.frame
+                angle_emit_half, angle_emit_local_abort, token_q[index].det.tag.frame
             )) begin
           token_q[index].aborted <= 1'b1;
           token_q[index].reason <= abort_reason(
-              seq_angle_abort, angle_emit_local_abort, token_q[index].det.tag.frame
+              angle_emit_half, angle_emit_local_abort, token_q[index].det.tag.frame
           );
         end
       end
@@ -104,7 +104,7 @@ module prs_angle_emit
   logic                           marker_push;
   logic                           out_room;
 
-  assign out_abort_now = abort_hit(seq_angle_abort, angle_emit_local_abort, out_frame_q);
+  assign out_abort_now = abort_hit(angle_emit_half, angle_emit_local_abort, out_frame_q);
 
   // a marker goes straight to the output fifo, which must have room for it and the read in flight
   assign out_room = (out_count_q + 2'(emit_read_q)) < 2'(ANGLE_OUT_DEPTH);
@@ -130,7 +130,7 @@ module prs_angle_emit
     end else begin
       if (out_abort_now && !out_aborted_q) begin
         out_aborted_q <= 1'b1;
-        out_reason_q  <= abort_reason(seq_angle_abort, angle_emit_local_abort, out_frame_q);
+        out_reason_q  <= abort_reason(angle_emit_half, angle_emit_local_abort, out_frame_q);
       end
       unique case (out_state_q)
         OUT_IDLE: begin
@@ -219,7 +219,7 @@ module prs_angle_emit
           token_head.det,
           token_head.aborted || out_aborted_q || out_abort_now,
           token_head.aborted ? token_head.reason : (out_aborted_q ? out_reason_q : abort_reason(
-            seq_angle_abort, angle_emit_local_abort, out_frame_q))
+            angle_emit_half, angle_emit_local_abort, out_frame_q))
         );
       end else begin
         out_in.det = token_head.det;

@@ -38,17 +38,29 @@ package prs_angle_pkg;
     logic [31:0]        dop_hi;
   } prs_angle_desc_t;
 
-  // abort events: the broadcast and a local steering-matrix crc failure
+  // abort of a frame in work: its half marked aborted, or a local steering-matrix crc failure
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic abort_hit(input prs_abort_t seq_abort, input prs_abort_t local_abort,
-                                     input logic [FRAME_W-1:0] frame);
-    return (seq_abort.valid && (seq_abort.frame == frame))
-           || (local_abort.valid && (local_abort.frame == frame));
+  function automatic logic half_aborted(input prs_half_t half, input logic [FRAME_W-1:0] frame);
+    return half.owned && half.aborted && (half.frame == frame);
   endfunction
 
-  function automatic prs_reason_e abort_reason(
-      input prs_abort_t seq_abort, input prs_abort_t local_abort, input logic [FRAME_W-1:0] frame);
-    return (seq_abort.valid && (seq_abort.frame == frame)) ? seq_abort.reason : local_abort.reason;
+  function automatic logic abort_hit(input prs_half_t [NUM_HALVES-1:0] halves,
+                                     input prs_abort_t local_abort,
+                                     input logic [FRAME_W-1:0] frame);
+    return half_aborted(halves[0], frame) || half_aborted(halves[1], frame) ||
+        (local_abort.valid && (local_abort.frame == frame));
+  endfunction
+
+  function automatic prs_reason_e abort_reason(input prs_half_t [NUM_HALVES-1:0] halves,
+                                               input prs_abort_t local_abort,
+                                               input logic [FRAME_W-1:0] frame);
+    return half_aborted(halves[0], frame) ? halves[0].reason :
+        half_aborted(halves[1], frame) ? halves[1].reason : local_abort.reason;
+  endfunction
+
+  // a frame about to start is lost when its half is aborted or owned by another frame
+  function automatic logic half_lost(input prs_half_t half, input logic [FRAME_W-1:0] frame);
+    return !half.owned || half.aborted || (half.frame != frame);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
