@@ -945,15 +945,66 @@ frame record has status aborted, the reason and no detections, and the next
 frame is processed normally.
 
 Abort broadcast
-   ``prs_seq`` takes the first abort of a frame, records its reason and
-   broadcasts the frame number and reason once on ``prs_abort_t``. Every
-   unit that holds the frame drains it, and a unit that has not yet seen the
-   start marker of the frame keeps the abort for it. A job already offered
-   to ``prs_dfft`` is held unchanged, and ``prs_dfft`` applies the broadcast
-   to it. A capture overrun is reported with the end of capture, so it marks
-   the job aborted without a broadcast. An abort of a frame that ``prs_post``
-   has closed, or of a frame that holds no cube half, is logged and changes
-   no frame.
+   ``prs_seq`` takes the first abort of a frame and marks the frame's cube
+   half aborted with the reason. In the next cycle it broadcasts the frame
+   number and reason once on ``prs_abort_t``. ``prs_ingress``,
+   ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
+   the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
+   instead, because they must also see aborts of frames they have not
+   started yet. A capture overrun is reported with the end of capture, so it
+   marks the half and the job aborted without a broadcast. An abort of a
+   frame that ``prs_post`` has closed, or of a frame that holds no cube half,
+   is logged and changes no frame.
+
+Cube half state
+   ``prs_seq`` drives the state of both halves on ``seq_all_half``, one
+   ``prs_half_t`` per half, straight from its half table.
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Field
+        - Meaning
+      * - ``owned``
+        - the half is allocated to a frame
+      * - ``frame``
+        - number of the owning frame
+      * - ``aborted``
+        - the owning frame has been aborted
+      * - ``reason``
+        - reason of that abort
+
+   A frame start sets ``owned`` and ``frame`` and clears ``aborted``. A
+   recorded abort sets ``aborted`` and ``reason``, and they stay set while
+   the same frame owns the half. A release clears ``owned``. A frame start
+   that takes the half of an aborted frame replaces ``frame``. Frame starts
+   and releases wait while an abort is being recorded, so an abort is shown
+   for at least two cycles before its half is released or taken over.
+
+   A frame is lost when its half is not owned, is owned by another frame, or
+   is marked aborted. A lost frame never becomes good again. ``prs_dfft`` and
+   ``prs_angle`` register ``seq_all_half`` once before they use it.
+
+   ``prs_dfft`` watches the job offered to it as well as the job it has
+   taken. ``prs_seq`` fixes the status of a job when it offers it and holds
+   the job unchanged until it is taken, however many aborts pass meanwhile.
+   A job offered with status good that is lost while it is offered, or
+   before it starts, issues no burst and passes its start marker and an end
+   marker with status aborted. A job that is lost after it has started stops
+   issuing and drains. ``prs_angle`` looks up the half of a start marker
+   with status good while it is offered and when it is taken. A lost frame
+   is taken as aborted and its detections are discarded without a gather.
+   While ``prs_angle`` works on a frame, its input side, beamformer and
+   output side abort the frame when its half is marked aborted. Neither unit
+   offers a read or write burst of a frame later than four cycles after
+   ``seq_all_half`` shows the frame lost.
+
+   The end marker carries the reason from the half state. A frame whose
+   half has already been released or taken over when ``prs_angle`` first
+   looks it up keeps the reason of its end marker from ``prs_cfar`` if that
+   is aborted, and otherwise ends with reason 0. This happens only to a
+   frame aborted after its end marker has left ``prs_cfar``, and the reason
+   is then found in the error log.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame that has not been closed that many

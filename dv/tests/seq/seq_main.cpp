@@ -1385,7 +1385,7 @@ int main(int argc, char **argv) {
       job_hold = false;
       steps(4);
       if (state == kQueued) {
-        // a job offered to the Doppler stage is held unchanged, and the broadcast reaches that stage
+        // a job offered to the Doppler stage is held unchanged, and the stage finds the abort in the half state
         const Job *j = job_of(f);
         check(j && j->status == 0, "%s: job of frame %u offered before the abort and taken unchanged", name.c_str(), f);
       }
