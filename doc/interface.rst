@@ -978,8 +978,10 @@ Cube half state
    recorded abort sets ``aborted`` and ``reason``, and they stay set while
    the same frame owns the half. A release clears ``owned``. A frame start
    that takes the half of an aborted frame replaces ``frame``. Frame starts
-   and releases wait while an abort is being recorded, so an abort is shown
-   for at least two cycles before its half is released or taken over.
+   and releases wait while an abort is being broadcast, so a broadcast abort
+   is shown for at least two cycles before its half is released or taken
+   over. A capture overrun marks only a frame whose job has not been offered
+   yet.
 
    A frame is lost when its half is not owned, is owned by another frame, or
    is marked aborted. A lost frame never becomes good again. ``prs_dfft`` and
@@ -989,7 +991,7 @@ Cube half state
    taken. ``prs_seq`` fixes the status of a job when it offers it and holds
    the job unchanged until it is taken, however many aborts pass meanwhile.
    A job offered with status good that is lost while it is offered, or
-   before it starts, issues no burst and passes its start marker and an end
+   before it starts, issues no burst, and its end marker follows its start
    marker with status aborted. A job that is lost after it has started stops
    issuing and drains. ``prs_angle`` looks up the half of a start marker
    with status good while it is offered and when it is taken. A lost frame

@@ -17,6 +17,7 @@ bind prs_seq prs_seq_chk u_prs_seq_chk (
     .seq_all_cfg          (seq_all_cfg),
     .seq_all_abort        (seq_all_abort),
     .seq_all_half         (seq_all_half),
+    .half_bcast           (u_frames.half_bcast_q),
     .seq_regs_stat        (seq_regs_stat),
     .seq_regs_ecc_evt     (seq_regs_ecc_evt),
     .axi_seq_inflight     (axi_seq_inflight),

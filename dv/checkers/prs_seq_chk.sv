@@ -19,6 +19,7 @@ module prs_seq_chk
     input prs_cfg_wr_t                                         seq_all_cfg,
     input prs_abort_t                                          seq_all_abort,
     input prs_half_t       [      NUM_HALVES-1:0]              seq_all_half,
+    input logic            [      NUM_HALVES-1:0]              half_bcast,
     input prs_seq_stat_t                                       seq_regs_stat,
     input prs_ecc_evt_t                                        seq_regs_ecc_evt,
     input prs_inflight_t   [INFLIGHT_ENTRIES-1:0]              axi_seq_inflight,
@@ -162,12 +163,12 @@ module prs_seq_chk
         seq_all_half[half].frame
     ) |-> seq_all_half[half].aborted);
 
-    // a unit that looks the half up one or two cycles late still sees the abort
+    // a unit that looks the half up a cycle late still sees a broadcast abort
     a_export_visible :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         $rose(
         seq_all_half[half].owned && seq_all_half[half].aborted
-    ) |=> seq_all_half[half].owned && seq_all_half[half].aborted && $stable(
+    ) && half_bcast[half] |=> seq_all_half[half].owned && seq_all_half[half].aborted && $stable(
         seq_all_half[half].frame
     ));
   end
