@@ -797,6 +797,30 @@ int main(int argc, char **argv) {
     Case after = {"waits_next_in_half", 3, 23, 1, 7, 2, 20, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                   cfar1(400, 4, 1024)};
     bench.run_group({busy, waiting, framing, after}, random_memory);
+
+    // the same with three aborts after the waiting frame's own, the waiting job now in half 0
+    busy.frame = 24;
+    busy.half = 1;
+    busy.name = "waits_busy_frame_half1";
+    waiting.frame = 25;
+    waiting.half = 0;
+    waiting.abort_reason = 11;
+    waiting.name = "waits_aborted_ecc";
+    std::vector<Case> group = {busy, waiting};
+    for (unsigned k = 0; k < 3; ++k) {
+      Case next = framing;
+      next.frame = 26 + k;
+      next.half = 0;
+      next.slot = 2 + (k & 1);
+      next.abort_at = 3000 + 1000 * long(k);
+      next.abort_reason = 1 + k;
+      next.name = "waits_aborted_after_" + std::to_string(k + 1);
+      group.push_back(next);
+    }
+    after.frame = 29;
+    after.half = 0;
+    group.push_back(after);
+    bench.run_group(group, random_memory);
   }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
