@@ -228,6 +228,9 @@ struct Frame {
   int early_abort_after = -1;       // seq abort this many cycles after the first detection of the
   unsigned early_abort_of = 0;      // frame this many places earlier, before this frame is queued
   unsigned early_reason = 0;
+  int offer_abort_after = -1;       // seq abort this many cycles after the start marker is offered
+  bool offer_abort_done = false;
+  int hold_link = -1;               // the link to prs_post is held this many cycles from the queueing
   bool half_taken = false;
   // expectations
   std::vector<prs::BeamResult> beams;
@@ -380,6 +383,7 @@ void queue_frame(size_t index) {
   f.started = true;
   take_half(f);
   if (f.abort_before_post) link_hold_until = cycle + 3000;
+  if (f.hold_link >= 0) link_hold_until = cycle + uint64_t(f.hold_link);
   // the cube is written only now, because frames two apart share a half
   prepare_frame(f);
   if (f.keep_unread >= 0) set_unread(unsigned(f.keep_unread));
@@ -564,7 +568,8 @@ void on_beam() {
     return;
   }
   check(f->sof_seen && !f->eof_seen, "detection outside its frame markers");
-  check(f->early_abort_after < 0, "no beam of frame " + std::to_string(frame) + ", aborted before its start marker");
+  check(f->early_abort_after < 0 && f->offer_abort_after < 0,
+        "no beam of frame " + std::to_string(frame) + ", aborted before its start marker was taken");
   if (f->post_abort_after >= 0 && !f->aborted) {
     aborts.push_back({cycle + unsigned(f->post_abort_after), {f->frame, kReasonEccData}});
     f->aborted = true;
@@ -647,6 +652,23 @@ void tick() {
   dut->half_frames = (halves[0].frame & 0xFFFFu) | ((halves[1].frame & 0xFFFFu) << 16);
   dut->half_reasons = (halves[0].reason & 0x1Fu) | ((halves[1].reason & 0x1Fu) << 5);
 
+  // a start marker held at the input: its frame is aborted, then the frame that takes its half
+  if (det_presenting && items.front().kind == kKindSof) {
+    Frame &f = frames[items.front().frame_index];
+    if (f.offer_abort_after >= 0 && !f.offer_abort_done) {
+      f.offer_abort_done = true;
+      aborts.push_back({cycle + unsigned(f.offer_abort_after), {f.frame, f.early_reason}});
+      f.aborted = true;
+      f.abort_reason = f.early_reason;
+      for (Frame &later : frames) {
+        if (later.early_abort_after < 0 || later.early_abort_of != 0 || later.frame != f.frame + 1) continue;
+        aborts.push_back({cycle + unsigned(later.early_abort_after), {later.frame, later.early_reason}});
+        later.aborted = true;
+        later.abort_reason = later.early_reason;
+      }
+    }
+  }
+
   dut->clk = 0;
   dut->eval();
 
@@ -656,6 +678,11 @@ void tick() {
     items.pop_front();
     det_presenting = false;
     Frame &f = frames[it.frame_index];
+    if (it.kind == kKindSof && f.offer_abort_after >= 0) {
+      const Half &h = halves[half_of(f)];
+      check(h.owned && h.frame != f.frame,
+            "start marker of frame " + std::to_string(f.frame) + " taken only after its half passed on");
+    }
     if (it.kind == kKindEof && f.abort_before_post) {
       aborts.push_back({cycle + 5, {f.frame, kReasonEccData}});
       link_hold_until = cycle + 100;
@@ -965,6 +992,23 @@ int main(int argc, char **argv) {
     f.early_abort_of = 2; f.early_reason = kReasonChirpEnd; f.eof_status = prs::kAborted;
     f.eof_reason = kReasonChirpEnd; }
   add(0, 6);
+  // with the link to prs_post held, a frame of one detection fills the output queue and two dropped
+  // frames the token queue, so the start marker of the next frame waits at the input. That frame is
+  // aborted, its half passes to the frame after it, which is aborted too, and the first keeps the
+  // reason seen while its start marker waited.
+  { Frame &f = add(0, 1); f.hold_link = 4000; }
+  for (int k = 0; k < 2; ++k) {
+    Frame &f = add(0, 0);
+    f.dropped = true;
+    f.eof_status = prs::kDropped;
+    f.eof_reason = kReasonNoHalf;
+    f.wait_before = false;
+  }
+  { Frame &f = add(0, 5); f.wait_before = false; f.offer_abort_after = 50; f.early_reason = kReasonAxiResp; }
+  { Frame &f = add(0, 0); f.half = int(frames[frames.size() - 2].frame & 1); f.early_abort_after = 120;
+    f.early_abort_of = 0; f.early_reason = kReasonChirpEnd; f.eof_status = prs::kAborted;
+    f.eof_reason = kReasonChirpEnd; }
+  add(0, 4);
 
   run_frames(0);
 
