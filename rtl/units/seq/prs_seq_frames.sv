@@ -584,7 +584,7 @@ module prs_seq_frames
   assign seq_dfft_job = job_q;
   assign seq_all_abort = abort_q;
 
-  // half state straight from the table flops; the units register it before use
+  // half state straight from the table flops
   always_comb begin
     for (int half = 0; half < HALVES; half++) begin
       seq_all_half[half] = '{
@@ -595,6 +595,7 @@ module prs_seq_frames
       };
     end
   end
+
   assign drop_valid = drop_valid_q;
   assign drop_reason = drop_reason_q;
   assign drop_frame = drop_frame_q;
