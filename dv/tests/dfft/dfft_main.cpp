@@ -35,7 +35,7 @@ struct Case {
   unsigned mimo = 0;        // 1 for DDM
   unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
   unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
-  long abort_at = -1;       // cycle of the group at which the sequencer aborts the frame, -1 for none
+  long abort_at = -1;       // cycle after the jobs are first offered at which the sequencer aborts the frame
   unsigned abort_reason = 13;
 };
 
@@ -191,7 +191,7 @@ class Bench {
   uint64_t stream_stalls_ = 0;
   Half halves_state_[2];
   std::vector<unsigned> half_queue_[2];
-  uint64_t group_start_ = 0;
+  uint64_t offer_start_ = 0;
   std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> broadcasts_;
   std::deque<std::pair<uint64_t, unsigned>> handovers_;
 };
@@ -749,7 +749,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
   }
   stream_stalls_ = 0;
   assign_halves(order);
-  group_start_ = cycle_;
+  offer_start_ = cycle_;
 
   // jobs are offered back to back: the next one waits on the ready of the unit only
   size_t next = 0;
@@ -789,7 +789,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       Job &job = entry.second;
       if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after))
         abort_frame(job.c.frame, 13);
-      if (job.c.abort_at >= 0 && cycle_ == group_start_ + uint64_t(job.c.abort_at)) {
+      if (job.c.abort_at >= 0 && cycle_ == offer_start_ + uint64_t(job.c.abort_at)) {
         check(!job.taken, "frame aborted while its job waits", job.c.name);
         abort_frame(job.c.frame, job.c.abort_reason);
       }
