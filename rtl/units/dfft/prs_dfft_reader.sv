@@ -190,8 +190,6 @@ module prs_dfft_reader
     end
   end
 
-  assign idle = (state_q == ST_IDLE || state_q == ST_DONE) && outstanding_q == '0;
-
   // exponent table
   logic [DOP_MAX-1:0][EXP_W-1:0] exponent_q;
   logic exp_beat;
@@ -467,6 +465,11 @@ module prs_dfft_reader
   end
 
   assign side_full = side_count_done;
+
+  // idle waits for the sample pipeline too, because beats of an aborted job still in it would be
+  // written into the corner turn after the next job has started
+  assign idle = (state_q == ST_IDLE || state_q == ST_DONE) && outstanding_q == '0
+                && !(p0_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q);
 
   function automatic logic signed [15:0] align(input logic signed [15:0] value, input logic [3:0] shift);
     logic signed [16:0] biased;
