@@ -8,6 +8,7 @@ bind prs_dfft prs_dfft_chk u_prs_dfft_chk (
     .job_tag          (job_q.tag),
     .job_cur          (job_q),
     .job_start        (job_start),
+    .job_running      (state_q == ST_RUN || state_q == ST_DRAIN),
     .half_in          (seq_dfft_half),
     .cfar_valid       (dfft_cfar_valid),
     .cfar_ready       (cfar_dfft_ready),

@@ -12,6 +12,7 @@ module prs_dfft_chk
     input prs_tag_t job_tag,
     input prs_job_t job_cur,
     input logic     job_start,
+    input logic     job_running,
 
     // cube half state from the sequencer
     input prs_half_t [NUM_HALVES-1:0] half_in,
@@ -210,6 +211,10 @@ module prs_dfft_chk
 
   a_start_good :
   assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_cur.status == FST_GOOD);
+
+  // the corner turn is written only while a job runs or drains, never after its end marker
+  a_ct_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_we != '0 |-> job_running);
 
   logic unused;
   assign unused = ^{job_active, rdat, wdat.last};
