@@ -42,6 +42,7 @@ package prs_pkg;
   localparam int unsigned AXI_LEN_W = 4;
   localparam int unsigned AXI_BURST_MAX = 16;
   localparam int unsigned BUF_OFFSET_W = 16;
+  localparam int unsigned BURST_ID_W = 8;
 
   // axi requesters
   localparam int unsigned RD_PORTS = 4;
@@ -327,10 +328,12 @@ package prs_pkg;
     logic                    err;
   } prs_rd_dat_t;
 
+  // burst is the requester's own identity of the burst, returned with its response
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0]  len;
     prs_tag_t              tag;
+    logic [BURST_ID_W-1:0] burst;
   } prs_wr_req_t;
 
   typedef struct packed {
@@ -340,8 +343,9 @@ package prs_pkg;
   } prs_wr_dat_t;
 
   typedef struct packed {
-    prs_tag_t tag;
-    logic     err;
+    prs_tag_t              tag;
+    logic                  err;
+    logic [BURST_ID_W-1:0] burst;
   } prs_wr_rsp_t;
 
   // per-requester arbitration settings
@@ -538,7 +542,7 @@ package prs_pkg;
 
 
   // bursts in flight per frame, kept by prs_axi
-  localparam int unsigned INFLIGHT_ENTRIES = 4;
+  localparam int unsigned INFLIGHT_ENTRIES = 8;
 
   typedef struct packed {
     logic               valid;

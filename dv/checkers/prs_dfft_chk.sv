@@ -27,7 +27,10 @@ module prs_dfft_chk
     input logic        wdat_ready,
     input prs_wr_dat_t wdat,
     input logic        wrsp_valid,
+    input prs_wr_rsp_t wrsp,
     input prs_mark_t   mark,
+    input logic [ 3:0] n_tx,
+    input logic [ 3:0] dop_log2,
 
     // internal counters and buffers
     input logic [ 7:0] read_outstanding,
@@ -142,15 +145,88 @@ module prs_dfft_chk
   a_stream_tag :
   assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && open_q |-> cfar_data.tag == open_tag_q);
 
-  // the watermark moves to another frame only with every write answered, and never backwards in a frame
+  // write bursts in flight by identity, each with its frame and its place in the job
+  localparam int IDS = 1 << BURST_ID_W;
+
+  logic [IDS-1:0] pend_q;
+  logic [IDS-1:0][FRAME_W-1:0] pend_frame_q;
+  logic [FRAME_W-1:0] wr_frame_q;
+  logic [15:0] issued_q;
+  logic [15:0] oldest_open;
+  logic [15:0] bin_bursts;
+  logic [15:0] frame_bin_bursts_q;
+  logic old_frame_open;
+  logic wr_fire;
+  logic [FRAME_W-1:0] mark_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_frame_q <= '0;
+    end else begin
+      mark_frame_q <= mark.frame;
+    end
+  end
+
+  assign wr_fire = wr_valid && wr_ready;
+  assign bin_bursts = 16'(n_tx) << (dop_log2 - 4'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q       <= '0;
+      pend_frame_q <= '0;
+      wr_frame_q   <= '0;
+      issued_q     <= '0;
+      frame_bin_bursts_q <= '0;
+    end else begin
+      if (wr_fire && wr.tag.frame != wr_frame_q) begin
+        frame_bin_bursts_q <= bin_bursts;
+      end
+      if (wr_fire) begin
+        pend_q[wr.burst]       <= 1'b1;
+        pend_frame_q[wr.burst] <= wr.tag.frame;
+        wr_frame_q             <= wr.tag.frame;
+        issued_q               <= (wr.tag.frame != wr_frame_q) ? 16'd1 : issued_q + 16'd1;
+      end
+      if (wrsp_valid) begin
+        pend_q[wrsp.burst] <= 1'b0;
+      end
+    end
+  end
+
+  // lowest place in the job that has no response yet
+  always_comb begin
+    oldest_open = issued_q;
+    old_frame_open = 1'b0;
+    for (int id = 0; id < IDS; id++) begin
+      logic [15:0] place;
+      place = issued_q - 16'(BURST_ID_W'(issued_q - 16'(id)));
+      if (pend_q[id] && pend_frame_q[id] == wr_frame_q && place < oldest_open) begin
+        oldest_open = place;
+      end
+      if (pend_q[id] && pend_frame_q[id] == mark_frame_q) begin
+        old_frame_open = 1'b1;
+      end
+    end
+  end
+
+  a_burst_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> !pend_q[wr.burst]);
+
+  a_burst_id_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> pend_q[wrsp.burst]);
+
+  // the watermark never passes a bin with a write still unanswered
+  a_mark_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark.valid && mark.frame == wr_frame_q |-> (16'(mark.range_bin) + 16'd1) * frame_bin_bursts_q <= oldest_open);
+
+  // and moves to another frame only with every write of the last one answered
   a_mark_frame :
   assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
       mark.valid
   ) && mark.frame != $past(
       mark.frame
-  ) |-> $past(
-      write_outstanding
-  ) == '0);
+  ) |-> !old_frame_open);
 
   a_mark_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
@@ -161,14 +237,7 @@ module prs_dfft_chk
       mark.range_bin
   ));
 
-  a_mark_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) mark.valid && !$stable(
-      mark
-  ) |-> $past(
-      write_outstanding
-  ) == '0);
-
   logic unused;
-  assign unused = ^{job_active, rdat, wdat.last};
+  assign unused = ^{job_active, rdat, wdat.last, wrsp.tag, wrsp.err};
 
 endmodule

@@ -37,6 +37,8 @@ struct Memory {
   double ready = 0.8;       // chance of AR, AW and W ready
   double data = 0.85;       // chance of an R beat or B response in a cycle
   double det_ready = 0.9;   // chance that the detection consumer is ready
+  int hold_bin = -1;        // responses of this range bin come hold_cycles late
+  unsigned hold_cycles = 0;
 };
 
 struct Det {
@@ -53,6 +55,9 @@ struct Job {
   unsigned max_exp = 0;
   uint64_t rd_base = 0, bin_bytes = 0;
   std::map<unsigned, unsigned> bin_responses;
+  unsigned answered_bins = 0;    // bins 0 to answered_bins - 1 have every response
+  uint64_t answered_cycle = 0;   // cycle in which the last of them arrived
+  bool mark_early = false;       // the watermark moved while writes of the frame were in flight
   unsigned requests = 0, outstanding_writes = 0;
   size_t stream_pos = 0;
   bool sof = false, eof = false;
@@ -75,7 +80,11 @@ struct Response {
   uint64_t due;
   uint64_t addr;
   unsigned frame;
+  unsigned burst;
 };
+
+// the watermark follows the write responses of its bins within this many cycles
+constexpr uint64_t kMarkLag = 40;
 
 int failures = 0;
 unsigned checks = 0;
@@ -154,6 +163,7 @@ class Bench {
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
   std::deque<unsigned> write_requests_;
+  std::deque<unsigned> write_bursts_;
   std::deque<uint64_t> write_addrs_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
@@ -262,9 +272,15 @@ void Bench::drive_memory() {
     size_t i = due[pick(0, unsigned(due.size()) - 1)];
     top_->wrsp_valid = 1;
     top_->wrsp_frame = responses_[i].frame;
+    top_->wrsp_burst = responses_[i].burst;
     if (Job *job = job_of(responses_[i].frame)) {
       ++job->bin_responses[unsigned((responses_[i].addr - job->rd_base) / job->bin_bytes)];
       --job->outstanding_writes;
+      unsigned per_bin = unsigned(job->bin_bytes / 512);
+      unsigned before = job->answered_bins;
+      while (job->bin_responses.count(job->answered_bins) && job->bin_responses[job->answered_bins] == per_bin)
+        ++job->answered_bins;
+      if (job->answered_bins != before) job->answered_cycle = cycle_;
     }
     --outstanding_writes_;
     responses_.erase(responses_.begin() + long(i));
@@ -294,6 +310,7 @@ void Bench::sample_outputs() {
       ++job->outstanding_writes;
     }
     write_requests_.push_back(top_->wr_frame);
+    write_bursts_.push_back(top_->wr_burst);
     write_addrs_.push_back(top_->wr_addr);
     ++outstanding_writes_;
   }
@@ -306,8 +323,10 @@ void Bench::sample_outputs() {
   while (!write_requests_.empty() && write_beats_.size() >= 16) {
     uint64_t addr = write_addrs_.front();
     unsigned frame = write_requests_.front();
+    unsigned burst = write_bursts_.front();
     write_addrs_.pop_front();
     write_requests_.pop_front();
+    write_bursts_.pop_front();
     uint64_t offset;
     std::vector<uint8_t> &h = half(addr, offset);
     for (int beat = 0; beat < 16; ++beat) {
@@ -317,7 +336,11 @@ void Bench::sample_outputs() {
             h[offset + 32 * beat + 4 * w + k] = uint8_t(write_beats_.front()[w] >> (8 * k));
       write_beats_.pop_front();
     }
-    responses_.push_back({cycle_ + pick(memory_.min_latency, memory_.max_latency), addr, frame});
+    uint64_t due = cycle_ + pick(memory_.min_latency, memory_.max_latency);
+    if (Job *job = job_of(frame))
+      if (memory_.hold_bin >= 0 && (addr - job->rd_base) / job->bin_bytes == uint64_t(memory_.hold_bin))
+        due += memory_.hold_cycles;
+    responses_.push_back({due, addr, frame, burst});
   }
 
   // stream between the units
@@ -425,10 +448,24 @@ void Bench::sample_outputs() {
       std::snprintf(text, sizeof text, "mark %u, bin %u has %u of %u responses", b, first_bad,
                     job->bin_responses[first_bad], per_bin);
       check(ok, "watermark behind write responses", text);
+      if (job->outstanding_writes != 0 && (!mark_seen_ || f != mark_frame_ || b != mark_bin_))
+        job->mark_early = true;
     }
     mark_seen_ = true;
     mark_frame_ = f;
     mark_bin_ = b;
+  }
+
+  // and reaches every bin soon after its last response, without waiting for later bins
+  for (auto &entry : jobs_) {
+    Job &job = entry.second;
+    if (!job.taken || job.answered_bins == 0 || cycle_ < job.answered_cycle + kMarkLag) continue;
+    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2) continue;
+    bool reached = top_->mark_valid && top_->mark_frame == job.c.frame && top_->mark_bin + 1 >= job.answered_bins;
+    char text[96];
+    std::snprintf(text, sizeof text, "frame %u, bins 0 to %u answered %llu cycles ago", job.c.frame,
+                  job.answered_bins - 1, (unsigned long long)(cycle_ - job.answered_cycle));
+    check(reached, "watermark follows its answered bins", text);
   }
 }
 
@@ -553,6 +590,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       reads_.clear();
       responses_.clear();
       write_requests_.clear();
+      write_bursts_.clear();
       write_addrs_.clear();
       write_beats_.clear();
       outstanding_writes_ = 0;
@@ -632,6 +670,9 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
   check(reads_.empty() && responses_.empty() && write_requests_.empty() && write_beats_.empty(),
         "memory side idle after the group");
   for (unsigned frame : order) finish(jobs_[frame]);
+  if (memory.hold_bin >= 0)
+    for (unsigned frame : order)
+      check(jobs_[frame].mark_early, "watermark moves while later writes of the frame are in flight");
   std::printf("  stream to cfar held back in %llu cycles\n", (unsigned long long)stream_stalls_);
   if (expect_stall) check(stream_stalls_ > 10000, "a slow detection consumer holds back the stream");
 }
@@ -724,6 +765,16 @@ int main(int argc, char **argv) {
   bench.run_group({{"nd32_tx1_stall", 2, 9, 0, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 0),
                     cfar1(300, 4, 1024)}},
                   slow_consumer, true);
+
+  // responses of one range bin held back: gathers of earlier bins may start, later ones wait for it
+  Memory held_bin = random_memory;
+  held_bin.hold_bin = 5;
+  held_bin.hold_cycles = 4000;
+  bench.run_group({{"nd64_tx2_held_bin", 0, 19, 0, 7, 2, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)},
+                   {"nd32_tx1_after_held_bin", 1, 20, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  held_bin);
 
   std::printf("dfft: %u checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -49,12 +49,14 @@ module prs_dfft_tb
     output logic [AXI_ADDR_W-1:0] wr_addr,
     output logic [ AXI_LEN_W-1:0] wr_len,
     output logic [   FRAME_W-1:0] wr_frame,
+    output logic [BURST_ID_W-1:0] wr_burst,
     output logic                  wdat_valid,
     input  logic                  wdat_ready,
     output logic [AXI_DATA_W-1:0] wdat_data,
     output logic                  wdat_last,
     input  logic                  wrsp_valid,
     input  logic [   FRAME_W-1:0] wrsp_frame,
+    input  logic [BURST_ID_W-1:0] wrsp_burst,
 
     // stream between the units
     output logic               rd_stream_valid,
@@ -185,6 +187,7 @@ module prs_dfft_tb
     rdat.last = rdat_last;
     wrsp = '0;
     wrsp.tag.frame = wrsp_frame;
+    wrsp.burst = wrsp_burst;
     ecc_inj = '0;
     ecc_inj.arm = inj_arm;
     ecc_inj.double_bit = inj_double;
@@ -274,6 +277,7 @@ module prs_dfft_tb
   assign wr_addr = wr.addr;
   assign wr_len = wr.len;
   assign wr_frame = wr.tag.frame;
+  assign wr_burst = wr.burst;
   assign wdat_data = wdat.data;
   assign wdat_last = wdat.last;
   assign rd_stream_kind = stream.kind;

@@ -209,6 +209,7 @@ module prs_axi_wr
   logic [AXI_NUM_IDS-1:0] id_pending_q;
   logic [AXI_NUM_IDS-1:0][PORT_W-1:0] tab_port_q;
   prs_tag_t [AXI_NUM_IDS-1:0] tab_tag_q;
+  logic [AXI_NUM_IDS-1:0][BURST_ID_W-1:0] tab_burst_q;
   logic [AXI_NUM_IDS-1:0][ENTRY_W-1:0] tab_entry_q;
   logic [WR_PORTS-1:0][HELD_W-1:0] held_q;
   logic [HELD_W-1:0] free_count_q;
@@ -522,10 +523,12 @@ module prs_axi_wr
       if (!core_rst_n) begin
         tab_port_q[id]  <= '0;
         tab_tag_q[id]   <= '0;
+        tab_burst_q[id] <= '0;
         tab_entry_q[id] <= '0;
       end else if (alloc_this) begin
         tab_port_q[id]  <= grant_port;
         tab_tag_q[id]   <= granted.req.tag;
+        tab_burst_q[id] <= granted.req.burst;
         tab_entry_q[id] <= granted.entry;
       end
     end
@@ -577,8 +580,9 @@ module prs_axi_wr
     if (!core_rst_n) begin
       wrsp_q <= '0;
     end else if (resp_take) begin
-      wrsp_q.tag <= tab_tag_q[resp_id_q];
-      wrsp_q.err <= resp_err_q;
+      wrsp_q.tag   <= tab_tag_q[resp_id_q];
+      wrsp_q.err   <= resp_err_q;
+      wrsp_q.burst <= tab_burst_q[resp_id_q];
     end
   end
 

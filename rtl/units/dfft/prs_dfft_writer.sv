@@ -62,8 +62,9 @@ module prs_dfft_writer
   localparam int STREAM_DEPTH = 4;
   localparam int WBUF_DEPTH = 32;
   localparam int BURST_BEATS = 16;
-  // the watermark needs every burst answered, so after this many bursts the next bin waits for that
-  localparam int FENCE_BURSTS = 256;
+  // bursts between the oldest unanswered one and the newest, so a burst identity is never reused
+  localparam int WINDOW = 32;
+  localparam int WINDOW_W = $clog2(WINDOW);
 
   // readout order: bin, doppler bin, group of four channels
   logic active_q;
@@ -275,7 +276,7 @@ module prs_dfft_writer
   logic read_allowed;
   logic request_allowed;
   logic request_fire;
-  logic fence_hold;
+  logic window_open;
 
   assign bursts_ready   = wbuf_pushed_q[COUNT_W-1:4];
   assign bursts_started = wbuf_sent_q[COUNT_W-1:4] + (COUNT_W - 4)'(wbuf_sent_q[3:0] != '0);
@@ -290,7 +291,7 @@ module prs_dfft_writer
     end else begin
       read_allowed    = wbuf_read_q[COUNT_W-1:4] < bursts_ready;
       send_allowed    = 1'b1;
-      request_allowed = burst_req_q < bursts_ready && !fence_hold;
+      request_allowed = burst_req_q < bursts_ready && window_open;
     end
   end
 
@@ -390,18 +391,19 @@ module prs_dfft_writer
   assign wr.addr      = job_rd_base + (AXI_ADDR_W'(burst_req_q) << 9);
   assign wr.len       = AXI_LEN_W'(BURST_BEATS - 1);
   assign wr.tag       = job_tag;
+  assign wr.burst     = BURST_ID_W'(burst_req_q);
   assign request_fire = wr_valid && wr_ready;
 
-  // responses and watermark
+  // responses, retired in burst order
   logic [5:0] outstanding_q;
-  logic [COUNT_W-5:0] bin_bursts;
-  logic [COUNT_W-5:0] burst_in_bin_q;
-  logic [RANGE_W:0] bins_issued_q;
-  logic [COUNT_W-5:0] since_mark_q;
+  logic [WINDOW-1:0] answered_q;
+  logic [COUNT_W-5:0] retired_q;
+  logic [WINDOW_W-1:0] retire_slot;
+  logic retire;
 
-  assign bin_bursts = (COUNT_W - 4)'(n_tx) << (dop_log2 - 4'd3);
-  assign fence_hold = burst_in_bin_q == '0 && since_mark_q >= (COUNT_W - 4)'(FENCE_BURSTS) &&
-      outstanding_q != '0;
+  assign retire_slot = WINDOW_W'(retired_q);
+  assign retire      = answered_q[retire_slot];
+  assign window_open = (burst_req_q - retired_q) < (COUNT_W - 4)'(WINDOW);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -413,20 +415,55 @@ module prs_dfft_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      answered_q <= '0;
+    end else if (wrsp_valid || retire) begin
+      for (int slot = 0; slot < WINDOW; slot++) begin
+        if (wrsp_valid && wrsp.burst[WINDOW_W-1:0] == WINDOW_W'(slot)) begin
+          answered_q[slot] <= 1'b1;
+        end else if (retire && retire_slot == WINDOW_W'(slot)) begin
+          answered_q[slot] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // watermark: bins whose bursts have all retired
+  logic [COUNT_W-5:0] bin_bursts;
+  logic [COUNT_W-5:0] burst_in_bin_q;
+  logic [COUNT_W-5:0] retire_in_bin_q;
+  logic [RANGE_W:0] bins_done_q;
+
+  assign bin_bursts = (COUNT_W - 4)'(n_tx) << (dop_log2 - 4'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       burst_req_q    <= '0;
       burst_in_bin_q <= '0;
-      bins_issued_q  <= '0;
     end else if (job_start) begin
       burst_req_q    <= '0;
       burst_in_bin_q <= '0;
-      bins_issued_q  <= '0;
     end else if (request_fire) begin
-      burst_req_q <= burst_req_q + 1'b1;
-      if (burst_in_bin_q == bin_bursts - 1'b1) begin
-        burst_in_bin_q <= '0;
-        bins_issued_q  <= bins_issued_q + 1'b1;
+      burst_req_q    <= burst_req_q + 1'b1;
+      burst_in_bin_q <= (burst_in_bin_q == bin_bursts - 1'b1) ? '0 : burst_in_bin_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retired_q       <= '0;
+      retire_in_bin_q <= '0;
+      bins_done_q     <= '0;
+    end else if (job_start) begin
+      retired_q       <= '0;
+      retire_in_bin_q <= '0;
+      bins_done_q     <= '0;
+    end else if (retire) begin
+      retired_q <= retired_q + 1'b1;
+      if (retire_in_bin_q == bin_bursts - 1'b1) begin
+        retire_in_bin_q <= '0;
+        bins_done_q     <= bins_done_q + 1'b1;
       end else begin
-        burst_in_bin_q <= burst_in_bin_q + 1'b1;
+        retire_in_bin_q <= retire_in_bin_q + 1'b1;
       end
     end
   end
@@ -443,7 +480,7 @@ module prs_dfft_writer
     end
   end
 
-  assign mark_update = outstanding_q == '0 && bins_issued_q != '0 && !job_start;
+  assign mark_update = bins_done_q != '0 && !job_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -451,17 +488,7 @@ module prs_dfft_writer
     end else if (mark_update) begin
       mark.valid     <= 1'b1;
       mark.frame     <= mark_frame_q;
-      mark.range_bin <= RANGE_W'(bins_issued_q - 1'b1);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      since_mark_q <= '0;
-    end else if (mark_update) begin
-      since_mark_q <= '0;
-    end else if (request_fire) begin
-      since_mark_q <= since_mark_q + 1'b1;
+      mark.range_bin <= RANGE_W'(bins_done_q - 1'b1);
     end
   end
 
@@ -469,11 +496,11 @@ module prs_dfft_writer
   logic all_sent;
 
   assign all_sent = wbuf_sent_q == (COUNT_W'(burst_req_q) << 4) && !wr_valid;
-  assign idle = all_sent && outstanding_q == '0 && !read_valid_q;
+  assign idle = all_sent && outstanding_q == '0 && retired_q == burst_req_q && !read_valid_q;
   assign done = !active_q && !read_valid_q && wbuf_pushed_q == wbuf_sent_q &&
-      burst_req_q == bursts_ready && outstanding_q == '0;
+      burst_req_q == bursts_ready && outstanding_q == '0 && retired_q == burst_req_q;
 
   logic unused_rsp;
-  assign unused_rsp = ^{wrsp.tag, wrsp.err};
+  assign unused_rsp = ^{wrsp.tag, wrsp.err, wrsp.burst[BURST_ID_W-1:WINDOW_W]};
 
 endmodule

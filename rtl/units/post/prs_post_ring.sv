@@ -115,6 +115,7 @@ module prs_post_ring
   assign post_axi_wr.addr  = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
   assign post_axi_wr.len   = req_head.len;
   assign post_axi_wr.tag   = req_head.tag;
+  assign post_axi_wr.burst = '0;
   assign req_pop           = post_axi_wr_valid && axi_post_wr_ready;
 
   // outstanding bursts
