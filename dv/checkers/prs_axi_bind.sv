@@ -12,6 +12,7 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .axi_req_wdat_ready(axi_req_wdat_ready),
     .req_axi_wdat      (req_axi_wdat),
     .axi_req_wrsp_valid(axi_req_wrsp_valid),
+    .axi_req_wrsp      (axi_req_wrsp),
     .regs_axi_cfg      (regs_axi_cfg),
     .seq_axi_capture   (seq_axi_capture),
     .axi_seq_err_valid (axi_seq_err_valid),
@@ -63,5 +64,7 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .inflight_frame    (u_inflight.frame_q),
     .inflight_count    (u_inflight.count_q),
     .inflight_inc      (u_inflight.count_inc),
-    .inflight_dec      (u_inflight.count_dec)
+    .inflight_dec      (u_inflight.count_dec),
+    .inflight_req_valid(u_inflight.req_valid),
+    .inflight_req_hit  (u_inflight.req_hit)
 );

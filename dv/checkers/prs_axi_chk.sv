@@ -21,6 +21,7 @@ module prs_axi_chk
     input prs_wr_dat_t   [        WR_PORTS-1:0]              req_axi_wdat,
     input logic          [        WR_PORTS-1:0]              axi_req_wrsp_valid,
     /* verilator lint_off UNUSEDSIGNAL */
+    input prs_wr_rsp_t   [        WR_PORTS-1:0]              axi_req_wrsp,
     input prs_regs_cfg_t                                     regs_axi_cfg,
     input logic                                              seq_axi_capture,
     input logic                                              axi_seq_err_valid,
@@ -76,7 +77,9 @@ module prs_axi_chk
     input logic          [INFLIGHT_ENTRIES-1:0][FRAME_W-1:0] inflight_frame,
     input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_count,
     input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_inc,
-    input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_dec
+    input logic          [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] inflight_dec,
+    input logic          [RD_PORTS+WR_PORTS-1:0]             inflight_req_valid,
+    input logic          [RD_PORTS+WR_PORTS-1:0]             inflight_req_hit
 );
 
   localparam int HELD_W = AXI_ID_W + 2;
@@ -481,6 +484,53 @@ module prs_axi_chk
       assert property (@(posedge core_clk) disable iff (!core_rst_n)
           inflight_valid[entry] && inflight_valid[other] |->
           inflight_frame[entry] != inflight_frame[other]);
+    end
+  end
+
+  // the table holds every frame that the frame-timing rule lets have bursts in flight at once
+  a_entry_free :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      (inflight_req_valid & ~inflight_req_hit) != '0 |-> !(&inflight_valid));
+
+  // each write response carries the identity its requester gave the burst
+  logic [BURST_ID_W-1:0] accepted_burst[WR_PORTS][$];
+  logic [BURST_ID_W-1:0] answered_burst[WR_PORTS][$];
+  logic [AXI_NUM_IDS-1:0][BURST_ID_W-1:0] id_burst_q;
+  logic [AXI_NUM_IDS-1:0][1:0] id_port_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      for (int port = 0; port < WR_PORTS; port++) begin
+        accepted_burst[port].delete();
+        answered_burst[port].delete();
+      end
+      id_burst_q <= '0;
+      id_port_q  <= '0;
+    end else begin
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (req_axi_wr_valid[port] && axi_req_wr_ready[port]) begin
+          accepted_burst[port].push_back(req_axi_wr[port].burst);
+        end
+        if (axi_req_wrsp_valid[port]) begin
+          if (answered_burst[port].size() == 0) begin
+            $error("write response at port %0d without a response from memory", port);
+          end else if (axi_req_wrsp[port].burst != answered_burst[port][0]) begin
+            $error("write response at port %0d carries burst %0d, expected %0d", port,
+                   axi_req_wrsp[port].burst, answered_burst[port][0]);
+          end
+          if (answered_burst[port].size() != 0) begin
+            void'(answered_burst[port].pop_front());
+          end
+        end
+      end
+      if (wr_grant_valid) begin
+        id_burst_q[wr_grant_id] <= accepted_burst[wr_grant_port][0];
+        id_port_q[wr_grant_id]  <= wr_grant_port;
+        void'(accepted_burst[wr_grant_port].pop_front());
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        answered_burst[id_port_q[m_axi_bid]].push_back(id_burst_q[m_axi_bid]);
+      end
     end
   end
 

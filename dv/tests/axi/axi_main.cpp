@@ -23,7 +23,7 @@ constexpr int RD_PORTS = 4;
 constexpr int WR_PORTS = 3;
 constexpr int NUM_IDS = 16;
 constexpr int WORDS = 8;
-constexpr int ENTRIES = 4;
+constexpr int ENTRIES = 8;
 constexpr int PAGES = 256;
 constexpr int ERR_PAGES = 4;
 constexpr uint64_t BASE = 0x8300000000ull;
@@ -83,6 +83,7 @@ struct WrReq {
     int len;
     int slot;
     int frame;
+    int burst;
     int err;
     int page;
     std::vector<Beat> data;
@@ -222,6 +223,8 @@ public:
     uint64_t err_pulses = 0;
     std::map<int, int> id_owner_rd;
     std::map<int, int> id_owner_wr;
+    uint64_t last_answered[WR_PORTS] = {};
+    uint64_t wr_reordered = 0;
 
     // ecc
     bool inj_arm = false;
@@ -287,7 +290,7 @@ public:
 
     int pick_frame() { return (frame_base + irand(0, ph->frames - 1)) & 0xFFFF; }
 
-    void make_read(int port) {
+    void make_read(int port, int frame = -1) {
         int page = pick_page(false);
         if (page < 0) return;
         RdReq req;
@@ -296,7 +299,7 @@ public:
         int start = irand(0, 128 - (req.len + 1));
         req.addr = page_addr(page) + (uint64_t)start * 32;
         req.slot = irand(0, 3);
-        req.frame = pick_frame();
+        req.frame = frame >= 0 ? frame : pick_frame();
         req.offset = rd_next_offset[port];
         rd_next_offset[port] = (uint16_t)(rd_next_offset[port] + req.len + 1);
         req.err = page_err(page);
@@ -313,7 +316,7 @@ public:
         rd_offer_uid[port] = uid;
     }
 
-    void make_write(int port) {
+    void make_write(int port, int frame = -1) {
         int page = pick_page(true);
         if (page < 0) return;
         WrReq req;
@@ -322,9 +325,10 @@ public:
         int start = irand(0, 128 - (req.len + 1));
         req.addr = page_addr(page) + (uint64_t)start * 32;
         req.slot = irand(0, 3);
-        req.frame = pick_frame();
+        req.frame = frame >= 0 ? frame : pick_frame();
         req.err = page_err(page);
         req.page = page;
+        req.burst = irand(0, 255);
         uint64_t uid = next_uid++;
         for (int b = 0; b <= req.len; b++) {
             Beat beat;
@@ -413,6 +417,7 @@ public:
                 t.wr_len[p] = w.len;
                 t.wr_slot[p] = w.slot;
                 t.wr_frame[p] = w.frame;
+                t.wr_burst[p] = w.burst;
             } else if (in_reset) {
                 wr_valid |= (unsigned)chance(0.5) << p;
                 t.wr_addr[p] = BASE;
@@ -546,8 +551,11 @@ public:
             if (b_sent[p].empty()) continue;
             uint64_t uid = b_sent[p].front();
             b_sent[p].pop_front();
+            if (uid < last_answered[p]) wr_reordered++;
+            last_answered[p] = std::max(last_answered[p], uid);
             WrReq& w = writes[uid];
             check(t.wrsp_slot[p] == (unsigned)w.slot && t.wrsp_frame[p] == (unsigned)w.frame, "write response tag");
+            check((int)t.wrsp_burst[p] == w.burst, "write response burst identity");
             check((bool)(t.wrsp_err >> p & 1) == (w.err != 0), "write response err flag");
             writes_done++;
             page_writes[w.page]--;
@@ -978,6 +986,85 @@ bool run_phase(Bench& bench, const Phase& phase) {
     return failures == fail_before;
 }
 
+// Four frames hold write and read bursts that the memory does not answer, and a fifth frame offers a
+// write and a read while the address channels stall half of the time. Each of its requests must be
+// taken at most kNewFrameCycles after it is offered, and the table must show all five frames.
+constexpr int kNewFrameCycles = 2;
+
+bool run_held_frames(Bench& bench) {
+    int fail_before = failures;
+    Phase hold = {"held-frames", 0, 0, 0, 0, 3, 0.5, 0.5, 0.5, 1.0, 1.0, 0.0, 1, 4, 0, 0, 1, false, -1, -1, false,
+                  0, false, 0x0, 0x0};
+    Phase release = hold;
+    release.r_gap = release.b_gap = 0.0;
+    bench.ph = &hold;
+    bench.default_cfg();
+    bench.set_capture(false);
+    bench.draining = false;
+    bench.frame_base = (bench.frame_base + 17) & 0xFFFF;
+    uint64_t start = cycle;
+
+    // four frames, each with one write on port 0 or 1 and one read on port 0 to 2
+    for (int f = 0; f < 4; f++) {
+        int frame = (bench.frame_base + f) & 0xFFFF;
+        bench.make_write(f % 2, frame);
+        bench.make_read(f % 3, frame);
+        uint64_t offered = cycle;
+        while (bench.rd_offered[f % 3] || bench.top->inflight_valid == 0 || bench.wr_list[f % 2].empty() ||
+               !bench.writes[bench.wr_list[f % 2].back()].accepted) {
+            bench.tick();
+            if (cycle - offered > 200) {
+                fail("held-frames: request of frame " + std::to_string(frame) + " not taken");
+                return false;
+            }
+        }
+    }
+    for (int i = 0; i < 100; i++) bench.tick();
+    int held = 0;
+    for (int e = 0; e < ENTRIES; e++) held += bench.top->inflight_valid >> e & 1;
+    check(held == 4, "held-frames: four frames in the in-flight table, saw " + std::to_string(held));
+    check(bench.mem_bs.size() + bench.mem_aws.size() >= 1 && !bench.mem_reads.empty(),
+          "held-frames: bursts of the four frames outstanding at the memory");
+
+    // the fifth frame
+    int fifth = (bench.frame_base + 4) & 0xFFFF;
+    bench.make_write(2, fifth);
+    bench.make_read(3, fifth);
+    uint64_t offered = cycle;
+    uint64_t wr_taken = 0, rd_taken = 0;
+    while ((!wr_taken || !rd_taken) && cycle - offered < 1000) {
+        bench.tick();
+        if (!rd_taken && !bench.rd_offered[3]) rd_taken = cycle;
+        if (!wr_taken && !bench.wr_list[2].empty() && bench.writes[bench.wr_list[2].back()].accepted) wr_taken = cycle;
+    }
+    check(wr_taken && wr_taken - offered <= kNewFrameCycles,
+          "held-frames: write of the fifth frame taken after " + std::to_string(wr_taken - offered) + " cycles");
+    check(rd_taken && rd_taken - offered <= kNewFrameCycles,
+          "held-frames: read of the fifth frame taken after " + std::to_string(rd_taken - offered) + " cycles");
+    for (int i = 0; i < 50; i++) bench.tick();
+    held = 0;
+    for (int e = 0; e < ENTRIES; e++) held += bench.top->inflight_valid >> e & 1;
+    check(held == 5, "held-frames: five frames in the in-flight table, saw " + std::to_string(held));
+
+    // the memory answers again and everything drains
+    bench.ph = &release;
+    bench.draining = true;
+    bench.last_progress = cycle;
+    while (!bench.idle()) {
+        bench.tick();
+        if (cycle - bench.last_progress > STALL_CYCLES) {
+            fail("watchdog: no progress while draining held-frames");
+            return false;
+        }
+    }
+    for (int i = 0; i < 8; i++) bench.tick();
+    bench.frame_count.clear();
+    std::printf("phase %-14s cycles %7llu fifth frame taken after %llu (write) and %llu (read) cycles\n", "held-frames",
+                (unsigned long long)(cycle - start), (unsigned long long)(wr_taken - offered),
+                (unsigned long long)(rd_taken - offered));
+    return failures == fail_before;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1016,6 +1103,8 @@ int main(int argc, char** argv) {
          0x1},
         {"reset", 20000, 0.5, 0.5, 0, 15, 0.2, 0.2, 0.2, 0.2, 0.2, 0.1, 1, 60, 0.02, 0, 3, false, -1, -1, false, 0, true,
          0xF, 0x7},
+        {"reorder", 30000, 0.4, 0.6, 0, 15, 0.1, 0.1, 0.1, 0.1, 0.1, 0.1, 1, 500, 0.02, 0, 3, false, -1, -1, false, 0,
+         false, 0xF, 0x7},
         {"throughput", 12000, 1.0, 1.0, 15, 15, 0, 0, 0, 0, 0, 0.0, 20, 20, 0, 0, 3, false, -1, -1, true, 0, false, 0xF,
          0x7},
     };
@@ -1029,9 +1118,17 @@ int main(int argc, char** argv) {
     int total = 0;
     for (const Phase& phase : phases) {
         total++;
+        uint64_t reordered = bench.wr_reordered;
         if (run_phase(bench, phase)) passed++;
+        if (std::string(phase.name) == "reorder") {
+            std::printf("  write responses out of request order: %llu\n",
+                        (unsigned long long)(bench.wr_reordered - reordered));
+            check(bench.wr_reordered - reordered > 100, "reorder phase returns write responses out of order");
+        }
         if (cycle > WATCHDOG_CYCLES) break;
     }
+    total++;
+    if (run_held_frames(bench)) passed++;
     bench.top->final();
     std::printf("axi: %d of %d phases passed, %d checks, %d failures, %llu cycles\n", passed, total, checks, failures,
                 (unsigned long long)cycle);

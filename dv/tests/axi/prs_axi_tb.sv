@@ -25,6 +25,7 @@ module prs_axi_tb
     input  logic [       AXI_LEN_W-1:0] wr_len            [        WR_PORTS],
     input  logic [          SLOT_W-1:0] wr_slot           [        WR_PORTS],
     input  logic [         FRAME_W-1:0] wr_frame          [        WR_PORTS],
+    input  logic [      BURST_ID_W-1:0] wr_burst          [        WR_PORTS],
     input  logic [        WR_PORTS-1:0] wdat_valid,
     output logic [        WR_PORTS-1:0] wdat_ready,
     input  logic [      AXI_DATA_W-1:0] wdat_data         [        WR_PORTS],
@@ -34,6 +35,7 @@ module prs_axi_tb
     output logic [          SLOT_W-1:0] wrsp_slot         [        WR_PORTS],
     output logic [         FRAME_W-1:0] wrsp_frame        [        WR_PORTS],
     output logic [        WR_PORTS-1:0] wrsp_err,
+    output logic [      BURST_ID_W-1:0] wrsp_burst        [        WR_PORTS],
     // settings
     input  logic [                 1:0] rd_prio           [        RD_PORTS],
     input  logic [                 4:0] rd_limit          [        RD_PORTS],
@@ -142,12 +144,14 @@ module prs_axi_tb
       req_axi_wr[port].len             = wr_len[port];
       req_axi_wr[port].tag.slot        = wr_slot[port];
       req_axi_wr[port].tag.frame       = wr_frame[port];
+      req_axi_wr[port].burst           = wr_burst[port];
       req_axi_wdat[port].data          = wdat_data[port];
       req_axi_wdat[port].strb          = wdat_strb[port];
       req_axi_wdat[port].last          = wdat_last[port];
       wrsp_slot[port]                  = axi_req_wrsp[port].tag.slot;
       wrsp_frame[port]                 = axi_req_wrsp[port].tag.frame;
       wrsp_err[port]                   = axi_req_wrsp[port].err;
+      wrsp_burst[port]                 = axi_req_wrsp[port].burst;
       regs_axi_cfg.wr_port[port].prio  = wr_prio[port];
       regs_axi_cfg.wr_port[port].limit = wr_limit[port];
       regs_axi_cfg.wr_port[port].qos   = wr_qos[port];
