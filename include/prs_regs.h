@@ -31,6 +31,8 @@
 #define PRS_ERR_LAST_MINOR      0x0078u
 #define PRS_ERR_LAST_MAJOR      0x007Cu
 #define PRS_ERR_CLEAR           0x0080u
+#define PRS_ERR_FIRST_MINOR     0x0084u
+#define PRS_ERR_FIRST_MAJOR     0x0088u
 #define PRS_AXI_RD_CFG(n)       (0x0090u + 4u * (n))
 #define PRS_AXI_WR_CFG(n)       (0x00A0u + 4u * (n))
 #define PRS_AXI_CAPTURE         0x00ACu
@@ -99,7 +101,7 @@
 #define PRS_IRQ_PROFILE         (1u << 2)
 #define PRS_IRQ_ERROR           (1u << 3)
 
-/* ERR_LAST_MINOR and ERR_LAST_MAJOR */
+/* ERR_LAST_* and ERR_FIRST_* */
 #define PRS_ERR_REASON_MASK     0x1Fu
 #define PRS_ERR_FRAME_SHIFT     16
 
@@ -126,6 +128,9 @@
 #define PRS_ECC_DOUBLE          (1u << 8)
 #define PRS_ECC_ARM             (1u << 31)
 #define PRS_ECC_ADDR_SHIFT      16
+#define PRS_ECC_INJECT_INST(n)  (((n) & 0x3Fu) << 16)
+#define PRS_ECC_LAST_INST_SHIFT 9
+#define PRS_ECC_LAST_INST_MASK  (0x3Fu << 9)
 
 /* read ports and write ports of the memory master */
 #define PRS_RD_PORT_DFFT        0u

@@ -396,20 +396,39 @@ package prs_pkg;
   } prs_ram_id_e;
 
 
+  localparam int unsigned ECC_INST_W = 6;
+  localparam int unsigned ECC_COUNT_W = 7;
+
+  // one event per unit and cycle. ram, inst and addr name the first failing read, uncorrectable
+  // before corrected, and the counts cover every failing read of the cycle. A flag set with a
+  // count of 0 counts as one.
   typedef struct packed {
-    logic              corr;
-    logic              uncorr;
-    prs_ram_id_e       ram;
-    logic [15:0]       addr;
-    logic              tag_valid;
-    prs_tag_t          tag;
+    logic                   corr;
+    logic                   uncorr;
+    prs_ram_id_e            ram;
+    logic [15:0]            addr;
+    logic                   tag_valid;
+    prs_tag_t               tag;
+    logic [ECC_INST_W-1:0]  inst;
+    logic [ECC_COUNT_W-1:0] corr_count;
+    logic [ECC_COUNT_W-1:0] uncorr_count;
   } prs_ecc_evt_t;
 
   typedef struct packed {
-    logic        arm;
-    logic        double_bit;
-    prs_ram_id_e ram;
+    logic                  arm;
+    logic                  double_bit;
+    prs_ram_id_e           ram;
+    logic [ECC_INST_W-1:0] inst;
   } prs_ecc_inj_t;
+
+  // what a unit reports of one failing ram read, merged by prs_ecc_merge
+  typedef struct packed {
+    prs_ram_id_e           ram;
+    logic [ECC_INST_W-1:0] inst;
+    logic [15:0]           addr;
+    logic                  tag_valid;
+    prs_tag_t              tag;
+  } prs_ecc_info_t;
 
   // abort broadcast from prs_seq
   typedef struct packed {

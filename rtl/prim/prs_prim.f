@@ -4,6 +4,7 @@ rtl/prim/prs_ram_core_flop.sv
 rtl/prim/prs_ram_core_flop_1r1w.sv
 rtl/prim/prs_ram_1p.sv
 rtl/prim/prs_ram_1r1w.sv
+rtl/prim/prs_ecc_merge.sv
 rtl/prim/prs_sync.sv
 rtl/prim/prs_rst_sync.sv
 rtl/prim/prs_async_fifo.sv

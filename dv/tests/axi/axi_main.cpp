@@ -229,6 +229,7 @@ public:
     // ecc
     bool inj_arm = false;
     bool inj_double = false;
+    int inj_port = 0;
     bool inj_seen = false;
     std::pair<uint64_t, int> p0_beat_prev{0, -1};
     std::pair<uint64_t, int> corrupt_beat{0, -1};
@@ -457,6 +458,7 @@ public:
         t.inj_arm = inj_arm;
         t.inj_double = inj_double;
         t.inj_ram = RAM_AXI_WBUF;
+        t.inj_inst = inj_port;
 
         // memory: address and data ready
         ar_ready = !chance(ph->ar_stall);
@@ -607,6 +609,7 @@ public:
         // ecc events
         if (t.ecc_corr || t.ecc_uncorr) {
             check(t.ecc_ram == RAM_AXI_WBUF && t.ecc_tag_valid, "ecc event ram and tag");
+            check((int)t.ecc_inst == inj_port, "ecc event names the injected buffer");
             check((int)t.ecc_slot == ecc_expect_slot && (int)t.ecc_frame == ecc_expect_frame, "ecc event tag");
             if (t.ecc_corr) ecc_corr_events++;
             if (t.ecc_uncorr) ecc_uncorr_events++;
@@ -647,7 +650,7 @@ public:
             }
             if ((t.wdat_valid >> p & 1) && (t.wdat_ready >> p & 1) && wr_data_waiting(p, &uid)) {
                 WrReq& w = writes[uid];
-                if (p == 0) p0_beat_prev = {uid, w.beats_offered};
+                if (p == inj_port) p0_beat_prev = {uid, w.beats_offered};
                 w.beats_offered++;
                 if (chance(ph->data_gap)) wdat_offered[p] = false;
             }
@@ -910,6 +913,8 @@ bool run_phase(Bench& bench, const Phase& phase) {
     if (phase.ecc) {
         bench.inj_arm = true;
         bench.inj_double = phase.ecc == 2;
+        bench.inj_port = 0;
+        while (bench.inj_port < WR_PORTS - 1 && !(phase.wr_mask >> bench.inj_port & 1)) bench.inj_port++;
         bench.inj_seen = false;
         bench.corrupt_beat = {0, -1};
     }
@@ -1101,6 +1106,8 @@ int main(int argc, char** argv) {
          0x1},
         {"ecc-double", 3000, 0.0, 0.5, 0, 15, 0, 0, 0, 0, 0, 0.0, 2, 20, 0, 0, 2, false, -1, -1, false, 2, false, 0x0,
          0x1},
+        {"ecc-double-ring", 3000, 0.0, 0.5, 0, 15, 0, 0, 0, 0, 0, 0.0, 2, 20, 0, 0, 2, false, -1, -1, false, 2, false,
+         0x0, 0x4},
         {"reset", 20000, 0.5, 0.5, 0, 15, 0.2, 0.2, 0.2, 0.2, 0.2, 0.1, 1, 60, 0.02, 0, 3, false, -1, -1, false, 0, true,
          0xF, 0x7},
         {"reorder", 30000, 0.4, 0.6, 0, 15, 0.1, 0.1, 0.1, 0.1, 0.1, 0.1, 1, 500, 0.02, 0, 3, false, -1, -1, false, 0,

@@ -61,11 +61,13 @@ module prs_axi_tb
     input  logic                        inj_arm,
     input  logic                        inj_double,
     input  logic [                 4:0] inj_ram,
+    input  logic [        ECC_INST_W-1:0] inj_inst,
     output logic                        inj_done,
     output logic                        ecc_corr,
     output logic                        ecc_uncorr,
     output logic [                 4:0] ecc_ram,
     output logic [                15:0] ecc_addr,
+    output logic [        ECC_INST_W-1:0] ecc_inst,
     output logic                        ecc_tag_valid,
     output logic [          SLOT_W-1:0] ecc_slot,
     output logic [         FRAME_W-1:0] ecc_frame,
@@ -166,6 +168,7 @@ module prs_axi_tb
     regs_axi_ecc_inj.arm        = inj_arm;
     regs_axi_ecc_inj.double_bit = inj_double;
     regs_axi_ecc_inj.ram        = prs_ram_id_e'(inj_ram);
+    regs_axi_ecc_inj.inst       = inj_inst;
   end
 
   assign seq_err_slot    = axi_seq_err_tag.slot;
@@ -178,6 +181,7 @@ module prs_axi_tb
   assign ecc_uncorr      = axi_regs_ecc_evt.uncorr;
   assign ecc_ram         = axi_regs_ecc_evt.ram;
   assign ecc_addr        = axi_regs_ecc_evt.addr;
+  assign ecc_inst        = axi_regs_ecc_evt.inst;
   assign ecc_tag_valid   = axi_regs_ecc_evt.tag_valid;
   assign ecc_slot        = axi_regs_ecc_evt.tag.slot;
   assign ecc_frame       = axi_regs_ecc_evt.tag.frame;

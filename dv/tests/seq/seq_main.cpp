@@ -159,6 +159,13 @@ void step() {
   top->axi_err_valid = 0;
   top->ext_ecc_corr = 0;
   top->ext_ecc_uncorr = 0;
+  top->ext_ecc_corr_count = 0;
+  top->ext_ecc_uncorr_count = 0;
+  top->log_ecc_corr = 0;
+  top->log_ecc_uncorr = 0;
+  top->log_ecc_corr_count = 0;
+  top->log_ecc_uncorr_count = 0;
+  top->log_err_valid = 0;
   top->core_clk = 0;
   top->eval();
   if (Verilated::gotFinish()) fatal("assertion or $finish");
@@ -425,6 +432,13 @@ void init_inputs() {
   top->ext_ecc_addr = 0;
   top->ext_ecc_tag_valid = 0;
   top->ext_ecc_frame = 0;
+  top->ext_ecc_inst = 0;
+  top->log_ecc_ram = 0;
+  top->log_ecc_inst = 0;
+  top->log_ecc_frame = 0;
+  top->log_err_sev = 0;
+  top->log_err_reason = 0;
+  top->log_err_frame = 0;
   top->prof_sel = 0;
   // a falling reset edge clears the asynchronous flops before any clock edge
   top->core_rst_n = 1;
@@ -1063,6 +1077,106 @@ int main(int argc, char **argv) {
           "frame counters from closes: done %u aborted %u dropped %u", rd(PRS_FRAMES_DONE), rd(PRS_FRAMES_ABORTED),
           rd(PRS_FRAMES_DROPPED));
     check(rd(PRS_FRAME_COUNT) == next_frame, "FRAME_COUNT equals frames numbered (%u)", next_frame);
+  }
+
+  printf("error log: several events in one cycle, back to back, and at a clear\n");
+  {
+    // error events of prs_cfar (unit 0), prs_angle (1) and prs_post (2) of the testbench
+    auto log_err = [](unsigned unit, unsigned sev, unsigned reason, unsigned frame) {
+      top->log_err_valid |= 1u << unit;
+      top->log_err_sev = (top->log_err_sev & ~(3u << (2 * unit))) | (sev << (2 * unit));
+      top->log_err_reason = (top->log_err_reason & ~(0x1Fu << (5 * unit))) | (reason << (5 * unit));
+      top->log_err_frame = (top->log_err_frame & ~(0xFFFFull << (16 * unit))) | (uint64_t(frame) << (16 * unit));
+    };
+    auto entry = [](unsigned reason, unsigned frame) { return (frame << PRS_ERR_FRAME_SHIFT) | reason; };
+    const unsigned minor = 1, major = 2;
+
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+    wr(PRS_ECC_CORR_COUNT, 0);
+    wr(PRS_ECC_UNCORR_COUNT, 0);
+    steps(4);
+    check(rd(PRS_ERR_MINOR_COUNT) == 0 && rd(PRS_ERR_MAJOR_COUNT) == 0 && rd(PRS_ERR_FIRST_MINOR) == 0 &&
+              rd(PRS_ERR_FIRST_MAJOR) == 0 && top->err_minor == 0 && top->err_major == 0,
+          "log empty after ERR_CLEAR");
+
+    // one cycle: three unit errors and two ecc sources, one of them with both kinds
+    log_err(0, minor, PRS_RSN_DET_FIFO, 0x111);
+    log_err(1, major, PRS_RSN_STEER_CRC, 0x222);
+    log_err(2, minor, PRS_RSN_RING_FULL, 0x333);
+    top->ext_ecc_corr = 1;
+    top->ext_ecc_corr_count = 3;
+    top->ext_ecc_ram = PRS_RAM_RFFT_DLY;
+    top->ext_ecc_inst = 5;
+    top->ext_ecc_tag_valid = 1;
+    top->ext_ecc_frame = 0x444;
+    top->log_ecc_corr = 1;
+    top->log_ecc_corr_count = 1;
+    top->log_ecc_uncorr = 1;
+    top->log_ecc_uncorr_count = 2;
+    top->log_ecc_ram = PRS_RAM_ANGLE_VEC;
+    top->log_ecc_inst = 17;
+    top->log_ecc_frame = 0x555;
+    step();
+    top->ext_ecc_tag_valid = 0;
+    steps(3);
+    check(rd(PRS_ERR_MINOR_COUNT) == 6, "minor count 6 from one cycle (%u)", rd(PRS_ERR_MINOR_COUNT));
+    check(rd(PRS_ERR_MAJOR_COUNT) == 3, "major count 3 from one cycle (%u)", rd(PRS_ERR_MAJOR_COUNT));
+    check(rd(PRS_ECC_CORR_COUNT) == 4 && rd(PRS_ECC_UNCORR_COUNT) == 2, "ECC counts 4 and 2 (%u, %u)",
+          rd(PRS_ECC_CORR_COUNT), rd(PRS_ECC_UNCORR_COUNT));
+    check(rd(PRS_ERR_FIRST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "first minor is the lowest source");
+    check(rd(PRS_ERR_FIRST_MAJOR) == entry(PRS_RSN_STEER_CRC, 0x222), "first major is the unit error");
+    check(rd(PRS_ERR_LAST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "last minor of a cycle is its lowest source");
+    uint32_t last = rd(PRS_ECC_LAST);
+    check((last & PRS_ECC_RAM_MASK) == PRS_RAM_ANGLE_VEC && (last & PRS_ECC_DOUBLE) &&
+              ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 17,
+          "ECC_LAST names the uncorrectable ram and its instance (%08x)", last);
+    check(top->err_minor == 1 && top->err_major == 1, "error pair raised");
+
+    // back to back from one source
+    for (unsigned n = 0; n < 5; ++n) {
+      log_err(0, minor, PRS_RSN_DET_MAX, 0x600 + n);
+      step();
+    }
+    steps(3);
+    check(rd(PRS_ERR_MINOR_COUNT) == 11, "five back-to-back events counted (%u)", rd(PRS_ERR_MINOR_COUNT));
+    check(rd(PRS_ERR_FIRST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "first minor kept");
+    check(rd(PRS_ERR_LAST_MINOR) == entry(PRS_RSN_DET_MAX, 0x604), "last minor is the latest");
+
+    // a clear with an event presented a few cycles around its access phase
+    for (int offset = -3; offset <= 2; ++offset) {
+      log_err(0, minor, PRS_RSN_DET_FIFO, 0x6ff);
+      steps(8);
+      check(top->err_minor == 1, "err_minor set before the clear");
+      unsigned frame = 0x700 + unsigned(offset + 3);
+      for (int index = 0; index < 9; ++index) {
+        if (index == 3) {
+          top->apb_psel = 1;
+          top->apb_penable = 0;
+          top->apb_pwrite = 1;
+          top->apb_paddr = PRS_ERR_CLEAR;
+          top->apb_pwdata = PRS_ERR_CLEAR_MINOR;
+        } else if (index == 4) {
+          top->apb_penable = 1;
+          top->eval();
+          check(top->apb_pready, "ERR_CLEAR without wait state");
+        } else if (index == 5) {
+          top->apb_psel = 0;
+          top->apb_penable = 0;
+        }
+        if (index == 4 + offset) log_err(0, minor, PRS_RSN_RING_FULL, frame);
+        step();
+      }
+      steps(2);
+      bool kept = offset >= -1;
+      unsigned count = rd(PRS_ERR_MINOR_COUNT);
+      check(count == (kept ? 1u : 0u), "event %d cycles from the clear: minor count %u", offset, count);
+      check(top->err_minor == (kept ? 1 : 0), "event %d cycles from the clear: err_minor %u", offset, top->err_minor);
+      check(rd(PRS_ERR_FIRST_MINOR) == (kept ? entry(PRS_RSN_RING_FULL, frame) : 0u),
+            "event %d cycles from the clear: ERR_FIRST_MINOR", offset);
+    }
+    check(rd(PRS_ERR_MAJOR_COUNT) == 3 && top->err_major == 1, "major side untouched by ERR_CLEAR.MINOR");
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+    steps(2);
   }
 
   printf("ecc injection on the shadow ram\n");

@@ -93,6 +93,22 @@ module seq_tb
     input logic [15:0] ext_ecc_addr,
     input logic        ext_ecc_tag_valid,
     input logic [15:0] ext_ecc_frame,
+    input logic [ 5:0] ext_ecc_inst,
+    input logic [ 6:0] ext_ecc_corr_count,
+    input logic [ 6:0] ext_ecc_uncorr_count,
+
+    // a second ecc source and error events of three other units, for the log
+    input logic        log_ecc_corr,
+    input logic        log_ecc_uncorr,
+    input logic [ 4:0] log_ecc_ram,
+    input logic [ 5:0] log_ecc_inst,
+    input logic [ 6:0] log_ecc_corr_count,
+    input logic [ 6:0] log_ecc_uncorr_count,
+    input logic [15:0] log_ecc_frame,
+    input logic [ 2:0] log_err_valid,
+    input logic [ 5:0] log_err_sev,
+    input logic [14:0] log_err_reason,
+    input logic [47:0] log_err_frame,
 
     // sequencer outputs
     output logic        cfg_valid,
@@ -201,7 +217,9 @@ module seq_tb
   assign axi_seq_err_tag = '{slot: 2'd0, frame: axi_err_frame};
 
   always_comb begin
-    for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+    // the memory port model drives the first four entries, the others stay empty
+    axi_seq_inflight = '0;
+    for (int entry = 0; entry < 4; entry++) begin
       axi_seq_inflight[entry].valid = inflight_valid[entry];
       axi_seq_inflight[entry].frame = inflight_frame[16*entry+:16];
       axi_seq_inflight[entry].count = inflight_count[6*entry+:6];
@@ -218,8 +236,30 @@ module seq_tb
         ram: prs_ram_id_e'(ext_ecc_ram),
         addr: ext_ecc_addr,
         tag_valid: ext_ecc_tag_valid,
-        tag: '{slot: 2'd0, frame: ext_ecc_frame}
+        tag: '{slot: 2'd0, frame: ext_ecc_frame},
+        inst: ext_ecc_inst,
+        corr_count: ext_ecc_corr_count,
+        uncorr_count: ext_ecc_uncorr_count
     };
+    all_regs_ecc_evt[ECC_SRC_ANGLE] = '{
+        corr: log_ecc_corr,
+        uncorr: log_ecc_uncorr,
+        ram: prs_ram_id_e'(log_ecc_ram),
+        addr: 16'h0000,
+        tag_valid: 1'b1,
+        tag: '{slot: 2'd0, frame: log_ecc_frame},
+        inst: log_ecc_inst,
+        corr_count: log_ecc_corr_count,
+        uncorr_count: log_ecc_uncorr_count
+    };
+    for (int unit = 0; unit < 3; unit++) begin
+      all_regs_err[ERR_SRC_CFAR+unit] = '{
+          valid: log_err_valid[unit],
+          sev: prs_sev_e'(log_err_sev[2*unit+:2]),
+          reason: prs_reason_e'(log_err_reason[5*unit+:5]),
+          frame: log_err_frame[16*unit+:16]
+      };
+    end
     all_regs_err[ERR_SRC_SEQ] = seq_regs_err;
     all_regs_ecc_evt[ECC_SRC_SEQ] = seq_regs_ecc_evt;
     all_regs_ecc_inj_done[ECC_SRC_SEQ] = seq_regs_ecc_inj_done;

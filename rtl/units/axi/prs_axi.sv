@@ -169,9 +169,12 @@ module prs_axi
   prs_tag_t wr_err_tag;
   logic [ENTRY_W-1:0] wr_err_entry;
   logic wr_err_grant;
-  logic wbuf_inj_arm;
+  logic [WR_PORTS-1:0] wbuf_inj_arm;
 
-  assign wbuf_inj_arm = regs_axi_ecc_inj.arm && regs_axi_ecc_inj.ram == RAM_AXI_WBUF;
+  for (genvar port = 0; port < WR_PORTS; port++) begin : g_wbuf_inj
+    assign wbuf_inj_arm[port] = regs_axi_ecc_inj.arm && regs_axi_ecc_inj.ram == RAM_AXI_WBUF &&
+        regs_axi_ecc_inj.inst == ECC_INST_W'(port);
+  end
 
   prs_axi_wr #(
       .WBUF_DEPTH(WBUF_DEPTH)

@@ -53,7 +53,7 @@ module prs_axi_wr
     input  logic              [           1:0]              m_axi_bresp,
     /* verilator lint_on UNUSEDSIGNAL */
     // buffer ecc
-    input  logic                                            wbuf_inj_arm,
+    input  logic              [  WR_PORTS-1:0]              wbuf_inj_arm,
     input  logic                                            wbuf_inj_double,
     output logic                                            wbuf_inj_done,
     output prs_ecc_evt_t                                    wbuf_ecc_evt
@@ -139,10 +139,7 @@ module prs_axi_wr
   logic [WR_PORTS-1:0] buf_corr;
   logic [WR_PORTS-1:0] buf_uncorr;
   logic [WR_PORTS-1:0][BUF_ADDR_W-1:0] buf_ecc_addr;
-  // only the first buffer is armed for injection
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [WR_PORTS-1:0] buf_inj_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [WR_PORTS-1:0] claim;
   // named for the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -195,14 +192,14 @@ module prs_axi_wr
         .ecc_corr  (buf_corr[port]),
         .ecc_uncorr(buf_uncorr[port]),
         .ecc_addr  (buf_ecc_addr[port]),
-        .inj_arm   ((port == 0) && wbuf_inj_arm),
+        .inj_arm   (wbuf_inj_arm[port]),
         .inj_double(wbuf_inj_double),
         .inj_done  (buf_inj_done[port])
     );
   end
 
   // the first buffer takes the injection
-  assign wbuf_inj_done = buf_inj_done[0];
+  assign wbuf_inj_done = |buf_inj_done;
 
   // id pool and burst table
   logic [AXI_NUM_IDS-1:0] id_free_q;
@@ -420,12 +417,15 @@ module prs_axi_wr
     if (!core_rst_n) begin
       ecc_evt_q <= '0;
     end else begin
-      ecc_evt_q.corr      <= read_valid_q && buf_corr[read_port_q];
-      ecc_evt_q.uncorr    <= read_valid_q && buf_uncorr[read_port_q];
-      ecc_evt_q.ram       <= RAM_AXI_WBUF;
-      ecc_evt_q.addr      <= 16'({read_port_q, buf_ecc_addr[read_port_q]});
-      ecc_evt_q.tag_valid <= read_valid_q;
-      ecc_evt_q.tag       <= read_tag_q;
+      ecc_evt_q.corr         <= read_valid_q && buf_corr[read_port_q];
+      ecc_evt_q.uncorr       <= read_valid_q && buf_uncorr[read_port_q];
+      ecc_evt_q.ram          <= RAM_AXI_WBUF;
+      ecc_evt_q.inst         <= ECC_INST_W'(read_port_q);
+      ecc_evt_q.addr         <= 16'(buf_ecc_addr[read_port_q]);
+      ecc_evt_q.tag_valid    <= read_valid_q;
+      ecc_evt_q.tag          <= read_tag_q;
+      ecc_evt_q.corr_count   <= ECC_COUNT_W'(read_valid_q && buf_corr[read_port_q]);
+      ecc_evt_q.uncorr_count <= ECC_COUNT_W'(read_valid_q && buf_uncorr[read_port_q]);
     end
   end
 

@@ -83,6 +83,8 @@ module prs_safe_regs
   localparam logic [APB_ADDR_W-1:0] A_ERR_LAST_MINOR = 16'h0078;
   localparam logic [APB_ADDR_W-1:0] A_ERR_LAST_MAJOR = 16'h007C;
   localparam logic [APB_ADDR_W-1:0] A_ERR_CLEAR = 16'h0080;
+  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MINOR = 16'h0084;
+  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MAJOR = 16'h0088;
   localparam logic [APB_ADDR_W-1:0] A_AXI_RD_CFG0 = 16'h0090;
   localparam logic [APB_ADDR_W-1:0] A_AXI_WR_CFG0 = 16'h00A0;
   localparam logic [APB_ADDR_W-1:0] A_AXI_CAPTURE = 16'h00AC;
@@ -166,6 +168,8 @@ module prs_safe_regs
   logic              [          31:0] ecc_corr_count;
   logic              [          31:0] ecc_uncorr_count;
   logic              [          31:0] ecc_last;
+  logic              [          31:0] first_minor;
+  logic              [          31:0] first_major;
   logic              [          31:0] axi_errors;
   logic                               logged;
 
@@ -182,7 +186,7 @@ module prs_safe_regs
       A_HALF_SIZE, A_RING_LO, A_RING_HI, A_RING_SIZE, A_RING_HEAD, A_RING_TAIL, A_RING_THRESH,
       A_COMMIT_CRC, A_COMMIT_FRAME, A_COMMIT, A_COMMIT_STATUS, A_SLOT_STATE, A_FRAME_COUNT,
       A_IRQ_STATUS, A_IRQ_ENABLE, A_ERR_MINOR_CNT, A_ERR_MAJOR_CNT, A_ERR_LAST_MINOR,
-      A_ERR_LAST_MAJOR, A_ERR_CLEAR, 16'h0090, 16'h0094, 16'h0098, 16'h009C, 16'h00A0, 16'h00A4,
+      A_ERR_LAST_MAJOR, A_ERR_CLEAR, A_ERR_FIRST_MINOR, A_ERR_FIRST_MAJOR, 16'h0090, 16'h0094, 16'h0098, 16'h009C, 16'h00A0, 16'h00A4,
       16'h00A8, A_AXI_CAPTURE, A_ECC_INJECT, A_ECC_CORR_CNT, A_ECC_UNCORR_CNT, A_ECC_LAST,
       A_FRAMES_DONE, A_FRAMES_ABORTED, A_FRAMES_DROPPED, A_DET_DROPPED, A_AXI_ERRORS:
       mapped = 1'b1;
@@ -247,8 +251,10 @@ module prs_safe_regs
       A_ERR_MAJOR_CNT:  rdata = major_count;
       A_ERR_LAST_MINOR: rdata = last_minor;
       A_ERR_LAST_MAJOR: rdata = last_major;
+      A_ERR_FIRST_MINOR: rdata = first_minor;
+      A_ERR_FIRST_MAJOR: rdata = first_major;
       A_AXI_CAPTURE:    rdata = {19'd0, dfft_limit_q, 3'd0, cube_reserve_q};
-      A_ECC_INJECT:     rdata = {inj_q.arm, 22'd0, inj_q.double_bit, 3'd0, inj_q.ram};
+      A_ECC_INJECT:     rdata = {inj_q.arm, 9'd0, inj_q.inst, 7'd0, inj_q.double_bit, 3'd0, inj_q.ram};
       A_ECC_CORR_CNT:   rdata = ecc_corr_count;
       A_ECC_UNCORR_CNT: rdata = ecc_uncorr_count;
       A_ECC_LAST:       rdata = ecc_last;
@@ -405,12 +411,13 @@ module prs_safe_regs
   // ecc injection, disarmed once the flip has been written
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      inj_q <= '{arm: 1'b0, double_bit: 1'b0, ram: RAM_SHADOW};
+      inj_q <= '{arm: 1'b0, double_bit: 1'b0, ram: RAM_SHADOW, inst: '0};
     end else if (write_ok && addr == A_ECC_INJECT) begin
       inj_q <= '{
           arm: apb_pwdata[31],
           double_bit: apb_pwdata[8],
-          ram: prs_ram_id_e'(apb_pwdata[4:0])
+          ram: prs_ram_id_e'(apb_pwdata[4:0]),
+          inst: apb_pwdata[16+:ECC_INST_W]
       };
     end else if (|all_regs_ecc_inj_done) begin
       inj_q.arm <= 1'b0;
@@ -521,6 +528,8 @@ module prs_safe_regs
       .major_count     (major_count),
       .last_minor      (last_minor),
       .last_major      (last_major),
+      .first_minor     (first_minor),
+      .first_major     (first_major),
       .ecc_corr_count  (ecc_corr_count),
       .ecc_uncorr_count(ecc_uncorr_count),
       .ecc_last        (ecc_last),

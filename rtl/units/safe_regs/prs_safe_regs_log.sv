@@ -15,6 +15,8 @@ module prs_safe_regs_log
     output logic         [        31:0] major_count,
     output logic         [        31:0] last_minor,
     output logic         [        31:0] last_major,
+    output logic         [        31:0] first_minor,
+    output logic         [        31:0] first_major,
     output logic         [        31:0] ecc_corr_count,
     output logic         [        31:0] ecc_uncorr_count,
     output logic         [        31:0] ecc_last,
@@ -25,44 +27,49 @@ module prs_safe_regs_log
 );
 
   localparam int unsigned EVENTS = ERR_SRCS + 1 + 2 * ECC_SRCS;
-  localparam int unsigned NUM_W = $clog2(EVENTS + 1);
+  localparam int unsigned NUM_W = $clog2(EVENTS * (1 << ECC_COUNT_W) + 1);
 
-  prs_err_evt_t [EVENTS-1:0] events;
-  logic         [ NUM_W-1:0] minor_n;
-  logic         [ NUM_W-1:0] major_n;
-  logic                      minor_any;
-  logic                      major_any;
-  logic         [      31:0] minor_pick;
-  logic         [      31:0] major_pick;
-  logic         [ NUM_W-1:0] corr_n;
-  logic         [ NUM_W-1:0] uncorr_n;
-  logic                      ecc_any;
-  logic         [      31:0] ecc_pick;
-  logic         [ NUM_W-1:0] axi_n;
+  prs_err_evt_t [EVENTS-1:0]              events;
+  logic         [EVENTS-1:0][NUM_W-1:0] weight;
+  logic         [ NUM_W-1:0]              minor_n;
+  logic         [ NUM_W-1:0]              major_n;
+  logic                                   minor_any;
+  logic                                   major_any;
+  logic         [      31:0]              minor_pick;
+  logic         [      31:0]              major_pick;
+  logic         [ NUM_W-1:0]              corr_n;
+  logic         [ NUM_W-1:0]              uncorr_n;
+  logic                                   ecc_any;
+  logic         [      31:0]              ecc_pick;
+  logic         [ NUM_W-1:0]              axi_n;
 
-  logic         [ NUM_W-1:0] minor_n_q;
-  logic         [ NUM_W-1:0] major_n_q;
-  logic                      minor_any_q;
-  logic                      major_any_q;
-  logic         [      31:0] minor_pick_q;
-  logic         [      31:0] major_pick_q;
-  logic         [ NUM_W-1:0] corr_n_q;
-  logic         [ NUM_W-1:0] uncorr_n_q;
-  logic                      ecc_any_q;
-  logic         [      31:0] ecc_pick_q;
-  logic         [ NUM_W-1:0] axi_n_q;
+  logic         [ NUM_W-1:0]              minor_n_q;
+  logic         [ NUM_W-1:0]              major_n_q;
+  logic                                   minor_any_q;
+  logic                                   major_any_q;
+  logic         [      31:0]              minor_pick_q;
+  logic         [      31:0]              major_pick_q;
+  logic         [ NUM_W-1:0]              corr_n_q;
+  logic         [ NUM_W-1:0]              uncorr_n_q;
+  logic                                   ecc_any_q;
+  logic         [      31:0]              ecc_pick_q;
+  logic         [ NUM_W-1:0]              axi_n_q;
 
-  logic         [      31:0] minor_count_q;
-  logic         [      31:0] major_count_q;
-  logic         [      31:0] last_minor_q;
-  logic         [      31:0] last_major_q;
-  logic         [      31:0] corr_count_q;
-  logic         [      31:0] uncorr_count_q;
-  logic         [      31:0] ecc_last_q;
-  logic         [      31:0] axi_errors_q;
-  logic                      err_minor_q;
-  logic                      err_major_q;
-  logic                      logged_q;
+  logic         [      31:0]              minor_count_q;
+  logic         [      31:0]              major_count_q;
+  logic         [      31:0]              last_minor_q;
+  logic         [      31:0]              last_major_q;
+  logic         [      31:0]              first_minor_q;
+  logic         [      31:0]              first_major_q;
+  logic                                   first_minor_held_q;
+  logic                                   first_major_held_q;
+  logic         [      31:0]              corr_count_q;
+  logic         [      31:0]              uncorr_count_q;
+  logic         [      31:0]              ecc_last_q;
+  logic         [      31:0]              axi_errors_q;
+  logic                                   err_minor_q;
+  logic                                   err_major_q;
+  logic                                   logged_q;
 
   function automatic logic [31:0] add_sat(input logic [31:0] count, input logic [NUM_W-1:0] step);
     logic [32:0] sum;
@@ -70,11 +77,23 @@ module prs_safe_regs_log
     return sum[32] ? '1 : sum[31:0];
   endfunction
 
+  // a flag without a count is one event, and a corrected flag beside an uncorrectable one without
+  // a count is the same read
+  function automatic logic [NUM_W-1:0] uncorr_events(input prs_ecc_evt_t evt);
+    return (evt.uncorr_count != '0) ? NUM_W'(evt.uncorr_count) : NUM_W'(evt.uncorr);
+  endfunction
+
+  function automatic logic [NUM_W-1:0] corr_events(input prs_ecc_evt_t evt);
+    return (evt.corr_count != '0) ? NUM_W'(evt.corr_count) : NUM_W'(evt.corr & ~evt.uncorr);
+  endfunction
+
   // every source of a cycle, corrected ecc as minor and uncorrectable ecc as major
   always_comb begin
     events = '0;
+    weight = '0;
     for (int source = 0; source < ERR_SRCS; source++) begin
       events[source] = all_regs_err[source];
+      weight[source] = NUM_W'(all_regs_err[source].valid);
     end
     events[ERR_SRCS] = '{
         valid: busy_slot_valid,
@@ -82,6 +101,7 @@ module prs_safe_regs_log
         reason: RSN_APB_BUSY_SLOT,
         frame: busy_slot_frame
     };
+    weight[ERR_SRCS] = NUM_W'(busy_slot_valid);
     for (int source = 0; source < ECC_SRCS; source++) begin
       // the address goes to ECC_LAST, not into the log
       /* verilator lint_off UNUSEDSIGNAL */
@@ -100,16 +120,18 @@ module prs_safe_regs_log
           RSN_ECC_DATA,
           frame: evt.tag_valid ? evt.tag.frame : FRAME_W'(0)
       };
+      weight[ERR_SRCS+1+source] = uncorr_events(evt);
       events[ERR_SRCS+1+ECC_SRCS+source] = '{
-          valid: evt.corr & ~evt.uncorr,
+          valid: corr_events(evt) != '0,
           sev: SEV_MINOR,
           reason: RSN_ECC_CORR,
           frame: evt.tag_valid ? evt.tag.frame : FRAME_W'(0)
       };
+      weight[ERR_SRCS+1+ECC_SRCS+source] = corr_events(evt);
     end
   end
 
-  // stage 1: counts and the first event of each kind
+  // stage 1: counts and the first event of each severity, lowest source first
   always_comb begin
     minor_n    = '0;
     major_n    = '0;
@@ -119,12 +141,12 @@ module prs_safe_regs_log
     major_pick = '0;
     for (int index = EVENTS - 1; index >= 0; index--) begin
       if (events[index].valid && events[index].sev == SEV_MINOR) begin
-        minor_n    = minor_n + 1'b1;
+        minor_n    = minor_n + weight[index];
         minor_any  = 1'b1;
         minor_pick = {events[index].frame, 11'd0, events[index].reason};
       end
       if (events[index].valid && events[index].sev == SEV_MAJOR) begin
-        major_n    = major_n + 1'b1;
+        major_n    = major_n + weight[index];
         major_any  = 1'b1;
         major_pick = {events[index].frame, 11'd0, events[index].reason};
       end
@@ -137,17 +159,21 @@ module prs_safe_regs_log
     ecc_any  = 1'b0;
     ecc_pick = '0;
     for (int source = ECC_SRCS - 1; source >= 0; source--) begin
-      if (all_regs_ecc_evt[source].corr && !all_regs_ecc_evt[source].uncorr) begin
-        corr_n   = corr_n + 1'b1;
+      prs_ecc_evt_t evt;
+      evt = all_regs_ecc_evt[source];
+      if (events[ERR_SRCS+1+ECC_SRCS+source].valid) begin
+        corr_n   = corr_n + weight[ERR_SRCS+1+ECC_SRCS+source];
         ecc_any  = 1'b1;
-        ecc_pick = {all_regs_ecc_evt[source].addr, 7'd0, 1'b0, 3'd0, all_regs_ecc_evt[source].ram};
+        ecc_pick = {evt.addr, 1'b0, evt.inst, 1'b0, 3'd0, evt.ram};
       end
     end
     for (int source = ECC_SRCS - 1; source >= 0; source--) begin
-      if (all_regs_ecc_evt[source].uncorr) begin
-        uncorr_n = uncorr_n + 1'b1;
+      prs_ecc_evt_t evt;
+      evt = all_regs_ecc_evt[source];
+      if (evt.uncorr) begin
+        uncorr_n = uncorr_n + weight[ERR_SRCS+1+source];
         ecc_any  = 1'b1;
-        ecc_pick = {all_regs_ecc_evt[source].addr, 7'd0, 1'b1, 3'd0, all_regs_ecc_evt[source].ram};
+        ecc_pick = {evt.addr, 1'b0, evt.inst, 1'b1, 3'd0, evt.ram};
       end
     end
   end
@@ -230,6 +256,33 @@ module prs_safe_regs_log
     end
   end
 
+  // the first event since the last clear is held, and one that meets the clear is kept
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      first_minor_q      <= '0;
+      first_minor_held_q <= 1'b0;
+    end else if (clear_minor) begin
+      first_minor_q      <= minor_any_q ? minor_pick_q : '0;
+      first_minor_held_q <= minor_any_q;
+    end else if (minor_any_q && !first_minor_held_q) begin
+      first_minor_q      <= minor_pick_q;
+      first_minor_held_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      first_major_q      <= '0;
+      first_major_held_q <= 1'b0;
+    end else if (clear_major) begin
+      first_major_q      <= major_any_q ? major_pick_q : '0;
+      first_major_held_q <= major_any_q;
+    end else if (major_any_q && !first_major_held_q) begin
+      first_major_q      <= major_pick_q;
+      first_major_held_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       corr_count_q <= '0;
@@ -278,6 +331,8 @@ module prs_safe_regs_log
   assign major_count      = major_count_q;
   assign last_minor       = last_minor_q;
   assign last_major       = last_major_q;
+  assign first_minor      = first_minor_q;
+  assign first_major      = first_major_q;
   assign ecc_corr_count   = corr_count_q;
   assign ecc_uncorr_count = uncorr_count_q;
   assign ecc_last         = ecc_last_q;

@@ -55,8 +55,7 @@ module prs_seq_shadow
   logic            [   SLOT_W-1:0]                   eng_slot_q;
   logic                                              rep_rvalid_q;
   logic            [   SLOT_W-1:0]                   rep_slot_q;
-  prs_ecc_evt_t                                      ecc_evt_d;
-  prs_ecc_evt_t                                      ecc_evt_q;
+  prs_ecc_evt_t                                      ecc_evt;
 
   // port arbitration: repair, then engine, then apb
   assign eng_grant = eng_req & ~rep_req;
@@ -84,7 +83,7 @@ module prs_seq_shadow
     end
   end
 
-  // the first write to any slot after arming takes the flip
+  // the first write to the chosen slot after arming takes the flip
   assign inj_arm = regs_seq_ecc_inj.arm & (regs_seq_ecc_inj.ram == RAM_SHADOW) & ~inj_taken_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -112,7 +111,7 @@ module prs_seq_shadow
         .ecc_corr  (ram_corr[slot]),
         .ecc_uncorr(ram_uncorr[slot]),
         .ecc_addr  (ram_ecc_addr[slot]),
-        .inj_arm   (inj_arm),
+        .inj_arm   (inj_arm && regs_seq_ecc_inj.inst == ECC_INST_W'(slot)),
         .inj_double(regs_seq_ecc_inj.double_bit),
         .inj_done  (ram_inj_done[slot])
     );
@@ -181,34 +180,43 @@ module prs_seq_shadow
   assign seq_regs_shadow_ready = apb_ready_q;
   assign seq_regs_shadow_rsp   = apb_rsp_q;
 
-  // ecc report, one per cycle, uncorrectable first
-  always_comb begin
-    ecc_evt_d = '0;
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (ram_corr[slot]) begin
-        ecc_evt_d.corr   = 1'b1;
-        ecc_evt_d.uncorr = 1'b0;
-        ecc_evt_d.addr   = 16'({slot[SLOT_W-1:0], ram_ecc_addr[slot]});
-      end
-    end
-    for (int slot = NUM_SLOTS - 1; slot >= 0; slot--) begin
-      if (ram_uncorr[slot]) begin
-        ecc_evt_d.corr   = 1'b0;
-        ecc_evt_d.uncorr = 1'b1;
-        ecc_evt_d.addr   = 16'({slot[SLOT_W-1:0], ram_ecc_addr[slot]});
-      end
-    end
-    ecc_evt_d.ram = RAM_SHADOW;
+  // ecc report, every slot ram counted
+  prs_ecc_info_t [NUM_SLOTS-1:0] ram_info;
+  prs_ecc_info_t                 evt_info;
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_info
+    assign ram_info[slot] = '{
+        ram: RAM_SHADOW,
+        inst: ECC_INST_W'(slot),
+        addr: 16'(ram_ecc_addr[slot]),
+        tag_valid: 1'b0,
+        tag: '0
+    };
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      ecc_evt_q <= '0;
-    end else begin
-      ecc_evt_q <= ecc_evt_d;
-    end
-  end
+  prs_ecc_merge #(
+      .RAMS   (NUM_SLOTS),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr),
+      .ram_uncorr      (ram_uncorr),
+      .ram_info        (ram_info),
+      .evt_corr        (ecc_evt.corr),
+      .evt_uncorr      (ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (ecc_evt.corr_count),
+      .evt_uncorr_count(ecc_evt.uncorr_count)
+  );
 
-  assign seq_regs_ecc_evt = ecc_evt_q;
+  assign ecc_evt.ram       = evt_info.ram;
+  assign ecc_evt.inst      = evt_info.inst;
+  assign ecc_evt.addr      = evt_info.addr;
+  assign ecc_evt.tag_valid = evt_info.tag_valid;
+  assign ecc_evt.tag       = evt_info.tag;
+
+  assign seq_regs_ecc_evt = ecc_evt;
 
 endmodule
