@@ -392,7 +392,8 @@ package prs_pkg;
     RAM_POST_BUF  = 5'd16,
     RAM_AXI_WBUF  = 5'd17,
     RAM_AXI_TABLE = 5'd18,
-    RAM_DFE_DLY   = 5'd19
+    RAM_DFE_DLY   = 5'd19,
+    RAM_DFFT_WBUF = 5'd20
   } prs_ram_id_e;
 
 

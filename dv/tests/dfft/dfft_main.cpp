@@ -29,6 +29,7 @@ struct Case {
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
+  unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
 };
 
@@ -417,7 +418,10 @@ void Bench::sample_outputs() {
     Job *job = job_of(top_->dfft_ecc_frame);
     check(job != nullptr, "ecc event tag names a job");
     if (job) {
-      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram, "ecc event only for the injected RAM");
+      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram && top_->dfft_ecc_inst == job->c.ecc_inst,
+            "ecc event only for the injected RAM instance");
+      check(top_->dfft_ecc_corr_count == top_->dfft_ecc_corr && top_->dfft_ecc_uncorr_count == top_->dfft_ecc_uncorr,
+            "ecc event counts one failing read");
       job->corrected += top_->dfft_ecc_corr;
       job->uncorrectable += top_->dfft_ecc_uncorr;
     }
@@ -621,6 +625,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
         top_->inj_arm = 1;
         top_->inj_double = job.c.ecc == 2;
         top_->inj_ram = job.c.ecc_ram;
+        top_->inj_inst = job.c.ecc_inst;
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
@@ -729,7 +734,8 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
-  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose
+  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose, 20 write buffer. Delay line
+  // instance 6 is pipeline 0, stage 3, the first stage that a 64-point FFT uses.
   Case single = {"nd64_tx1_ct_single_bit", 0, 14, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                  cfar1(400, 4, 1024)};
   single.ecc = 1;
@@ -739,6 +745,7 @@ int main(int argc, char **argv) {
                 cfar1(400, 4, 1024)};
   twice.ecc = 2;
   twice.ecc_ram = 10;
+  twice.ecc_inst = 6;
   twice.ecc_after = 5000;
   Case transpose = {"nd32_tx2_tr_double_bit", 2, 16, 0, 7, 2, 30, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
@@ -747,6 +754,25 @@ int main(int argc, char **argv) {
   transpose.ecc_after = 3000;
   bench.run_group({single, twice}, random_memory);
   bench.run_group({transpose}, random_memory);
+  Case corner_bank = {"nd64_tx1_ct_bank11_single_bit", 0, 21, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                      cfar1(400, 4, 1024)};
+  corner_bank.ecc = 1;
+  corner_bank.ecc_ram = 9;
+  corner_bank.ecc_inst = 11;
+  corner_bank.ecc_after = 500;
+  Case second_pipe = {"nd128_tx1_dly_pipe1_single_bit", 1, 22, 1, 7, 1, 100, 7, 4, 0, -1, 3000,
+                      cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+  second_pipe.ecc = 1;
+  second_pipe.ecc_ram = 10;
+  second_pipe.ecc_inst = 13;
+  second_pipe.ecc_after = 3000;
+  Case write_buffer = {"nd32_tx1_wbuf_double_bit", 2, 23, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                       cfar1(400, 4, 1024)};
+  write_buffer.ecc = 2;
+  write_buffer.ecc_ram = 20;
+  write_buffer.ecc_after = 3000;
+  bench.run_group({corner_bank, second_pipe}, random_memory);
+  bench.run_group({write_buffer}, random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),

@@ -104,10 +104,14 @@ module prs_dfft_tb
     input  logic               inj_arm,
     input  logic               inj_double,
     input  logic [        4:0] inj_ram,
+    input  logic [ECC_INST_W-1:0] inj_inst,
     output logic               inj_done,
     output logic               dfft_ecc_corr,
     output logic               dfft_ecc_uncorr,
     output logic [        4:0] dfft_ecc_ram,
+    output logic [ECC_INST_W-1:0] dfft_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_uncorr_count,
     output logic               dfft_ecc_tag_valid,
     output logic [FRAME_W-1:0] dfft_ecc_frame,
     output logic               ecc_corr,
@@ -192,6 +196,7 @@ module prs_dfft_tb
     ecc_inj.arm = inj_arm;
     ecc_inj.double_bit = inj_double;
     ecc_inj.ram = prs_ram_id_e'(inj_ram);
+    ecc_inj.inst = inj_inst;
   end
 
   prs_dfft u_dfft (
@@ -298,6 +303,9 @@ module prs_dfft_tb
   assign dfft_ecc_corr = ecc_evt.corr;
   assign dfft_ecc_uncorr = ecc_evt.uncorr;
   assign dfft_ecc_ram = ecc_evt.ram;
+  assign dfft_ecc_inst = ecc_evt.inst;
+  assign dfft_ecc_corr_count = ecc_evt.corr_count;
+  assign dfft_ecc_uncorr_count = ecc_evt.uncorr_count;
   assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
   assign dfft_ecc_frame = ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;

@@ -481,7 +481,8 @@ module prs_cube_wr
       .ecc_corr  (buf_corr),
       .ecc_uncorr(buf_uncorr),
       .ecc_addr  (buf_ecc_addr),
-      .inj_arm   (regs_cube_ecc_inj.arm && regs_cube_ecc_inj.ram == RAM_CUBE_BUF),
+      .inj_arm   (regs_cube_ecc_inj.arm && regs_cube_ecc_inj.ram == RAM_CUBE_BUF &&
+                  regs_cube_ecc_inj.inst == '0),
       .inj_double(regs_cube_ecc_inj.double_bit),
       .inj_done  (buf_inj_done)
   );
@@ -498,7 +499,10 @@ module prs_cube_wr
           ram: RAM_CUBE_BUF,
           addr: 16'(buf_ecc_addr),
           tag_valid: 1'b1,
-          tag: frames_q[read_meta_q.frame_idx].tag
+          tag: frames_q[read_meta_q.frame_idx].tag,
+          inst: '0,
+          corr_count: ECC_COUNT_W'(buf_corr && !buf_uncorr),
+          uncorr_count: ECC_COUNT_W'(buf_uncorr)
       };
     end
   end

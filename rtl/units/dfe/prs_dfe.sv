@@ -94,15 +94,13 @@ module prs_dfe
 
   // i/q table and ecc
   logic                              cfg_iq;
-  // injection is armed in the first lane only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [     NUM_LANES-1:0] lane_inj_done;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         [     NUM_LANES-1:0] lane_corr;
   logic         [     NUM_LANES-1:0] lane_uncorr;
   logic         [               3:0] lane_ecc_addr [NUM_LANES];
   prs_tag_t                          ecc_tag_q;
-  prs_ecc_evt_t                      ecc_evt;
+  prs_ecc_info_t [  NUM_LANES-1:0]   lane_info;
+  prs_ecc_info_t                     evt_info;
 
   function automatic logic [STATS_W-1:0] add_sat(logic [STATS_W-1:0] total,
                                                  logic [COUNT_W-1:0] count);
@@ -302,7 +300,8 @@ module prs_dfe
         .cfg_we      (cfg_iq && seq_dfe_cfg.addr[1:0] == 2'(lane)),
         .cfg_waddr   ({seq_dfe_cfg.slot, seq_dfe_cfg.addr[3:2]}),
         .cfg_wdata   (seq_dfe_cfg.data),
-        .inj_arm     ((lane == 0) && regs_dfe_ecc_inj.arm && regs_dfe_ecc_inj.ram == RAM_IQ),
+        .inj_arm     (regs_dfe_ecc_inj.arm && regs_dfe_ecc_inj.ram == RAM_IQ &&
+                      regs_dfe_ecc_inj.inst == ECC_INST_W'(lane)),
         .inj_double  (regs_dfe_ecc_inj.double_bit),
         .inj_done    (lane_inj_done[lane]),
         .ecc_corr    (lane_corr[lane]),
@@ -314,7 +313,7 @@ module prs_dfe
     );
   end
 
-  assign dfe_regs_ecc_inj_done = lane_inj_done[0];
+  assign dfe_regs_ecc_inj_done = |lane_inj_done;
 
   // ecc report, uncorrectable first
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -325,36 +324,39 @@ module prs_dfe
     end
   end
 
-  always_comb begin
-    ecc_evt = '0;
-    ecc_evt.ram = RAM_IQ;
-    ecc_evt.tag_valid = 1'b1;
-    ecc_evt.tag = ecc_tag_q;
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (lane_corr[lane]) begin
-        ecc_evt.corr = 1'b1;
-        ecc_evt.addr = 16'({lane_ecc_addr[lane], 2'(lane)});
-      end
-    end
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (lane_uncorr[lane]) begin
-        ecc_evt.corr   = 1'b0;
-        ecc_evt.uncorr = 1'b1;
-        ecc_evt.addr   = 16'({lane_ecc_addr[lane], 2'(lane)});
-      end
-    end
-    if (!ecc_evt.corr && !ecc_evt.uncorr) begin
-      ecc_evt = '0;
-    end
+  // the address is the table index, receiver 4 k + lane of the slot
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ecc_info
+    assign lane_info[lane] = '{
+        ram: RAM_IQ,
+        inst: ECC_INST_W'(lane),
+        addr: 16'({lane_ecc_addr[lane], 2'(lane)}),
+        tag_valid: 1'b1,
+        tag: ecc_tag_q
+    };
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      dfe_regs_ecc_evt <= '0;
-    end else begin
-      dfe_regs_ecc_evt <= ecc_evt;
-    end
-  end
+  prs_ecc_merge #(
+      .RAMS   (NUM_LANES),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (lane_corr),
+      .ram_uncorr      (lane_uncorr),
+      .ram_info        (lane_info),
+      .evt_corr        (dfe_regs_ecc_evt.corr),
+      .evt_uncorr      (dfe_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (dfe_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(dfe_regs_ecc_evt.uncorr_count)
+  );
+
+  assign dfe_regs_ecc_evt.ram       = evt_info.ram;
+  assign dfe_regs_ecc_evt.inst      = evt_info.inst;
+  assign dfe_regs_ecc_evt.addr      = evt_info.addr;
+  assign dfe_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign dfe_regs_ecc_evt.tag       = evt_info.tag;
 
   // output
   always_comb begin

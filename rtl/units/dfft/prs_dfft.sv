@@ -229,6 +229,26 @@ module prs_dfft
   logic [15:0] ct_ecc_uncorr;
   logic [15:0][11:0] ct_ecc_addr;
   logic ct_inj_done;
+  logic [15:0] ct_inj_arm;
+  logic [35:0] fft_inj_arm;
+  logic [7:0] tr_inj_arm;
+
+  // corner-turn bank side x 8 + bank, transpose bank side x 4 + bank, and delay line
+  // pipeline x 8 + stage x 2 + line for the four stages whose lines are rams
+  always_comb begin
+    for (int bank = 0; bank < 16; bank++) begin
+      ct_inj_arm[bank] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_CT &&
+          regs_dfft_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int bank = 0; bank < 8; bank++) begin
+      tr_inj_arm[bank] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_TR &&
+          regs_dfft_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int line = 0; line < 36; line++) begin
+      fft_inj_arm[line] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_DLY &&
+          (line % 18) < 8 && regs_dfft_ecc_inj.inst == ECC_INST_W'((line / 18) * 8 + line % 18);
+    end
+  end
 
   prs_dfft_reader u_reader (
       .clk           (core_clk),
@@ -258,7 +278,8 @@ module prs_dfft
       .win_ecc_corr  (win_ecc_corr),
       .win_ecc_uncorr(win_ecc_uncorr),
       .win_ecc_addr  (win_ecc_addr),
-      .win_inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DWIN),
+      .win_inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DWIN &&
+                      regs_dfft_ecc_inj.inst == '0),
       .win_inj_double(regs_dfft_ecc_inj.double_bit),
       .win_inj_done  (win_inj_done)
   );
@@ -276,7 +297,7 @@ module prs_dfft
       .ecc_corr  (ct_ecc_corr),
       .ecc_uncorr(ct_ecc_uncorr),
       .ecc_addr  (ct_ecc_addr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_CT),
+      .inj_arm   (ct_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (ct_inj_done)
   );
@@ -309,7 +330,7 @@ module prs_dfft
   logic wbuf_ecc_uncorr;
   logic [4:0] wbuf_ecc_addr;
   logic [7:0] unused_fft_k;
-  logic unused_wbuf_inj;
+  logic wbuf_inj_done;
 
   prs_dfft_feed u_feed (
       .clk         (core_clk),
@@ -367,7 +388,7 @@ module prs_dfft
       .out_k     (unused_fft_k),
       .ecc_corr  (fft_ecc_corr),
       .ecc_uncorr(fft_ecc_uncorr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_DLY),
+      .inj_arm   (fft_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (fft_inj_done)
   );
@@ -385,7 +406,7 @@ module prs_dfft
       .ecc_corr  (tr_ecc_corr),
       .ecc_uncorr(tr_ecc_uncorr),
       .ecc_addr  (tr_ecc_addr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_TR),
+      .inj_arm   (tr_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (tr_inj_done)
   );
@@ -429,9 +450,10 @@ module prs_dfft
       .ecc_corr    (wbuf_ecc_corr),
       .ecc_uncorr  (wbuf_ecc_uncorr),
       .ecc_addr    (wbuf_ecc_addr),
-      .inj_arm     (1'b0),
-      .inj_double  (1'b0),
-      .inj_done    (unused_wbuf_inj)
+      .inj_arm     (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_WBUF &&
+                    regs_dfft_ecc_inj.inst == '0),
+      .inj_double  (regs_dfft_ecc_inj.double_bit),
+      .inj_done    (wbuf_inj_done)
   );
 
   // ecc events, one per cycle, uncorrectable first
@@ -440,6 +462,7 @@ module prs_dfft
   logic [ECC_SOURCES-1:0] source_corr;
   logic [ECC_SOURCES-1:0] source_uncorr;
   prs_ram_id_e [ECC_SOURCES-1:0] source_ram;
+  logic [ECC_SOURCES-1:0][ECC_INST_W-1:0] source_inst;
   logic [ECC_SOURCES-1:0][15:0] source_addr;
 
   always_comb begin
@@ -447,65 +470,83 @@ module prs_dfft
       source_corr[i]   = ct_ecc_corr[i];
       source_uncorr[i] = ct_ecc_uncorr[i];
       source_ram[i]    = RAM_DFFT_CT;
+      source_inst[i]   = ECC_INST_W'(i);
       source_addr[i]   = 16'(ct_ecc_addr[i]);
     end
     source_corr[16]   = win_ecc_corr;
     source_uncorr[16] = win_ecc_uncorr;
     source_ram[16]    = RAM_DWIN;
+    source_inst[16]   = '0;
     source_addr[16]   = 16'(win_ecc_addr);
     for (int i = 0; i < 36; i++) begin
       source_corr[17+i]   = fft_ecc_corr[i];
       source_uncorr[17+i] = fft_ecc_uncorr[i];
       source_ram[17+i]    = RAM_DFFT_DLY;
+      source_inst[17+i]   = ECC_INST_W'((i / 18) * 8 + i % 18);
       source_addr[17+i]   = '0;
     end
     for (int i = 0; i < 8; i++) begin
       source_corr[53+i]   = tr_ecc_corr[i];
       source_uncorr[53+i] = tr_ecc_uncorr[i];
       source_ram[53+i]    = RAM_DFFT_TR;
+      source_inst[53+i]   = ECC_INST_W'(i);
       source_addr[53+i]   = 16'(tr_ecc_addr[i]);
     end
     source_corr[61]   = wbuf_ecc_corr;
     source_uncorr[61] = wbuf_ecc_uncorr;
-    source_ram[61]    = RAM_DFFT_TR;
+    source_ram[61]    = RAM_DFFT_WBUF;
+    source_inst[61]   = '0;
     source_addr[61]   = 16'(wbuf_ecc_addr);
   end
 
-  prs_ecc_evt_t event_next;
+  prs_ecc_info_t [ECC_SOURCES-1:0] source_info;
+  prs_ecc_info_t evt_info;
 
   always_comb begin
-    event_next = '0;
-    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
-      if (source_corr[i]) begin
-        event_next.corr   = 1'b1;
-        event_next.uncorr = 1'b0;
-        event_next.ram    = source_ram[i];
-        event_next.addr   = source_addr[i];
-      end
+    for (int i = 0; i < ECC_SOURCES; i++) begin
+      source_info[i] = '{
+          ram: source_ram[i],
+          inst: source_inst[i],
+          addr: source_addr[i],
+          tag_valid: state_q != ST_IDLE,
+          tag: job_q.tag
+      };
     end
-    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
-      if (source_uncorr[i]) begin
-        event_next.corr   = 1'b0;
-        event_next.uncorr = 1'b1;
-        event_next.ram    = source_ram[i];
-        event_next.addr   = source_addr[i];
-      end
-    end
-    event_next.tag_valid = state_q != ST_IDLE;
-    event_next.tag       = job_q.tag;
   end
+
+  prs_ecc_merge #(
+      .RAMS   (ECC_SOURCES),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (source_corr),
+      .ram_uncorr      (source_uncorr),
+      .ram_info        (source_info),
+      .evt_corr        (dfft_regs_ecc_evt.corr),
+      .evt_uncorr      (dfft_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (dfft_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(dfft_regs_ecc_evt.uncorr_count)
+  );
+
+  assign dfft_regs_ecc_evt.ram       = evt_info.ram;
+  assign dfft_regs_ecc_evt.inst      = evt_info.inst;
+  assign dfft_regs_ecc_evt.addr      = evt_info.addr;
+  assign dfft_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign dfft_regs_ecc_evt.tag       = evt_info.tag;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      dfft_regs_ecc_evt      <= '0;
       dfft_regs_ecc_inj_done <= 1'b0;
     end else begin
-      dfft_regs_ecc_evt      <= event_next;
-      dfft_regs_ecc_inj_done <= win_inj_done || ct_inj_done || fft_inj_done || tr_inj_done;
+      dfft_regs_ecc_inj_done <= win_inj_done || ct_inj_done || fft_inj_done || tr_inj_done ||
+          wbuf_inj_done;
     end
   end
 
   logic unused_regs;
-  assign unused_regs = ^{run_q, regs_dfft_cfg, prof_q, unused_fft_k, unused_wbuf_inj, pair_k};
+  assign unused_regs = ^{run_q, regs_dfft_cfg, prof_q, unused_fft_k, pair_k};
 
 endmodule

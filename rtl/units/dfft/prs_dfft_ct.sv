@@ -19,7 +19,7 @@ module prs_dfft_ct
     output logic [15:0]       ecc_corr,
     output logic [15:0]       ecc_uncorr,
     output logic [15:0][11:0] ecc_addr,
-    input  logic              inj_arm,
+    input  logic [15:0]       inj_arm,
     input  logic              inj_double,
     output logic              inj_done
 );
@@ -60,7 +60,7 @@ module prs_dfft_ct
           .ecc_corr  (ecc_corr[side*BANKS+bank]),
           .ecc_uncorr(ecc_uncorr[side*BANKS+bank]),
           .ecc_addr  (ecc_addr[side*BANKS+bank]),
-          .inj_arm   ((side == 0 && bank == 0) ? inj_arm : 1'b0),
+          .inj_arm   (inj_arm[side*BANKS+bank]),
           .inj_double(inj_double),
           .inj_done  (bank_inj_done[side][bank])
       );
@@ -68,10 +68,6 @@ module prs_dfft_ct
   end
 
   assign read_data = bank_rdata[read_side_q];
-  assign inj_done  = bank_inj_done[0][0];
-
-  // only the first bank takes an injection
-  logic unused_inj;
-  assign unused_inj = ^bank_inj_done;
+  assign inj_done  = |bank_inj_done;
 
 endmodule

@@ -12,7 +12,7 @@ module prs_dfft_fft
     output logic      [      7:0]      out_k,
     output logic      [2*9*2-1:0]      ecc_corr,
     output logic      [2*9*2-1:0]      ecc_uncorr,
-    input  logic                       inj_arm,
+    input  logic      [2*9*2-1:0]      inj_arm,
     input  logic                       inj_double,
     output logic                       inj_done
 );
@@ -28,7 +28,6 @@ module prs_dfft_fft
   logic [STAGES-1:0][1:0] stage_kind;
   logic [STAGES-1:0] stage_first;
   logic [STAGES-1:0] stage_used;
-  logic [STAGES-1:0] stage_inject;
   logic [STAGES-1:0][1:0] inj_stage_done;
 
   always_comb begin
@@ -37,8 +36,6 @@ module prs_dfft_fft
       used = s - (STAGES - int'(dop_log2));
       stage_first[s] = (used == 0);
       stage_used[s] = (used >= 0);
-      // the first stage in use takes an injection while its delay lines are rams
-      stage_inject[s] = (used == 0) && s < STAGES - 5;
       if (used < 0) begin
         stage_kind[s] = KIND_NONE;
       end else if (s == STAGES - 1 && dop_log2[0]) begin
@@ -92,7 +89,7 @@ module prs_dfft_fft
           .k_out     (k[s+1]),
           .ecc_corr  (ecc_corr[(p*STAGES+s)*2+:2]),
           .ecc_uncorr(ecc_uncorr[(p*STAGES+s)*2+:2]),
-          .inj_arm   ((p == 0 && stage_inject[s]) ? inj_arm : 1'b0),
+          .inj_arm   (inj_arm[(p*STAGES+s)*2+:2]),
           .inj_double(inj_double),
           .inj_done  (inj_stage_done[s][p])
       );
@@ -139,15 +136,12 @@ module prs_dfft_fft
   end
 
   always_comb begin
-    inj_done = 1'b0;
-    for (int s = 0; s < STAGES; s++) begin
-      inj_done = inj_done || inj_stage_done[s][0];
-    end
+    inj_done = |inj_stage_done;
   end
 
-  // only the first line takes an injection, and the last stage's index is not needed
+  // the last stage's index is not needed
   logic unused_fft;
-  assign unused_fft = ^{inj_stage_done, g_pipe[0].k[0], g_pipe[1].k[STAGES]};
+  assign unused_fft = ^{g_pipe[0].k[0], g_pipe[1].k[STAGES]};
 
   function automatic logic signed [15:0] sat16(input logic signed [WIDTH:0] value);
     if (value > (WIDTH + 1)'(32767)) begin

@@ -18,7 +18,7 @@ module prs_dfft_stage #(
     output logic        [      7:0] k_out,
     output logic        [      1:0] ecc_corr,
     output logic        [      1:0] ecc_uncorr,
-    input  logic                    inj_arm,
+    input  logic        [      1:0] inj_arm,
     input  logic                    inj_double,
     output logic                    inj_done
 );
@@ -183,7 +183,7 @@ module prs_dfft_stage #(
 
     // the last stage has no delay line to inject into
     logic unused_inj;
-    assign unused_inj = inj_arm ^ inj_double;
+    assign unused_inj = ^{inj_arm, inj_double};
   end else begin : g_commutator
     localparam int HALF = DISTANCE / 2;
 
@@ -209,12 +209,11 @@ module prs_dfft_stage #(
         .dout      (v_delayed),
         .ecc_corr  (ecc_corr[0]),
         .ecc_uncorr(ecc_uncorr[0]),
-        .inj_arm   (inj_arm),
+        .inj_arm   (inj_arm[0]),
         .inj_double(inj_double),
         .inj_done  (inj_line_done[0])
     );
 
-    // only the first line of the stage takes an injection
     prs_dfft_delay #(
         .DELAY(HALF),
         .WIDTH(2 * WIDTH)
@@ -226,15 +225,13 @@ module prs_dfft_stage #(
         .dout      (top_delayed),
         .ecc_corr  (ecc_corr[1]),
         .ecc_uncorr(ecc_uncorr[1]),
-        .inj_arm   (1'b0),
-        .inj_double(1'b0),
+        .inj_arm   (inj_arm[1]),
+        .inj_double(inj_double),
         .inj_done  (inj_line_done[1])
     );
 
-    assign inj_done = inj_line_done[0];
+    assign inj_done = |inj_line_done;
 
-    logic unused_inj;
-    assign unused_inj = inj_line_done[1];
     assign {y_q, y_i} = top_delayed;
     assign {z_q, z_i} = bottom;
     assign k_out = k_switch - 8'(HALF);

@@ -240,6 +240,17 @@ module prs_rfft
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
+
+  // delay line instance lane x 5 + line
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        delay_inj_arm[lane][line] = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_DLY &&
+            regs_rfft_ecc_inj.inst == ECC_INST_W'(lane * DELAY_RAMS + line);
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     prs_rfft_sdf u_sdf (
@@ -260,7 +271,7 @@ module prs_rfft
         .ecc_corr   (delay_corr[lane]),
         .ecc_uncorr (delay_uncorr[lane]),
         .ecc_addr   (delay_addr[lane]),
-        .inj_arm    (lane == 0 && regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_DLY),
+        .inj_arm    (delay_inj_arm[lane]),
         .inj_double (regs_rfft_ecc_inj.double_bit),
         .inj_done   (delay_inj_done[lane])
     );
@@ -303,9 +314,14 @@ module prs_rfft
       .inj_done    (reorder_inj_done)
   );
 
-  // one ecc event per cycle, uncorrectable first
+  // ecc events of the window, the delay lines and the reorder buffer
+  localparam int ECC_RAMS = 2 + NUM_LANES * DELAY_RAMS;
+
   prs_tag_t window_tag_q;
-  prs_ecc_evt_t event_next;
+  logic [ECC_RAMS-1:0] ram_corr;
+  logic [ECC_RAMS-1:0] ram_uncorr;
+  prs_ecc_info_t [ECC_RAMS-1:0] ram_info;
+  prs_ecc_info_t evt_info;
 
   always_ff @(posedge core_clk) begin
     if (stage_a.sample) begin
@@ -314,91 +330,68 @@ module prs_rfft
   end
 
   always_comb begin
-    event_next = '0;
-    if (window_corr) begin
-      event_next = '{
-          corr: 1'b1,
-          uncorr: 1'b0,
-          ram: RAM_RWIN,
-          addr: 16'(window_ecc_addr),
-          tag_valid: 1'b1,
-          tag: window_tag_q
-      };
-    end
-    if (reorder_corr) begin
-      event_next = '{
-          corr: 1'b1,
-          uncorr: 1'b0,
-          ram: RAM_RFFT_REO,
-          addr: reorder_ecc_addr,
-          tag_valid: 1'b1,
-          tag: reorder_ecc_tag
-      };
-    end
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
-        if (delay_corr[lane][line] && !event_next.corr) begin
-          event_next = '{
-              corr: 1'b1,
-              uncorr: 1'b0,
-              ram: RAM_RFFT_DLY,
-              addr: delay_addr[lane][line],
-              tag_valid: 1'b0,
-              tag: '0
-          };
-        end
+    ram_corr[0]   = window_corr;
+    ram_uncorr[0] = window_uncorr;
+    ram_info[0]   = '{
+        ram: RAM_RWIN,
+        inst: '0,
+        addr: 16'(window_ecc_addr),
+        tag_valid: 1'b1,
+        tag: window_tag_q
+    };
+    ram_corr[1]   = reorder_corr;
+    ram_uncorr[1] = reorder_uncorr;
+    ram_info[1]   = '{
+        ram: RAM_RFFT_REO,
+        inst: '0,
+        addr: reorder_ecc_addr,
+        tag_valid: 1'b1,
+        tag: reorder_ecc_tag
+    };
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        ram_corr[2+lane*DELAY_RAMS+line]   = delay_corr[lane][line];
+        ram_uncorr[2+lane*DELAY_RAMS+line] = delay_uncorr[lane][line];
+        ram_info[2+lane*DELAY_RAMS+line]   = '{
+            ram: RAM_RFFT_DLY,
+            inst: ECC_INST_W'(lane * DELAY_RAMS + line),
+            addr: delay_addr[lane][line],
+            tag_valid: 1'b0,
+            tag: '0
+        };
       end
-    end
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
-        if (delay_uncorr[lane][line]) begin
-          event_next = '{
-              corr: 1'b0,
-              uncorr: 1'b1,
-              ram: RAM_RFFT_DLY,
-              addr: delay_addr[lane][line],
-              tag_valid: 1'b0,
-              tag: '0
-          };
-        end
-      end
-    end
-    if (reorder_uncorr) begin
-      event_next = '{
-          corr: 1'b0,
-          uncorr: 1'b1,
-          ram: RAM_RFFT_REO,
-          addr: reorder_ecc_addr,
-          tag_valid: 1'b1,
-          tag: reorder_ecc_tag
-      };
-    end
-    if (window_uncorr) begin
-      event_next = '{
-          corr: 1'b0,
-          uncorr: 1'b1,
-          ram: RAM_RWIN,
-          addr: 16'(window_ecc_addr),
-          tag_valid: 1'b1,
-          tag: window_tag_q
-      };
     end
   end
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      rfft_regs_ecc_evt <= '0;
-    end else begin
-      rfft_regs_ecc_evt <= event_next;
-    end
-  end
+  prs_ecc_merge #(
+      .RAMS   (ECC_RAMS),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr),
+      .ram_uncorr      (ram_uncorr),
+      .ram_info        (ram_info),
+      .evt_corr        (rfft_regs_ecc_evt.corr),
+      .evt_uncorr      (rfft_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (rfft_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(rfft_regs_ecc_evt.uncorr_count)
+  );
 
-  assign rfft_regs_ecc_inj_done = window_inj_done || delay_inj_done[0] || reorder_inj_done;
+  assign rfft_regs_ecc_evt.ram       = evt_info.ram;
+  assign rfft_regs_ecc_evt.inst      = evt_info.inst;
+  assign rfft_regs_ecc_evt.addr      = evt_info.addr;
+  assign rfft_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign rfft_regs_ecc_evt.tag       = evt_info.tag;
+
+  assign rfft_regs_ecc_inj_done = window_inj_done || (|delay_inj_done) || reorder_inj_done;
 
   // the other lanes mirror lane 0 and are checked by the bound checker
   logic unused_lanes;
   assign unused_lanes = ^{lane_valid[NUM_LANES-1:1], lane_start[NUM_LANES-1:1],
-                          lane_size[NUM_LANES-1:1], delay_inj_done[NUM_LANES-1:1],
+                          lane_size[NUM_LANES-1:1],
                           lane_busy, reorder_busy, reorder_overlap, marker_full,
                           stage_d_q.odd, stage_d_q.cap.smp};
 

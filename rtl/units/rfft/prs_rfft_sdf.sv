@@ -20,7 +20,7 @@ module prs_rfft_sdf #(
     output logic        [RAM_SLOTS-1:0]       ecc_corr,
     output logic        [RAM_SLOTS-1:0]       ecc_uncorr,
     output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
-    input  logic                              inj_arm,
+    input  logic        [RAM_SLOTS-1:0]       inj_arm,
     input  logic                              inj_double,
     output logic                              inj_done
 );
@@ -104,7 +104,7 @@ module prs_rfft_sdf #(
         .ecc_corr   (stage_corr[slot-1]),
         .ecc_uncorr (stage_uncorr[slot-1]),
         .ecc_addr   (stage_addr[slot-1]),
-        .inj_arm    (slot == 1 ? inj_arm : 1'b0),
+        .inj_arm    (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
         .inj_double (inj_double),
         .inj_done   (stage_inj_done[slot-1])
     );
@@ -159,11 +159,11 @@ module prs_rfft_sdf #(
   assign ecc_corr   = stage_corr[RAM_SLOTS-1:0];
   assign ecc_uncorr = stage_uncorr[RAM_SLOTS-1:0];
   assign ecc_addr   = stage_addr[RAM_SLOTS-1:0];
-  assign inj_done   = stage_inj_done[0];
+  assign inj_done   = |stage_inj_done[RAM_SLOTS-1:0];
 
   // flop slots report nothing
   logic unused_flop_slots;
   assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr[SLOTS-1:RAM_SLOTS],
-                               stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:1]};
+                               stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:RAM_SLOTS]};
 
 endmodule
