@@ -393,7 +393,9 @@ package prs_pkg;
     RAM_AXI_WBUF  = 5'd17,
     RAM_AXI_TABLE = 5'd18,
     RAM_DFE_DLY   = 5'd19,
-    RAM_DFFT_WBUF = 5'd20
+    RAM_DFFT_WBUF = 5'd20,
+    RAM_ANGLE_STR = 5'd21,
+    RAM_ANGLE_DSC = 5'd22
   } prs_ram_id_e;
 
 

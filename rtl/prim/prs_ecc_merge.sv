@@ -40,8 +40,8 @@ module prs_ecc_merge #(
     corr_count   = '0;
     uncorr_count = '0;
     for (int ram = 0; ram < RAMS; ram++) begin
-      corr_count   = corr_count + COUNT_W'(ram_corr[ram] & ~ram_uncorr[ram]);
-      uncorr_count = uncorr_count + COUNT_W'(ram_uncorr[ram]);
+      corr_count   = corr_count + {{(COUNT_W - 1) {1'b0}}, ram_corr[ram] && !ram_uncorr[ram]};
+      uncorr_count = uncorr_count + {{(COUNT_W - 1) {1'b0}}, ram_uncorr[ram]};
     end
   end
 

@@ -18,9 +18,9 @@ PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps
 TEST_TARGETS += test-prim
 LINT_FILELISTS += rtl/prim/prs_prim.f
 
-.PHONY: test-prim test-prim-secded test-prim-ram test-prim-fifo
+.PHONY: test-prim test-prim-secded test-prim-ram test-prim-fifo test-prim-merge
 
-test-prim: test-prim-secded test-prim-ram test-prim-fifo
+test-prim: test-prim-secded test-prim-ram test-prim-fifo test-prim-merge
 
 $(PRIM_BUILD)/secded/Vprim_secded_tb: $(PRIM_RTL) dv/tests/prim/prim_secded_tb.sv \
 		dv/tests/prim/prim_secded_main.cpp
@@ -43,6 +43,15 @@ $(PRIM_BUILD)/fifo/Vprim_fifo_tb: $(PRIM_RTL) $(PRIM_CHECKERS) dv/tests/prim/pri
 	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_fifo_tb \
 		-o Vprim_fifo_tb $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv \
 		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+$(PRIM_BUILD)/merge/Vprim_merge_tb: $(PRIM_RTL) dv/tests/prim/prim_merge_tb.sv
+	@mkdir -p $(@D)
+	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_merge_tb \
+		-o Vprim_merge_tb dv/tests/prim/prim_merge_tb.sv \
+		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
+
+test-prim-merge: $(PRIM_BUILD)/merge/Vprim_merge_tb
+	$< $(PRIM_RUN)
 
 test-prim-secded: $(PRIM_BUILD)/secded/Vprim_secded_tb
 	$< $(PRIM_RUN)

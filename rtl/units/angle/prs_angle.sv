@@ -49,7 +49,6 @@ module prs_angle
   localparam int TOKENS = 4;
   localparam int TOKEN_W = $clog2(TOKENS);
   localparam int OUT_DEPTH = 3;
-  localparam int CAL_ADDR_W = 7;
   localparam int BEAM_IDX_W = 8;
 
   // abort events: the broadcast and a local steering-matrix crc failure
@@ -328,8 +327,9 @@ module prs_angle
       .ecc_corr  (desc_corr),
       .ecc_uncorr(desc_uncorr),
       .ecc_addr  (desc_ecc_addr),
-      .inj_arm   (1'b0),
-      .inj_double(1'b0),
+      .inj_arm   (regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_DSC &&
+                  regs_angle_ecc_inj.inst == '0),
+      .inj_double(regs_angle_ecc_inj.double_bit),
       .inj_done  (desc_inj_done)
   );
 
@@ -341,14 +341,28 @@ module prs_angle
   logic                                       cal_inj_done;
   logic      [           7:0]                 cal_corr;
   logic      [           7:0]                 cal_uncorr;
-  logic      [           7:0][CAL_ADDR_W-1:0] cal_ecc_addr;
-  logic                                       inj_cal;
-  logic                                       inj_vec;
-  logic                                       inj_acc;
+  logic      [           7:0][          15:0] cal_ecc_addr;
+  logic      [           7:0]                 inj_cal;
+  logic      [     LANES-1:0]                 inj_vec;
+  logic      [     LANES-1:0]                 inj_acc;
+  logic                                       inj_steer;
 
-  assign inj_cal = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_CAL);
-  assign inj_vec = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_VEC);
-  assign inj_acc = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_ACC);
+  // calibration bank, lane vector and lane accumulator instances by their index
+  always_comb begin
+    for (int bank = 0; bank < 8; bank++) begin
+      inj_cal[bank] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_CAL &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      inj_vec[lane] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_VEC &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(lane);
+      inj_acc[lane] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_ACC &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(lane);
+    end
+  end
+
+  assign inj_steer = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_STR &&
+      regs_angle_ecc_inj.inst == '0;
 
   prs_angle_gather u_gather (
       .core_clk               (core_clk),
@@ -455,7 +469,7 @@ module prs_angle
       .axi_steer_rdat            (axi_steer_rdat),
       .angle_engine_vec_inj_arm  (inj_vec),
       .angle_engine_acc_inj_arm  (inj_acc),
-      .angle_engine_steer_inj_arm(1'b0),
+      .angle_engine_steer_inj_arm(inj_steer),
       .angle_engine_inj_double   (regs_angle_ecc_inj.double_bit),
       .engine_angle_inj_done     (engine_inj_done),
       .engine_angle_vec_corr     (vec_corr),
@@ -763,82 +777,87 @@ module prs_angle
     end
   end
 
-  // ecc events, uncorrectable first, then the lowest source
+  // ecc events of every ram of the unit
   localparam int ECC_SOURCES = 8 + 2 * LANES + 2;
 
-  logic         [ECC_SOURCES-1:0]       src_corr;
-  logic         [ECC_SOURCES-1:0]       src_uncorr;
-  prs_ram_id_e  [ECC_SOURCES-1:0]       src_ram;
-  logic         [ECC_SOURCES-1:0][15:0] src_addr;
-  prs_tag_t     [ECC_SOURCES-1:0]       src_tag;
-  prs_ecc_evt_t                         ecc_next;
+  logic          [ECC_SOURCES-1:0] src_corr;
+  logic          [ECC_SOURCES-1:0] src_uncorr;
+  prs_ecc_info_t [ECC_SOURCES-1:0] src_info;
+  prs_ecc_info_t                   evt_info;
 
   always_comb begin
     for (int bank = 0; bank < 8; bank++) begin
       src_corr[bank]   = cal_corr[bank];
       src_uncorr[bank] = cal_uncorr[bank];
-      src_ram[bank]    = RAM_CAL;
-      src_addr[bank]   = 16'(cal_ecc_addr[bank]);
-      src_tag[bank]    = in_tag_q;
+      src_info[bank]   = '{
+          ram: RAM_CAL,
+          inst: ECC_INST_W'(bank),
+          addr: 16'(cal_ecc_addr[bank]),
+          tag_valid: 1'b1,
+          tag: in_tag_q
+      };
     end
     for (int lane = 0; lane < LANES; lane++) begin
       src_corr[8+lane]         = vec_corr[lane];
       src_uncorr[8+lane]       = vec_uncorr[lane];
-      src_ram[8+lane]          = RAM_ANGLE_VEC;
-      src_addr[8+lane]         = 16'({lane[4:0], vec_ecc_addr[lane]});
-      src_tag[8+lane]          = engine_tag;
+      src_info[8+lane]         = '{
+          ram: RAM_ANGLE_VEC,
+          inst: ECC_INST_W'(lane),
+          addr: 16'(vec_ecc_addr[lane]),
+          tag_valid: 1'b1,
+          tag: engine_tag
+      };
       src_corr[8+LANES+lane]   = acc_corr[lane];
       src_uncorr[8+LANES+lane] = acc_uncorr[lane];
-      src_ram[8+LANES+lane]    = RAM_ANGLE_ACC;
-      src_addr[8+LANES+lane]   = 16'({lane[4:0], acc_ecc_addr[lane]});
-      src_tag[8+LANES+lane]    = engine_tag;
+      src_info[8+LANES+lane]   = '{
+          ram: RAM_ANGLE_ACC,
+          inst: ECC_INST_W'(lane),
+          addr: 16'(acc_ecc_addr[lane]),
+          tag_valid: 1'b1,
+          tag: engine_tag
+      };
     end
     src_corr[8+2*LANES]   = steer_corr;
     src_uncorr[8+2*LANES] = steer_uncorr;
-    src_ram[8+2*LANES]    = RAM_ANGLE_VEC;
-    src_addr[8+2*LANES]   = 16'h0800 | 16'(steer_ecc_addr);
-    src_tag[8+2*LANES]    = engine_tag;
+    src_info[8+2*LANES]   = '{
+        ram: RAM_ANGLE_STR,
+        inst: '0,
+        addr: 16'(steer_ecc_addr),
+        tag_valid: 1'b1,
+        tag: engine_tag
+    };
     src_corr[9+2*LANES]   = desc_corr;
     src_uncorr[9+2*LANES] = desc_uncorr;
-    src_ram[9+2*LANES]    = RAM_ANGLE_VEC;
-    src_addr[9+2*LANES]   = 16'h0c00 | 16'(desc_ecc_addr);
-    src_tag[9+2*LANES]    = engine_tag;
+    src_info[9+2*LANES]   = '{
+        ram: RAM_ANGLE_DSC,
+        inst: '0,
+        addr: 16'(desc_ecc_addr),
+        tag_valid: 1'b1,
+        tag: engine_tag
+    };
   end
 
-  always_comb begin
-    ecc_next = '0;
-    for (int index = ECC_SOURCES - 1; index >= 0; index--) begin
-      if (src_corr[index]) begin
-        ecc_next = '{
-            corr: 1'b1,
-            uncorr: 1'b0,
-            ram: src_ram[index],
-            addr: src_addr[index],
-            tag_valid: 1'b1,
-            tag: src_tag[index]
-        };
-      end
-    end
-    for (int index = ECC_SOURCES - 1; index >= 0; index--) begin
-      if (src_uncorr[index]) begin
-        ecc_next = '{
-            corr: 1'b0,
-            uncorr: 1'b1,
-            ram: src_ram[index],
-            addr: src_addr[index],
-            tag_valid: 1'b1,
-            tag: src_tag[index]
-        };
-      end
-    end
-  end
+  prs_ecc_merge #(
+      .RAMS   (ECC_SOURCES),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (src_corr),
+      .ram_uncorr      (src_uncorr),
+      .ram_info        (src_info),
+      .evt_corr        (angle_regs_ecc_evt.corr),
+      .evt_uncorr      (angle_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (angle_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(angle_regs_ecc_evt.uncorr_count)
+  );
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      angle_regs_ecc_evt <= '0;
-    end else begin
-      angle_regs_ecc_evt <= ecc_next;
-    end
-  end
+  assign angle_regs_ecc_evt.ram       = evt_info.ram;
+  assign angle_regs_ecc_evt.inst      = evt_info.inst;
+  assign angle_regs_ecc_evt.addr      = evt_info.addr;
+  assign angle_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign angle_regs_ecc_evt.tag       = evt_info.tag;
 
 endmodule

@@ -53,8 +53,8 @@ module prs_angle_engine
     input  prs_rd_dat_t axi_steer_rdat,
 
     // ecc
-    input  logic                                  angle_engine_vec_inj_arm,
-    input  logic                                  angle_engine_acc_inj_arm,
+    input  logic                      [LANES-1:0] angle_engine_vec_inj_arm,
+    input  logic                      [LANES-1:0] angle_engine_acc_inj_arm,
     input  logic                                  angle_engine_steer_inj_arm,
     input  logic                                  angle_engine_inj_double,
     output logic                                  engine_angle_inj_done,
@@ -352,8 +352,8 @@ module prs_angle_engine
         .lane_engine_az          (lane_az[lane]),
         .lane_engine_el          (lane_el[lane]),
         .lane_engine_nb          (lane_nb[lane]),
-        .engine_lane_vec_inj_arm ((lane == 0) && angle_engine_vec_inj_arm),
-        .engine_lane_acc_inj_arm ((lane == 0) && angle_engine_acc_inj_arm),
+        .engine_lane_vec_inj_arm (angle_engine_vec_inj_arm[lane]),
+        .engine_lane_acc_inj_arm (angle_engine_acc_inj_arm[lane]),
         .engine_lane_inj_double  (angle_engine_inj_double),
         .lane_engine_vec_inj_done(vec_inj_done[lane]),
         .lane_engine_acc_inj_done(acc_inj_done[lane]),

@@ -56,12 +56,12 @@ module prs_angle_gather
     output prs_cplx_t [           7:0] gather_lane_wdata,
 
     // ecc of the calibration banks
-    input  logic                       angle_gather_inj_arm,
+    input  logic [                7:0] angle_gather_inj_arm,
     input  logic                       angle_gather_inj_double,
     output logic                       gather_angle_inj_done,
     output logic [7:0]                 gather_angle_ecc_corr,
     output logic [7:0]                 gather_angle_ecc_uncorr,
-    output logic [7:0][CAL_ADDR_W-1:0] gather_angle_ecc_addr
+    output logic [7:0][          15:0] gather_angle_ecc_addr
 );
 
   localparam int BEATS_W = 10;
@@ -218,6 +218,10 @@ module prs_angle_gather
   logic [CAL_ADDR_W-1:0]       cal_raddr;
   logic [           7:0][31:0] cal_rdata;
   logic [           7:0]       cal_inj_done;
+  // the table address below replaces the ram address
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [7:0][CAL_ADDR_W-1:0]  cal_ram_ecc_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [CAL_ADDR_W-1:0] cal_index(input logic [SLOT_W-1:0] slot,
                                                       input logic [WORD_W-1:0] word);
@@ -252,14 +256,32 @@ module prs_angle_gather
         .rdata     (cal_rdata[bank]),
         .ecc_corr  (gather_angle_ecc_corr[bank]),
         .ecc_uncorr(gather_angle_ecc_uncorr[bank]),
-        .ecc_addr  (gather_angle_ecc_addr[bank]),
-        .inj_arm   ((bank == 0) && angle_gather_inj_arm),
+        .ecc_addr  (cal_ram_ecc_addr[bank]),
+        .inj_arm   (angle_gather_inj_arm[bank]),
         .inj_double(angle_gather_inj_double),
         .inj_done  (cal_inj_done[bank])
     );
   end
 
   assign gather_angle_inj_done = |cal_inj_done;
+
+  // reported as the table address, slot in bits 10:9 and channel 8 j + k below, for the repair
+  logic [SLOT_W-1:0] cal_read_slot_q;
+  logic [WORD_W-1:0] cal_read_word_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cal_read_slot_q <= '0;
+      cal_read_word_q <= '0;
+    end else if (axi_gather_rdat_valid) begin
+      cal_read_slot_q <= angle_gather_tag.slot;
+      cal_read_word_q <= land_offset[WORD_W-1:0];
+    end
+  end
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_cal_addr
+    assign gather_angle_ecc_addr[bank] = {5'd0, cal_read_slot_q, 1'b0, cal_read_word_q, 3'(bank)};
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin

@@ -219,6 +219,12 @@ module prs_cfar
   logic [25:0] line_ecc_uncorr;
   logic [25:0][DOP_W-1:0] line_ecc_addr;
   logic line_inj_done;
+  logic [LINE_BANKS-1:0] line_inj_arm;
+
+  for (genvar bank = 0; bank < LINE_BANKS; bank++) begin : g_line_inj
+    assign line_inj_arm[bank] = regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE &&
+        regs_cfar_ecc_inj.inst == ECC_INST_W'(bank);
+  end
 
   assign eval_stop  = aborted_q || (state_q == ST_DRAIN && in_status_q != FST_GOOD);
   assign step_allow = prof_q.policy == POLICY_DROP || !fifo_full;
@@ -258,7 +264,7 @@ module prs_cfar
       .ecc_corr     (line_ecc_corr),
       .ecc_uncorr   (line_ecc_uncorr),
       .ecc_addr     (line_ecc_addr),
-      .inj_arm      (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE),
+      .inj_arm      (line_inj_arm),
       .inj_double   (regs_cfar_ecc_inj.double_bit),
       .inj_done     (line_inj_done)
   );
@@ -387,7 +393,8 @@ module prs_cfar
       .ecc_corr  (fifo_ecc_corr),
       .ecc_uncorr(fifo_ecc_uncorr),
       .ecc_addr  (fifo_ecc_addr),
-      .inj_arm   (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET),
+      .inj_arm   (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET &&
+                  regs_cfar_ecc_inj.inst == '0),
       .inj_double(regs_cfar_ecc_inj.double_bit),
       .inj_done  (fifo_inj_done)
   );
@@ -429,47 +436,62 @@ module prs_cfar
 
   assign cfar_angle_valid = fifo_out_valid;
 
-  // ecc events, one per cycle, uncorrectable first
-  prs_ecc_evt_t event_next;
+  // ecc events of the line banks and the detection fifo
+  logic [LINE_BANKS:0] ram_corr;
+  logic [LINE_BANKS:0] ram_uncorr;
+  prs_ecc_info_t [LINE_BANKS:0] ram_info;
+  prs_ecc_info_t evt_info;
 
   always_comb begin
-    event_next = '0;
-    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
-      if (line_ecc_corr[i]) begin
-        event_next.corr = 1'b1;
-        event_next.ram  = RAM_CFAR_LINE;
-        event_next.addr = 16'(line_ecc_addr[i]);
-      end
+    for (int bank = 0; bank < LINE_BANKS; bank++) begin
+      ram_corr[bank]   = line_ecc_corr[bank];
+      ram_uncorr[bank] = line_ecc_uncorr[bank];
+      ram_info[bank]   = '{
+          ram: RAM_CFAR_LINE,
+          inst: ECC_INST_W'(bank),
+          addr: 16'(line_ecc_addr[bank]),
+          tag_valid: state_q != ST_IDLE,
+          tag: tag_q
+      };
     end
-    if (fifo_ecc_corr) begin
-      event_next.corr = 1'b1;
-      event_next.ram  = RAM_CFAR_DET;
-      event_next.addr = 16'(fifo_ecc_addr);
-    end
-    if (fifo_ecc_uncorr) begin
-      event_next.corr   = 1'b0;
-      event_next.uncorr = 1'b1;
-      event_next.ram    = RAM_CFAR_DET;
-      event_next.addr   = 16'(fifo_ecc_addr);
-    end
-    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
-      if (line_ecc_uncorr[i]) begin
-        event_next.corr   = 1'b0;
-        event_next.uncorr = 1'b1;
-        event_next.ram    = RAM_CFAR_LINE;
-        event_next.addr   = 16'(line_ecc_addr[i]);
-      end
-    end
-    event_next.tag_valid = state_q != ST_IDLE;
-    event_next.tag       = tag_q;
+    ram_corr[LINE_BANKS]   = fifo_ecc_corr;
+    ram_uncorr[LINE_BANKS] = fifo_ecc_uncorr;
+    ram_info[LINE_BANKS]   = '{
+        ram: RAM_CFAR_DET,
+        inst: '0,
+        addr: 16'(fifo_ecc_addr),
+        tag_valid: state_q != ST_IDLE,
+        tag: tag_q
+    };
   end
+
+  prs_ecc_merge #(
+      .RAMS   (LINE_BANKS + 1),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr),
+      .ram_uncorr      (ram_uncorr),
+      .ram_info        (ram_info),
+      .evt_corr        (cfar_regs_ecc_evt.corr),
+      .evt_uncorr      (cfar_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (cfar_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(cfar_regs_ecc_evt.uncorr_count)
+  );
+
+  assign cfar_regs_ecc_evt.ram       = evt_info.ram;
+  assign cfar_regs_ecc_evt.inst      = evt_info.inst;
+  assign cfar_regs_ecc_evt.addr      = evt_info.addr;
+  assign cfar_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign cfar_regs_ecc_evt.tag       = evt_info.tag;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      cfar_regs_ecc_evt      <= '0;
       cfar_regs_ecc_inj_done <= 1'b0;
     end else begin
-      cfar_regs_ecc_evt      <= event_next;
       cfar_regs_ecc_inj_done <= line_inj_done || fifo_inj_done;
     end
   end

@@ -43,7 +43,7 @@ module prs_cfar_eval
     output logic [25:0]            ecc_corr,
     output logic [25:0]            ecc_uncorr,
     output logic [25:0][DOP_W-1:0] ecc_addr,
-    input  logic                   inj_arm,
+    input  logic [25:0]            inj_arm,
     input  logic                   inj_double,
     output logic                   inj_done
 );
@@ -210,13 +210,13 @@ module prs_cfar_eval
         .ecc_corr  (ecc_corr[b]),
         .ecc_uncorr(ecc_uncorr[b]),
         .ecc_addr  (ecc_addr[b]),
-        .inj_arm   (b == 0 ? inj_arm : 1'b0),
+        .inj_arm   (inj_arm[b]),
         .inj_double(inj_double),
         .inj_done  (bank_inj_done[b])
     );
   end
 
-  assign inj_done = bank_inj_done[0];
+  assign inj_done = |bank_inj_done;
 
   // column of the lines around the one under test; ram data lasts one cycle, so it is held for a stalled step
   logic read_valid_q;
@@ -707,6 +707,6 @@ module prs_cfar_eval
   endfunction
 
   logic unused_inj;
-  assign unused_inj = ^{bank_inj_done, cell_range, arm_total[0]};
+  assign unused_inj = ^{cell_range, arm_total[0]};
 
 endmodule

@@ -619,7 +619,8 @@ module prs_cube_wr
   // fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{rfft_cube_data.chirp_first, rfft_cube_data.tag, rfft_cube_data.chan[1],
-                           regs_cube_cfg, sof_prof, req_head.strb, data_head.addr};
+                           regs_cube_cfg, sof_prof, req_head.strb, data_head.addr,
+                           axi_cube_wrsp.burst};
 
   // capture overrun, logged once per frame
   always_ff @(posedge core_clk or negedge core_rst_n) begin

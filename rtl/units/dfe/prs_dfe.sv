@@ -324,12 +324,12 @@ module prs_dfe
     end
   end
 
-  // the address is the table index, receiver 4 k + lane of the slot
+  // the address is the table address, slot in bits 10:9 and receiver 4 k + lane below
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ecc_info
     assign lane_info[lane] = '{
         ram: RAM_IQ,
         inst: ECC_INST_W'(lane),
-        addr: 16'({lane_ecc_addr[lane], 2'(lane)}),
+        addr: {5'd0, lane_ecc_addr[lane][3:2], 5'd0, lane_ecc_addr[lane][1:0], 2'(lane)},
         tag_valid: 1'b1,
         tag: ecc_tag_q
     };

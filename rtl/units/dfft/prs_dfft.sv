@@ -477,7 +477,7 @@ module prs_dfft
     source_uncorr[16] = win_ecc_uncorr;
     source_ram[16]    = RAM_DWIN;
     source_inst[16]   = '0;
-    source_addr[16]   = 16'(win_ecc_addr);
+    source_addr[16]   = {5'd0, win_ecc_addr[9:8], 1'b0, win_ecc_addr[7:0]};
     for (int i = 0; i < 36; i++) begin
       source_corr[17+i]   = fft_ecc_corr[i];
       source_uncorr[17+i] = fft_ecc_uncorr[i];

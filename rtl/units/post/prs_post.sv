@@ -532,7 +532,8 @@ module prs_post
       .post_axi_wdat        (post_axi_wdat),
       .axi_post_wrsp_valid  (axi_post_wrsp_valid),
       .axi_post_wrsp        (axi_post_wrsp),
-      .post_ring_inj_arm    (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF)),
+      .post_ring_inj_arm    (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF) &&
+                             (regs_post_ecc_inj.inst == '0)),
       .post_ring_inj_double (regs_post_ecc_inj.double_bit),
       .ring_post_inj_done   (post_regs_ecc_inj_done),
       .ring_post_ecc_evt    (post_regs_ecc_evt)

@@ -244,6 +244,9 @@ module prs_post_ring
       ring_post_ecc_evt.addr      <= 16'(buf_ecc_addr);
       ring_post_ecc_evt.tag_valid <= buf_corr | buf_uncorr;
       ring_post_ecc_evt.tag       <= read_tag_q;
+      ring_post_ecc_evt.inst      <= '0;
+      ring_post_ecc_evt.corr_count   <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_corr && !buf_uncorr};
+      ring_post_ecc_evt.uncorr_count <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_uncorr};
     end
   end
 

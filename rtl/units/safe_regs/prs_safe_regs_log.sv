@@ -79,12 +79,14 @@ module prs_safe_regs_log
 
   // a flag without a count is one event, and a corrected flag beside an uncorrectable one without
   // a count is the same read
-  function automatic logic [NUM_W-1:0] uncorr_events(input prs_ecc_evt_t evt);
-    return (evt.uncorr_count != '0) ? NUM_W'(evt.uncorr_count) : NUM_W'(evt.uncorr);
+  function automatic logic [NUM_W-1:0] uncorr_events(input logic uncorr,
+                                                     input logic [ECC_COUNT_W-1:0] uncorr_count);
+    return (uncorr_count != '0) ? NUM_W'(uncorr_count) : {{(NUM_W - 1) {1'b0}}, uncorr};
   endfunction
 
-  function automatic logic [NUM_W-1:0] corr_events(input prs_ecc_evt_t evt);
-    return (evt.corr_count != '0) ? NUM_W'(evt.corr_count) : NUM_W'(evt.corr & ~evt.uncorr);
+  function automatic logic [NUM_W-1:0] corr_events(input logic corr, input logic uncorr,
+                                                   input logic [ECC_COUNT_W-1:0] corr_count);
+    return (corr_count != '0) ? NUM_W'(corr_count) : {{(NUM_W - 1) {1'b0}}, corr && !uncorr};
   endfunction
 
   // every source of a cycle, corrected ecc as minor and uncorrectable ecc as major
@@ -120,14 +122,14 @@ module prs_safe_regs_log
           RSN_ECC_DATA,
           frame: evt.tag_valid ? evt.tag.frame : FRAME_W'(0)
       };
-      weight[ERR_SRCS+1+source] = uncorr_events(evt);
+      weight[ERR_SRCS+1+source] = uncorr_events(evt.uncorr, evt.uncorr_count);
       events[ERR_SRCS+1+ECC_SRCS+source] = '{
-          valid: corr_events(evt) != '0,
+          valid: corr_events(evt.corr, evt.uncorr, evt.corr_count) != '0,
           sev: SEV_MINOR,
           reason: RSN_ECC_CORR,
           frame: evt.tag_valid ? evt.tag.frame : FRAME_W'(0)
       };
-      weight[ERR_SRCS+1+ECC_SRCS+source] = corr_events(evt);
+      weight[ERR_SRCS+1+ECC_SRCS+source] = corr_events(evt.corr, evt.uncorr, evt.corr_count);
     end
   end
 
@@ -159,7 +161,10 @@ module prs_safe_regs_log
     ecc_any  = 1'b0;
     ecc_pick = '0;
     for (int source = ECC_SRCS - 1; source >= 0; source--) begin
+      // ram, instance and address only
+      /* verilator lint_off UNUSEDSIGNAL */
       prs_ecc_evt_t evt;
+      /* verilator lint_on UNUSEDSIGNAL */
       evt = all_regs_ecc_evt[source];
       if (events[ERR_SRCS+1+ECC_SRCS+source].valid) begin
         corr_n   = corr_n + weight[ERR_SRCS+1+ECC_SRCS+source];
@@ -168,7 +173,9 @@ module prs_safe_regs_log
       end
     end
     for (int source = ECC_SRCS - 1; source >= 0; source--) begin
+      /* verilator lint_off UNUSEDSIGNAL */
       prs_ecc_evt_t evt;
+      /* verilator lint_on UNUSEDSIGNAL */
       evt = all_regs_ecc_evt[source];
       if (evt.uncorr) begin
         uncorr_n = uncorr_n + weight[ERR_SRCS+1+source];
