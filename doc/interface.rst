@@ -930,11 +930,37 @@ Gather ordering
    frame only after every write of the previous frame has its response.
    ``prs_angle`` reads (*f*, *r*) only when the watermark frame is later than
    *f* (modulo 2\ :sup:`16`) or equals *f* with a bin of at least *r*.
+   Write responses may return in any order. The watermark of a frame names
+   bin *r* once every write burst of bins 0 to *r* has its response, whatever
+   the state of later bins, and it does so at most 40 core cycles after the
+   last of those responses reaches ``prs_dfft``. It never names a bin with a
+   burst still unanswered. ``prs_dfft`` keeps at most 32 write bursts between
+   its oldest unanswered burst and its newest one.
 
 Overlap of capture and processing
    When the next frame starts while an aborted frame still has write bursts
    in flight in its half, the new frame takes that half at once, and its
    first cube write waits until no burst of the aborted frame is in flight.
+
+Bursts in flight
+   ``prs_axi`` counts the bursts in flight of each frame in a table of eight
+   frames, which ``prs_seq`` reads to release cube halves. An entry is taken
+   when a requester offers a burst of a frame that holds none, at most one
+   new frame per cycle, and is freed when the frame's count returns to 0.
+   The frame-timing rule and the release rule bound the frames that hold
+   bursts at once: the two frames that own the cube halves (capture, Doppler
+   reads and write-back, gathers, steering-matrix reads and ring writes), an
+   aborted frame whose half was handed over while its bursts drain, the
+   commit check of ``prs_seq``, and frames recorded without a half, whose
+   ring writes are at most the ring port's outstanding limit. With that limit
+   at its reset value of 4 the table holds every case, so a request of a new
+   frame is taken at most 2 cycles after it is first offered, given a free
+   ID and room under its port's limit. A checker asserts that a new frame
+   always finds a free entry. With the ring limit raised above 4, a ring
+   burst of a further frame waits for an entry, which frees as soon as the
+   ring writes of an earlier recorded frame have their responses; it never
+   waits on a frame that is still being processed.
+
 
 Internal streams
 ----------------
@@ -1126,7 +1152,8 @@ Registers
      - ERR_LAST_MINOR
      - RO
      - 0
-     - bits 4:0 reason, 31:16 frame number of the last minor error
+     - bits 4:0 reason, 31:16 frame number of the last minor error (see
+       Error log)
    * - 0x07C
      - ERR_LAST_MAJOR
      - RO
@@ -1136,8 +1163,8 @@ Registers
      - ERR_CLEAR
      - WO
      -
-     - bit 0 clears ``err_minor`` and its count, bit 1 ``err_major`` and its
-       count
+     - bit 0 clears ``err_minor``, ERR_MINOR_COUNT and ERR_FIRST_MINOR,
+       bit 1 the same for major errors
    * - 0x090 to 0x09C
      - AXI_RD_CFG0 to 3
      - RW
@@ -1157,8 +1184,8 @@ Registers
      - ECC_INJECT
      - RW
      - 0
-     - bits 4:0 RAM, bit 8 two bits, bit 31 armed (cleared when the write
-       has happened)
+     - bits 4:0 RAM, bit 8 two bits, bits 21:16 instance, bit 31 armed
+       (cleared when the write has happened)
    * - 0x0B4
      - ECC_CORR_COUNT
      - RO
@@ -1173,7 +1200,8 @@ Registers
      - ECC_LAST
      - RO
      - 0
-     - bits 4:0 RAM, bit 8 uncorrectable, 31:16 address of the last event
+     - bits 4:0 RAM, bit 8 uncorrectable, 14:9 instance, 31:16 address of
+       the last event
    * - 0x0C0
      - FRAMES_DONE
      - RO
@@ -1199,6 +1227,17 @@ Registers
      - RO
      - 0
      - SLVERR and DECERR responses
+   * - 0x0D8
+     - ERR_FIRST_MINOR
+     - RO
+     - 0
+     - bits 4:0 reason, 31:16 frame number of the first minor error since
+       reset or the last ERR_CLEAR.MINOR
+   * - 0x0DC
+     - ERR_FIRST_MAJOR
+     - RO
+     - 0
+     - the same for major errors
    * - 0x8000 to 0xFFFF
      - SHADOW
      - RW
@@ -1292,6 +1331,220 @@ Errors
      - count
 
 Every logged error also sets ``IRQ_STATUS.ERROR``.
+
+Error log
+~~~~~~~~~
+
+Each unit presents at most one error report per cycle and may present one in
+every cycle. Its ECC report of a cycle carries the number of corrected and
+the number of uncorrectable reads over all of its RAMs, and names the first
+failing read (RAM, instance, address and frame), an uncorrectable read ahead
+of a corrected one and otherwise the lowest instance. The log registers
+every report once and then counts all of them in the same cycle, so no error
+is lost when several units, or several RAMs of one unit, report together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Severity
+     - Errors
+     - Output
+   * - minor
+     - codes 1 to 10, 16 to 29, and every corrected ECC read as code 30
+     - ``err_minor``
+   * - major
+     - codes 11 to 15, every uncorrectable ECC read as code 11 (data RAMs
+       and the shadow RAM) or 12 (table RAMs)
+     - ``err_major``
+
+ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
+at 2\ :sup:`32` - 1. ECC_CORR_COUNT and ECC_UNCORR_COUNT count the ECC reads
+in the same way, and AXI_ERRORS counts SLVERR and DECERR responses.
+ERR_FIRST_MINOR holds the first minor error since reset or the last
+ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one; the major registers work
+alike. Among errors of one severity in the same cycle the first is taken in
+this order: the unit errors of ``prs_ingress``, ``prs_seq``,
+``prs_cube_wr``, ``prs_cfar``, ``prs_angle``, ``prs_post`` and ``prs_axi``,
+then ``APB_BUSY_SLOT``, then uncorrectable and last corrected ECC reports,
+each in the unit order ``prs_dfe``, ``prs_rfft``, ``prs_cube_wr``,
+``prs_dfft``, ``prs_cfar``, ``prs_angle``, ``prs_post``, ``prs_axi``,
+``prs_seq``. The same order picks ERR_LAST_* within a cycle and the event
+that ECC_LAST shows, uncorrectable reports first.
+
+``err_minor`` rises with the first minor error and stays high until an
+ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
+ERR_FIRST_MINOR to 0; ``err_major`` and bit 1 work alike. Counts and outputs
+change two cycles after a unit presents its report. A clear acts in the
+cycle of its access phase and removes the reports presented up to two cycles
+before it. A report presented in the cycle before the access phase, or
+later, is kept: it is counted after the clear, becomes the first error and
+raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
+that count with the same timing.
+
+ECC and error injection
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every RAM word carries a SECDED code. A read with one bit in error returns
+corrected data and counts as a corrected read. A read with two bits in
+error is uncorrectable:
+
+* in a data RAM it aborts the frame named by the report with ``ECC_DATA``;
+* in a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
+  rewrites the word from the same slot's shadow image within 64 core cycles
+  of the report, ahead of any table load, so the next frame reads the image
+  value. A word that is uncorrectable in the shadow image too is not
+  rewritten;
+* in the shadow RAM it is counted and logged, and a commit check that reads
+  it rejects the commit with ``COMMIT_ECC``.
+
+A table RAM reports the table address of the word: bits 10:9 the slot and
+bits 8:0 the index of the word in its table of the slot image (range window
+index *n* / 2, Doppler window *n* / 2, calibration gain of channel *v*, I/Q
+correction of receiver *k*). Other RAMs report their own word address. The
+DDM band table is held in registers by the units that use it and has no RAM.
+
+Each RAM instance is named by its RAM identifier and instance number. Writing
+ECC_INJECT with bit 31 set arms an injection into that instance: its next
+write stores the word with code bit 0 inverted, or bits 0 and 1 with bit 8
+set, and bit 31 then reads 0. An instance that is not written keeps the
+injection armed; a new ECC_INJECT write replaces it, and one with bit 31
+clear cancels it. An identifier or instance that is not in the table below
+never takes an injection. The error shows when the word is read.
+
+.. list-table:: RAMs
+   :header-rows: 1
+
+   * - Id
+     - Name
+     - Unit
+     - Instances
+     - Content
+     - Class
+   * - 0
+     - ``SHADOW``
+     - ``prs_seq``
+     - 4, instance *s* holds slot *s*
+     - slot images, 2,048 words each
+     - shadow
+   * - 1
+     - ``RWIN``
+     - ``prs_rfft``
+     - 1
+     - range window, 512 words per slot
+     - table
+   * - 2
+     - ``DWIN``
+     - ``prs_dfft``
+     - 1
+     - Doppler window, 256 words per slot
+     - table
+   * - 3
+     - ``CAL``
+     - ``prs_angle``
+     - 8, instance *k* holds channels 8 *j* + *k*
+     - calibration gains
+     - table
+   * - 4
+     - ``IQ``
+     - ``prs_dfe``
+     - 4, instance *p* holds receivers 4 *k* + *p*
+     - I/Q correction
+     - table
+   * - 6
+     - ``RFFT_DLY``
+     - ``prs_rfft``
+     - 20, instance 5 *p* + *s* for pipeline *p* and stage *s* = 0 to 4
+       (delay 512 to 32 samples per channel)
+     - FFT delay lines
+     - data
+   * - 7
+     - ``RFFT_REO``
+     - ``prs_rfft``
+     - 1
+     - output reorder buffer
+     - data
+   * - 8
+     - ``CUBE_BUF``
+     - ``prs_cube_wr``
+     - 1
+     - elastic buffer
+     - data
+   * - 9
+     - ``DFFT_CT``
+     - ``prs_dfft``
+     - 16, instance 8 *h* + *b* for side *h* and bank *b*
+     - corner-turn buffer
+     - data
+   * - 10
+     - ``DFFT_DLY``
+     - ``prs_dfft``
+     - 16, instance 8 *p* + 2 *s* + *l* for pipeline *p*, stage *s* = 0 to
+       3 and line *l*; stage *s* is used when *N*\ :sub:`d` >=
+       2\ :sup:`9 - s`
+     - FFT delay lines
+     - data
+   * - 11
+     - ``DFFT_TR``
+     - ``prs_dfft``
+     - 8, instance 4 *h* + *b* for side *h* and bank *b*
+     - transpose buffer
+     - data
+   * - 12
+     - ``CFAR_LINE``
+     - ``prs_cfar``
+     - 26, instance *b* for line bank *b*
+     - CFAR line buffers
+     - data
+   * - 13
+     - ``CFAR_DET``
+     - ``prs_cfar``
+     - 1
+     - detection FIFO
+     - data
+   * - 14
+     - ``ANGLE_VEC``
+     - ``prs_angle``
+     - 32, instance *m* for MAC lane *m*
+     - gathered channel vectors
+     - data
+   * - 15
+     - ``ANGLE_ACC``
+     - ``prs_angle``
+     - 32, instance *m* for MAC lane *m*
+     - beam accumulators
+     - data
+   * - 16
+     - ``POST_BUF``
+     - ``prs_post``
+     - 1
+     - record buffer
+     - data
+   * - 17
+     - ``AXI_WBUF``
+     - ``prs_axi``
+     - 3, instance *n* for write port *n*
+     - write data buffers
+     - data
+   * - 20
+     - ``DFFT_WBUF``
+     - ``prs_dfft``
+     - 1
+     - write-back buffer
+     - data
+   * - 21
+     - ``ANGLE_STR``
+     - ``prs_angle``
+     - 1
+     - steering-matrix buffer
+     - data
+   * - 22
+     - ``ANGLE_DSC``
+     - ``prs_angle``
+     - 1
+     - detection descriptors of a batch
+     - data
+
+Identifiers 5, 18 and 19 are reserved and name no RAM.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

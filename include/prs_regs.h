@@ -31,8 +31,6 @@
 #define PRS_ERR_LAST_MINOR      0x0078u
 #define PRS_ERR_LAST_MAJOR      0x007Cu
 #define PRS_ERR_CLEAR           0x0080u
-#define PRS_ERR_FIRST_MINOR     0x0084u
-#define PRS_ERR_FIRST_MAJOR     0x0088u
 #define PRS_AXI_RD_CFG(n)       (0x0090u + 4u * (n))
 #define PRS_AXI_WR_CFG(n)       (0x00A0u + 4u * (n))
 #define PRS_AXI_CAPTURE         0x00ACu
@@ -45,6 +43,8 @@
 #define PRS_FRAMES_DROPPED      0x00C8u
 #define PRS_DET_DROPPED         0x00CCu
 #define PRS_AXI_ERRORS          0x00D0u
+#define PRS_ERR_FIRST_MINOR     0x00D8u
+#define PRS_ERR_FIRST_MAJOR     0x00DCu
 #define PRS_SHADOW_BASE         0x8000u
 #define PRS_SHADOW(slot, word)  (PRS_SHADOW_BASE + ((slot) << 13) + ((word) << 2))
 

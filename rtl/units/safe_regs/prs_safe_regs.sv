@@ -83,8 +83,8 @@ module prs_safe_regs
   localparam logic [APB_ADDR_W-1:0] A_ERR_LAST_MINOR = 16'h0078;
   localparam logic [APB_ADDR_W-1:0] A_ERR_LAST_MAJOR = 16'h007C;
   localparam logic [APB_ADDR_W-1:0] A_ERR_CLEAR = 16'h0080;
-  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MINOR = 16'h0084;
-  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MAJOR = 16'h0088;
+  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MINOR = 16'h00D8;
+  localparam logic [APB_ADDR_W-1:0] A_ERR_FIRST_MAJOR = 16'h00DC;
   localparam logic [APB_ADDR_W-1:0] A_AXI_RD_CFG0 = 16'h0090;
   localparam logic [APB_ADDR_W-1:0] A_AXI_WR_CFG0 = 16'h00A0;
   localparam logic [APB_ADDR_W-1:0] A_AXI_CAPTURE = 16'h00AC;
