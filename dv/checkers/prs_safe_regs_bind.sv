@@ -16,5 +16,16 @@ bind prs_safe_regs prs_safe_regs_chk u_prs_safe_regs_chk (
     .irq_profile          (irq_profile),
     .irq_error            (irq_error),
     .err_minor            (err_minor),
-    .err_major            (err_major)
+    .err_major            (err_major),
+    .all_regs_err         (all_regs_err),
+    .all_regs_ecc_evt     (all_regs_ecc_evt),
+    .busy_slot_valid      (busy_slot_valid),
+    .clear_minor          (u_log.clear_minor),
+    .clear_major          (u_log.clear_major),
+    .clear_ecc_corr       (u_log.clear_ecc_corr),
+    .clear_ecc_uncorr     (u_log.clear_ecc_uncorr),
+    .minor_count          (u_log.minor_count),
+    .major_count          (u_log.major_count),
+    .ecc_corr_count       (u_log.ecc_corr_count),
+    .ecc_uncorr_count     (u_log.ecc_uncorr_count)
 );

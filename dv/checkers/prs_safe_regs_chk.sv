@@ -18,7 +18,19 @@ module prs_safe_regs_chk
     input logic                          irq_profile,
     input logic                          irq_error,
     input logic                          err_minor,
-    input logic                          err_major
+    input logic                          err_major,
+    // error log
+    input prs_err_evt_t [ERR_SRCS-1:0]   all_regs_err,
+    input prs_ecc_evt_t [ECC_SRCS-1:0]   all_regs_ecc_evt,
+    input logic                          busy_slot_valid,
+    input logic                          clear_minor,
+    input logic                          clear_major,
+    input logic                          clear_ecc_corr,
+    input logic                          clear_ecc_uncorr,
+    input logic         [          31:0] minor_count,
+    input logic         [          31:0] major_count,
+    input logic         [          31:0] ecc_corr_count,
+    input logic         [          31:0] ecc_uncorr_count
 );
 
   // apb protocol as seen by the slave
@@ -63,5 +75,82 @@ module prs_safe_regs_chk
         regs_all_ecc_inj
       }
   ));
+
+  // every error of a cycle counted: a reference count from the unit reports
+  logic [15:0] minor_now;
+  logic [15:0] major_now;
+  logic [15:0] corr_now;
+  logic [15:0] uncorr_now;
+  logic [15:0] minor_q;
+  logic [15:0] major_q;
+  logic [15:0] corr_q;
+  logic [15:0] uncorr_q;
+  logic [31:0] minor_ref_q;
+  logic [31:0] major_ref_q;
+  logic [31:0] corr_ref_q;
+  logic [31:0] uncorr_ref_q;
+
+  always_comb begin
+    minor_now  = 16'(busy_slot_valid);
+    major_now  = '0;
+    corr_now   = '0;
+    uncorr_now = '0;
+    for (int source = 0; source < ERR_SRCS; source++) begin
+      if (all_regs_err[source].valid && all_regs_err[source].sev == SEV_MINOR) minor_now += 16'd1;
+      if (all_regs_err[source].valid && all_regs_err[source].sev == SEV_MAJOR) major_now += 16'd1;
+    end
+    for (int source = 0; source < ECC_SRCS; source++) begin
+      prs_ecc_evt_t evt;
+      evt = all_regs_ecc_evt[source];
+      if (evt.corr_count != '0) corr_now += 16'(evt.corr_count);
+      else if (evt.corr && !evt.uncorr) corr_now += 16'd1;
+      if (evt.uncorr_count != '0) uncorr_now += 16'(evt.uncorr_count);
+      else if (evt.uncorr) uncorr_now += 16'd1;
+    end
+    minor_now += corr_now;
+    major_now += uncorr_now;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      minor_q      <= '0;
+      major_q      <= '0;
+      corr_q       <= '0;
+      uncorr_q     <= '0;
+      minor_ref_q  <= '0;
+      major_ref_q  <= '0;
+      corr_ref_q   <= '0;
+      uncorr_ref_q <= '0;
+    end else begin
+      minor_q      <= minor_now;
+      major_q      <= major_now;
+      corr_q       <= corr_now;
+      uncorr_q     <= uncorr_now;
+      minor_ref_q  <= (clear_minor ? '0 : minor_ref_q) + 32'(minor_q);
+      major_ref_q  <= (clear_major ? '0 : major_ref_q) + 32'(major_q);
+      corr_ref_q   <= (clear_ecc_corr ? '0 : corr_ref_q) + 32'(corr_q);
+      uncorr_ref_q <= (clear_ecc_uncorr ? '0 : uncorr_ref_q) + 32'(uncorr_q);
+    end
+  end
+
+  a_minor_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !minor_ref_q[31] |-> minor_count == minor_ref_q);
+
+  a_major_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !major_ref_q[31] |-> major_count == major_ref_q);
+
+  a_ecc_corr_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !corr_ref_q[31] |-> ecc_corr_count == corr_ref_q);
+
+  a_ecc_uncorr_count :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      !uncorr_ref_q[31] |-> ecc_uncorr_count == uncorr_ref_q);
+
+  a_error_pair :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      (err_minor == (minor_count != '0)) && (err_major == (major_count != '0)));
 
 endmodule
