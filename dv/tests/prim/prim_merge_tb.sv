@@ -79,9 +79,13 @@ module prim_merge_tb;
     return e;
   endfunction
 
+  // the report of a cycle appears two cycles later
+  localparam int LATENCY = 2;
+
   initial begin
     expect_t want;
-    logic [RAMS-1:0][INFO_W-1:0] info_now;
+    expect_t pending[$];
+    logic [INFO_W-1:0] pending_info[$];
     rst_n = 1'b0;
     ram_corr = '0;
     ram_uncorr = '0;
@@ -89,33 +93,46 @@ module prim_merge_tb;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+    for (int cycle = 0; cycle < CYCLES + LATENCY; cycle++) begin
       // density from none to every ram at once, so that many reports meet in one cycle
       int density;
       density = (cycle / 500) % 5;
       for (int ram = 0; ram < RAMS; ram++) begin
-        ram_corr[ram] = density == 4 ? 1'b1 : ($urandom_range(0, 15) < density);
-        ram_uncorr[ram] = density == 4 ? ($urandom_range(0, 1) == 1) : ($urandom_range(0, 31) < density);
+        ram_corr[ram] = cycle < CYCLES && (density == 4 ? 1'b1 : ($urandom_range(0, 15) < density));
+        ram_uncorr[ram] = cycle < CYCLES &&
+            (density == 4 ? ($urandom_range(0, 1) == 1) : ($urandom_range(0, 31) < density));
         ram_info[ram] = INFO_W'($urandom);
       end
       want = reference(ram_corr, ram_uncorr);
-      info_now = ram_info;
+      pending.push_back(want);
+      pending_info.push_back(want.first >= 0 ? ram_info[want.first] : '0);
       corr_total += want.corr;
       uncorr_total += want.uncorr;
       if (want.corr + want.uncorr > 1) busy_cycles++;
       @(posedge clk);
       #1;
-      expect_true(evt_corr_count == COUNT_W'(want.corr), $sformatf("cycle %0d: corrected count %0d, expected %0d",
-                                                                   cycle, evt_corr_count, want.corr));
-      expect_true(evt_uncorr_count == COUNT_W'(want.uncorr),
-                  $sformatf("cycle %0d: uncorrectable count %0d, expected %0d", cycle, evt_uncorr_count,
-                            want.uncorr));
-      expect_true(evt_corr == (want.corr != 0) && evt_uncorr == (want.uncorr != 0),
-                  $sformatf("cycle %0d: event flags", cycle));
-      if (want.first >= 0) begin
-        expect_true(evt_info == info_now[want.first], $sformatf("cycle %0d: report names ram %0d", cycle,
-                                                                want.first));
+      if (pending.size() >= LATENCY) begin
+        expect_t seen;
+        logic [INFO_W-1:0] seen_info;
+        seen = pending.pop_front();
+        seen_info = pending_info.pop_front();
+        expect_true(evt_corr_count == COUNT_W'(seen.corr),
+                    $sformatf("cycle %0d: corrected count %0d, expected %0d", cycle, evt_corr_count, seen.corr));
+        expect_true(evt_uncorr_count == COUNT_W'(seen.uncorr),
+                    $sformatf("cycle %0d: uncorrectable count %0d, expected %0d", cycle, evt_uncorr_count,
+                              seen.uncorr));
+        expect_true(evt_corr == (seen.corr != 0) && evt_uncorr == (seen.uncorr != 0),
+                    $sformatf("cycle %0d: event flags", cycle));
+        if (seen.first >= 0) begin
+          expect_true(evt_info == seen_info, $sformatf("cycle %0d: report names ram %0d", cycle, seen.first));
+        end
+        counted_corr += int'(evt_corr_count);
+        counted_uncorr += int'(evt_uncorr_count);
       end
+    end
+    repeat (LATENCY - 1) begin
+      @(posedge clk);
+      #1;
       counted_corr += int'(evt_corr_count);
       counted_uncorr += int'(evt_uncorr_count);
     end
