@@ -31,6 +31,7 @@ struct Case {
   unsigned ecc_ram = 0;     // RAM of the injection
   unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
+  int ecc_load_word = -1;   // Doppler window word that takes the injection while the table loads
 };
 
 struct Memory {
@@ -204,9 +205,23 @@ void Bench::prepare(Job &job) {
     top_->cfg_slot = c.slot;
     top_->cfg_addr = a;
     top_->cfg_data = image[576 + a];
+    bool inject = c.ecc_load_word == int(a);
+    top_->inj_arm = inject;
+    top_->inj_double = c.ecc == 2;
+    top_->inj_ram = c.ecc_ram;
+    top_->inj_inst = c.ecc_inst;
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
     tick();
   }
   top_->cfg_valid = 0;
+  top_->inj_arm = 0;
+  for (int i = 0; i < 4; ++i) {
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
+    tick();
+  }
+  if (c.ecc_load_word >= 0) check(job.ecc_injected, "injection into the Doppler window during its load");
 
   // range cube with per-chirp exponents
   prs::RangeCube cube;
@@ -424,6 +439,10 @@ void Bench::sample_outputs() {
             "ecc event counts one failing read");
       job->corrected += top_->dfft_ecc_corr;
       job->uncorrectable += top_->dfft_ecc_uncorr;
+      // a table ram reports the table address: slot in bits 10:9, word index below
+      if (job->c.ecc_load_word >= 0)
+        check(top_->dfft_ecc_addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
+              "Doppler window event names the slot and word of the table");
     }
   } else {
     check(!top_->dfft_ecc_corr && !top_->dfft_ecc_uncorr, "ecc event carries a tag");
@@ -520,7 +539,8 @@ void Bench::finish(Job &job) {
                 cfar.over_max);
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
-    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : 13u), "detection end marker reason");
+    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? (c.ecc_ram == 2 ? 12u : 11u) : 13u),
+          "detection end marker reason");
   }
 
   if (c.ecc) {
@@ -531,7 +551,8 @@ void Bench::finish(Job &job) {
     if (c.ecc == 2) check(job.uncorrectable >= 1 && job.corrected == 0, "double-bit error reported");
   }
   if (c.ecc == 2) {
-    check(job.eof_status == 1 && job.eof_reason == 11, "end marker of the frame with an uncorrectable error");
+    check(job.eof_status == 1 && job.eof_reason == (c.ecc_ram == 2 ? 12u : 11u),
+          "end marker of the frame with an uncorrectable error");
     check(job.outstanding_writes == 0, "aborted job drained its writes");
   } else if (c.status != 0) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
@@ -621,7 +642,8 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
     top_->inj_arm = 0;
     for (auto &entry : jobs_) {
       Job &job = entry.second;
-      if (job.taken && job.c.ecc && !job.ecc_injected && cycle_ >= job.taken_cycle + job.c.ecc_after) {
+      if (job.taken && job.c.ecc && !job.ecc_injected && job.c.ecc_load_word < 0 &&
+          cycle_ >= job.taken_cycle + job.c.ecc_after) {
         top_->inj_arm = 1;
         top_->inj_double = job.c.ecc == 2;
         top_->inj_ram = job.c.ecc_ram;
@@ -631,7 +653,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
         top_->abort_valid = 1;
         top_->abort_frame = job.c.frame;
-        top_->abort_reason = 11;
+        top_->abort_reason = job.c.ecc_ram == 2 ? 12 : 11;
         job.ecc_aborted = true;
       }
     }
@@ -773,6 +795,17 @@ int main(int argc, char **argv) {
   write_buffer.ecc_after = 3000;
   bench.run_group({corner_bank, second_pipe}, random_memory);
   bench.run_group({write_buffer}, random_memory);
+  // a double-bit error in the Doppler window of slot 3: the event names slot 3 and the word, and
+  // the frame is aborted with ECC_TABLE; the same slot then runs exact after the word is reloaded
+  Case window = {"nd64_tx1_dwin_slot3_double_bit", 3, 24, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                 cfar1(400, 4, 1024)};
+  window.ecc = 2;
+  window.ecc_ram = 2;
+  window.ecc_load_word = 13;
+  bench.run_group({window}, random_memory);
+  bench.run_group({{"nd64_tx1_dwin_slot3_reloaded", 3, 25, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),

@@ -113,6 +113,7 @@ module prs_dfft_tb
     output logic [ECC_COUNT_W-1:0] dfft_ecc_corr_count,
     output logic [ECC_COUNT_W-1:0] dfft_ecc_uncorr_count,
     output logic               dfft_ecc_tag_valid,
+    output logic [       15:0] dfft_ecc_addr,
     output logic [FRAME_W-1:0] dfft_ecc_frame,
     output logic               ecc_corr,
     output logic               ecc_uncorr
@@ -307,6 +308,7 @@ module prs_dfft_tb
   assign dfft_ecc_corr_count = ecc_evt.corr_count;
   assign dfft_ecc_uncorr_count = ecc_evt.uncorr_count;
   assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
+  assign dfft_ecc_addr = ecc_evt.addr;
   assign dfft_ecc_frame = ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
