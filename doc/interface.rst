@@ -955,14 +955,12 @@ Bursts in flight
    aborted frame whose half was handed over while its bursts drain, the
    commit check of ``prs_seq``, and frames recorded without a half, whose
    ring writes are at most the ring port's outstanding limit. With that limit
-   at its reset value of 4 the table holds every case, so a request of a new
-   frame is taken at most 2 cycles after it is first offered, given a free
-   ID and room under its port's limit. A checker asserts that a new frame
-   always finds a free entry. With the ring limit raised above 4, a ring
+   at its reset value of 4 the table holds every case, so it delays the first
+   request of a new frame by at most 2 cycles. A checker asserts that a new
+   frame always finds a free entry. With the ring limit raised above 4, a ring
    burst of a further frame waits for an entry, which frees as soon as the
    ring writes of an earlier recorded frame have their responses; it never
    waits on a frame that is still being processed.
-
 
 Internal streams
 ----------------
@@ -1363,7 +1361,7 @@ ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
 at 2\ :sup:`32` - 1. ECC_CORR_COUNT and ECC_UNCORR_COUNT count the ECC reads
 in the same way, and AXI_ERRORS counts SLVERR and DECERR responses.
 ERR_FIRST_MINOR holds the first minor error since reset or the last
-ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one; the major registers work
+ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one. The major registers work
 alike. Among errors of one severity in the same cycle the first is taken in
 this order: the unit errors of ``prs_ingress``, ``prs_seq``,
 ``prs_cube_wr``, ``prs_cfar``, ``prs_angle``, ``prs_post`` and ``prs_axi``,
@@ -1375,7 +1373,7 @@ that ECC_LAST shows, uncorrectable reports first.
 
 ``err_minor`` rises with the first minor error and stays high until an
 ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
-ERR_FIRST_MINOR to 0; ``err_major`` and bit 1 work alike. Counts and outputs
+ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts and outputs
 change two cycles after a unit presents its report. A clear acts in the
 cycle of its access phase and removes the reports presented up to two cycles
 before it. A report presented in the cycle before the access phase, or
@@ -1390,14 +1388,17 @@ Every RAM word carries a SECDED code. A read with one bit in error returns
 corrected data and counts as a corrected read. A read with two bits in
 error is uncorrectable:
 
-* in a data RAM it aborts the frame named by the report with ``ECC_DATA``;
-* in a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
+* In a data RAM it aborts the frame named by the report with ``ECC_DATA``.
+* In a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
   rewrites the word from the same slot's shadow image within 64 core cycles
   of the report, ahead of any table load, so the next frame reads the image
   value. A word that is uncorrectable in the shadow image too is not
-  rewritten;
-* in the shadow RAM it is counted and logged, and a commit check that reads
+  rewritten.
+* In the shadow RAM it is counted and logged, and a commit check that reads
   it rejects the commit with ``COMMIT_ECC``.
+
+When one unit reports uncorrectable reads of a table RAM and of a data RAM in
+the same cycle, all of them take the reason of the RAM the report names.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
@@ -1409,7 +1410,7 @@ Each RAM instance is named by its RAM identifier and instance number. Writing
 ECC_INJECT with bit 31 set arms an injection into that instance: its next
 write stores the word with code bit 0 inverted, or bits 0 and 1 with bit 8
 set, and bit 31 then reads 0. An instance that is not written keeps the
-injection armed; a new ECC_INJECT write replaces it, and one with bit 31
+injection armed. A new ECC_INJECT write replaces it, and one with bit 31
 clear cancels it. An identifier or instance that is not in the table below
 never takes an injection. The error shows when the word is read.
 
