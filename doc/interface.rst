@@ -1398,7 +1398,9 @@ error is uncorrectable:
   it rejects the commit with ``COMMIT_ECC``.
 
 When one unit reports uncorrectable reads of a table RAM and of a data RAM in
-the same cycle, all of them take the reason of the RAM the report names.
+the same cycle, all of them take the reason of the RAM the report names. A
+word of the range-FFT delay lines belongs to the chirp whose samples it
+holds, and its frame is the one aborted.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
