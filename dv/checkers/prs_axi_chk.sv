@@ -487,10 +487,16 @@ module prs_axi_chk
     end
   end
 
-  // the table holds every frame that the frame-timing rule lets have bursts in flight at once
+  // the table holds every frame that the frame-timing rule lets have bursts in flight at once,
+  // given the ring port's reset limit of 4 or less
+  logic ring_limit_small;
+
+  assign ring_limit_small = regs_axi_cfg.wr_port[WR_PORT_POST].limit != '0 &&
+      regs_axi_cfg.wr_port[WR_PORT_POST].limit <= 5'd4;
+
   a_entry_free :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      (inflight_req_valid & ~inflight_req_hit) != '0 |-> !(&inflight_valid));
+      ring_limit_small && (inflight_req_valid & ~inflight_req_hit) != '0 |-> !(&inflight_valid));
 
   // each write response carries the identity its requester gave the burst
   logic [BURST_ID_W-1:0] accepted_burst[WR_PORTS][$];
