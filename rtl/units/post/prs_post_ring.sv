@@ -131,6 +131,10 @@ module prs_post_ring
   assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
   assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
 
+  // bursts are answered in count only, so their identity is not needed
+  logic unused_burst;
+  assign unused_burst = ^axi_post_wrsp.burst;
+
   // data channel: beats read from the buffer in order into a small skid fifo
   // the data channel needs only the burst length and tag
   /* verilator lint_off UNUSEDSIGNAL */
