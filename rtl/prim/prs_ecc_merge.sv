@@ -3,16 +3,16 @@ module prs_ecc_merge #(
     parameter int INFO_W  = 8,
     parameter int COUNT_W = 7
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic [   RAMS-1:0]              ram_corr,
-    input  logic [   RAMS-1:0]              ram_uncorr,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic [   RAMS-1:0]             ram_corr,
+    input  logic [   RAMS-1:0]             ram_uncorr,
     input  logic [   RAMS-1:0][INFO_W-1:0] ram_info,
-    output logic                            evt_corr,
-    output logic                            evt_uncorr,
-    output logic [ INFO_W-1:0]              evt_info,
-    output logic [COUNT_W-1:0]              evt_corr_count,
-    output logic [COUNT_W-1:0]              evt_uncorr_count
+    output logic                           evt_corr,
+    output logic                           evt_uncorr,
+    output logic [ INFO_W-1:0]             evt_info,
+    output logic [COUNT_W-1:0]             evt_corr_count,
+    output logic [COUNT_W-1:0]             evt_uncorr_count
 );
 
   // rams are merged in groups of eight first, so neither stage holds a wide count or a wide mux

@@ -119,28 +119,28 @@ module prs_angle
       .DEPTH (2 * ANGLE_LANES),
       .DATA_W($bits(prs_angle_desc_t))
   ) u_desc_ram (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .we        (accept_det),
-      .waddr     ({batch_buf, batch_count[ANGLE_LANE_W-1:0]}),
-      .wdata     (desc_in),
-      .re        (desc_re),
-      .raddr     (desc_raddr),
-      .rdata     (desc_out),
-      .ecc_corr  (desc_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .we(accept_det),
+      .waddr({batch_buf, batch_count[ANGLE_LANE_W-1:0]}),
+      .wdata(desc_in),
+      .re(desc_re),
+      .raddr(desc_raddr),
+      .rdata(desc_out),
+      .ecc_corr(desc_corr),
       .ecc_uncorr(desc_uncorr),
-      .ecc_addr  (desc_ecc_addr),
+      .ecc_addr(desc_ecc_addr),
       .inj_arm   (regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_DSC &&
                   regs_angle_ecc_inj.inst == '0),
       .inj_double(regs_angle_ecc_inj.double_bit),
-      .inj_done  (desc_inj_done)
+      .inj_done(desc_inj_done)
   );
 
   // gather reads
-  logic [          7:0] inj_cal;
+  logic [            7:0] inj_cal;
   logic [ANGLE_LANES-1:0] inj_vec;
   logic [ANGLE_LANES-1:0] inj_acc;
-  logic inj_steer;
+  logic                   inj_steer;
 
   // calibration bank, lane vector and lane accumulator instances by their index
   always_comb begin
@@ -191,10 +191,10 @@ module prs_angle
   );
 
   // tdm phase compensation and calibration of the landed beats
-  logic                       cal_inj_done;
-  logic [7:0]                 cal_corr;
-  logic [7:0]                 cal_uncorr;
-  logic [7:0][           15:0] cal_ecc_addr;
+  logic             cal_inj_done;
+  logic [7:0]       cal_corr;
+  logic [7:0]       cal_uncorr;
+  logic [7:0][15:0] cal_ecc_addr;
 
   prs_angle_land u_land (
       .core_clk             (core_clk),
@@ -366,9 +366,9 @@ module prs_angle
 
   always_comb begin
     for (int bank = 0; bank < 8; bank++) begin
-      src_corr[bank]   = cal_corr[bank];
+      src_corr[bank] = cal_corr[bank];
       src_uncorr[bank] = cal_uncorr[bank];
-      src_info[bank]   = '{
+      src_info[bank] = '{
           ram: RAM_CAL,
           inst: ECC_INST_W'(bank),
           addr: cal_ecc_addr[bank],
@@ -377,18 +377,18 @@ module prs_angle
       };
     end
     for (int lane = 0; lane < ANGLE_LANES; lane++) begin
-      src_corr[8+lane]               = vec_corr[lane];
-      src_uncorr[8+lane]             = vec_uncorr[lane];
-      src_info[8+lane]               = '{
+      src_corr[8+lane] = vec_corr[lane];
+      src_uncorr[8+lane] = vec_uncorr[lane];
+      src_info[8+lane] = '{
           ram: RAM_ANGLE_VEC,
           inst: ECC_INST_W'(lane),
           addr: 16'(vec_ecc_addr[lane]),
           tag_valid: 1'b1,
           tag: engine_tag
       };
-      src_corr[8+ANGLE_LANES+lane]   = acc_corr[lane];
+      src_corr[8+ANGLE_LANES+lane] = acc_corr[lane];
       src_uncorr[8+ANGLE_LANES+lane] = acc_uncorr[lane];
-      src_info[8+ANGLE_LANES+lane]   = '{
+      src_info[8+ANGLE_LANES+lane] = '{
           ram: RAM_ANGLE_ACC,
           inst: ECC_INST_W'(lane),
           addr: 16'(acc_ecc_addr[lane]),
@@ -396,18 +396,18 @@ module prs_angle
           tag: engine_tag
       };
     end
-    src_corr[8+2*ANGLE_LANES]   = steer_corr;
+    src_corr[8+2*ANGLE_LANES] = steer_corr;
     src_uncorr[8+2*ANGLE_LANES] = steer_uncorr;
-    src_info[8+2*ANGLE_LANES]   = '{
+    src_info[8+2*ANGLE_LANES] = '{
         ram: RAM_ANGLE_STR,
         inst: '0,
         addr: 16'(steer_ecc_addr),
         tag_valid: 1'b1,
         tag: engine_tag
     };
-    src_corr[9+2*ANGLE_LANES]   = desc_corr;
+    src_corr[9+2*ANGLE_LANES] = desc_corr;
     src_uncorr[9+2*ANGLE_LANES] = desc_uncorr;
-    src_info[9+2*ANGLE_LANES]   = '{
+    src_info[9+2*ANGLE_LANES] = '{
         ram: RAM_ANGLE_DSC,
         inst: '0,
         addr: 16'(desc_ecc_addr),

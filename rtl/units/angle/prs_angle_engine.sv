@@ -53,8 +53,8 @@ module prs_angle_engine
     input  prs_rd_dat_t axi_steer_rdat,
 
     // ecc
-    input  logic                      [LANES-1:0] angle_engine_vec_inj_arm,
-    input  logic                      [LANES-1:0] angle_engine_acc_inj_arm,
+    input  logic [     LANES-1:0]                 angle_engine_vec_inj_arm,
+    input  logic [     LANES-1:0]                 angle_engine_acc_inj_arm,
     input  logic                                  angle_engine_steer_inj_arm,
     input  logic                                  angle_engine_inj_double,
     output logic                                  engine_angle_inj_done,

@@ -41,12 +41,12 @@ module prs_angle_land
     output prs_cplx_t [                 7:0] land_lane_wdata,
 
     // ecc of the calibration banks
-    input  logic [7:0]                 angle_land_inj_arm,
-    input  logic                       angle_land_inj_double,
-    output logic                       land_angle_inj_done,
-    output logic [7:0]                 land_angle_ecc_corr,
-    output logic [7:0]                 land_angle_ecc_uncorr,
-    output logic [7:0][          15:0] land_angle_ecc_addr
+    input  logic [7:0]       angle_land_inj_arm,
+    input  logic             angle_land_inj_double,
+    output logic             land_angle_inj_done,
+    output logic [7:0]       land_angle_ecc_corr,
+    output logic [7:0]       land_angle_ecc_uncorr,
+    output logic [7:0][15:0] land_angle_ecc_addr
 );
 
   typedef struct packed {
@@ -357,16 +357,16 @@ module prs_angle_land
   end
 
   // calibration banks, bank k holds the gains of channels 8 j + k
-  logic      [CAL_ADDR_W-1:0]       cfg_addr;
-  logic                             cfg_cal;
-  logic      [CAL_ADDR_W-1:0]       cal_raddr;
-  logic      [           7:0][31:0] cal_rdata;
-  logic      [           7:0]       cal_inj_done;
+  logic      [CAL_ADDR_W-1:0]                 cfg_addr;
+  logic                                       cfg_cal;
+  logic      [CAL_ADDR_W-1:0]                 cal_raddr;
+  logic      [           7:0][          31:0] cal_rdata;
+  logic      [           7:0]                 cal_inj_done;
   // the table address below replaces the ram address
   /* verilator lint_off UNUSEDSIGNAL */
   logic      [           7:0][CAL_ADDR_W-1:0] cal_ram_ecc_addr;
   /* verilator lint_on UNUSEDSIGNAL */
-  prs_cplx_t [           7:0]       gain;
+  prs_cplx_t [           7:0]                 gain;
 
   function automatic logic [CAL_ADDR_W-1:0] cal_index(input logic [SLOT_W-1:0] slot,
                                                       input logic [ANGLE_WORD_W-1:0] word);

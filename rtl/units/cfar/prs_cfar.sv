@@ -382,21 +382,21 @@ module prs_cfar
       .DEPTH(FIFO_DEPTH),
       .WIDTH(ENTRY_W)
   ) u_fifo (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .push      (fifo_push),
-      .push_data (fifo_in),
-      .out_valid (fifo_out_valid),
-      .out_ready (angle_cfar_ready),
-      .out_data  (fifo_out),
-      .count     (fifo_count),
-      .ecc_corr  (fifo_ecc_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .push(fifo_push),
+      .push_data(fifo_in),
+      .out_valid(fifo_out_valid),
+      .out_ready(angle_cfar_ready),
+      .out_data(fifo_out),
+      .count(fifo_count),
+      .ecc_corr(fifo_ecc_corr),
       .ecc_uncorr(fifo_ecc_uncorr),
-      .ecc_addr  (fifo_ecc_addr),
+      .ecc_addr(fifo_ecc_addr),
       .inj_arm   (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET &&
                   regs_cfar_ecc_inj.inst == '0),
       .inj_double(regs_cfar_ecc_inj.double_bit),
-      .inj_done  (fifo_inj_done)
+      .inj_done(fifo_inj_done)
   );
 
   // output record
@@ -444,9 +444,9 @@ module prs_cfar
 
   always_comb begin
     for (int bank = 0; bank < LINE_BANKS; bank++) begin
-      ram_corr[bank]   = line_ecc_corr[bank];
+      ram_corr[bank] = line_ecc_corr[bank];
       ram_uncorr[bank] = line_ecc_uncorr[bank];
-      ram_info[bank]   = '{
+      ram_info[bank] = '{
           ram: RAM_CFAR_LINE,
           inst: ECC_INST_W'(bank),
           addr: 16'(line_ecc_addr[bank]),
@@ -454,9 +454,9 @@ module prs_cfar
           tag: tag_q
       };
     end
-    ram_corr[LINE_BANKS]   = fifo_ecc_corr;
+    ram_corr[LINE_BANKS] = fifo_ecc_corr;
     ram_uncorr[LINE_BANKS] = fifo_ecc_uncorr;
-    ram_info[LINE_BANKS]   = '{
+    ram_info[LINE_BANKS] = '{
         ram: RAM_CFAR_DET,
         inst: '0,
         addr: 16'(fifo_ecc_addr),

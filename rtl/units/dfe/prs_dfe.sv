@@ -45,62 +45,62 @@ module prs_dfe
   } count_t;
 
   // input side
-  entry_t       [    LOOK_DEPTH-1:0] ring_q;
-  entry_t                            in_entry;
-  logic                              in_data;
-  logic                              in_closing;
-  logic                              seg_open_q;
-  logic         [         SEG_W-1:0] seg_q;
-  logic         [      SAMPLE_W-1:0] thresh_q;
-  logic         [    LOOK_PTR_W-1:0] in_ptr_q;
+  entry_t        [    LOOK_DEPTH-1:0] ring_q;
+  entry_t                             in_entry;
+  logic                               in_data;
+  logic                               in_closing;
+  logic                               seg_open_q;
+  logic          [         SEG_W-1:0] seg_q;
+  logic          [      SAMPLE_W-1:0] thresh_q;
+  logic          [    LOOK_PTR_W-1:0] in_ptr_q;
 
   // emission
-  logic         [    LOOK_PTR_W-1:0] emit_ptr_q;
-  logic         [    LOOK_PTR_W-1:0] occupancy;
-  logic         [    LOOK_PTR_W-1:0] closed_q;
-  logic                              emit;
-  entry_t                            head;
-  logic         [       LOOKAHEAD:1] ahead;
-  logic         [       LOOKAHEAD:1] ahead_q;
-  logic         [               1:0] instant_q;
-  logic                              early_q;
-  logic         [               1:0] head_instant;
-  logic                              head_early;
-  prs_dec_e                          dec_q;
-  logic         [               3:0] dc_shift_q;
-  logic         [               3:0] blank_len_q;
-  logic         [        SLOT_W-1:0] slot_q;
-  dfe_step_t                         emit_step;
-  dfe_marker_t                       emit_marker;
+  logic          [    LOOK_PTR_W-1:0] emit_ptr_q;
+  logic          [    LOOK_PTR_W-1:0] occupancy;
+  logic          [    LOOK_PTR_W-1:0] closed_q;
+  logic                               emit;
+  entry_t                             head;
+  logic          [       LOOKAHEAD:1] ahead;
+  logic          [       LOOKAHEAD:1] ahead_q;
+  logic          [               1:0] instant_q;
+  logic                               early_q;
+  logic          [               1:0] head_instant;
+  logic                               head_early;
+  prs_dec_e                           dec_q;
+  logic          [               3:0] dc_shift_q;
+  logic          [               3:0] blank_len_q;
+  logic          [        SLOT_W-1:0] slot_q;
+  dfe_step_t                          emit_step;
+  dfe_marker_t                        emit_marker;
 
   // pipeline
-  dfe_step_t    [         ST_LAST:1] step_q;
-  dfe_marker_t  [         ST_LAST:1] marker_q;
-  count_t       [ST_LAST:ST_DC_READ] count_q;
-  logic         [     NUM_LANES-1:0] lane_sat;
-  logic         [     NUM_LANES-1:0] lane_blanked;
-  prs_cplx_t    [     NUM_LANES-1:0] lane_out;
+  dfe_step_t     [         ST_LAST:1] step_q;
+  dfe_marker_t   [         ST_LAST:1] marker_q;
+  count_t        [ST_LAST:ST_DC_READ] count_q;
+  logic          [     NUM_LANES-1:0] lane_sat;
+  logic          [     NUM_LANES-1:0] lane_blanked;
+  prs_cplx_t     [     NUM_LANES-1:0] lane_out;
 
   // output
-  logic                              produce;
-  logic                              out_first;
-  prs_tag_t                          out_tag_q;
-  logic                              out_half_q;
-  logic         [       STATS_W-1:0] sat_total_q;
-  logic         [       STATS_W-1:0] blank_total_q;
-  logic         [       STATS_W-1:0] sat_total;
-  logic         [       STATS_W-1:0] blank_total;
-  prs_cap_t                          out_data;
+  logic                               produce;
+  logic                               out_first;
+  prs_tag_t                           out_tag_q;
+  logic                               out_half_q;
+  logic          [       STATS_W-1:0] sat_total_q;
+  logic          [       STATS_W-1:0] blank_total_q;
+  logic          [       STATS_W-1:0] sat_total;
+  logic          [       STATS_W-1:0] blank_total;
+  prs_cap_t                           out_data;
 
   // i/q table and ecc
-  logic                              cfg_iq;
-  logic         [     NUM_LANES-1:0] lane_inj_done;
-  logic         [     NUM_LANES-1:0] lane_corr;
-  logic         [     NUM_LANES-1:0] lane_uncorr;
-  logic         [               3:0] lane_ecc_addr [NUM_LANES];
-  prs_tag_t                          ecc_tag_q;
-  prs_ecc_info_t [  NUM_LANES-1:0]   lane_info;
-  prs_ecc_info_t                     evt_info;
+  logic                               cfg_iq;
+  logic          [     NUM_LANES-1:0] lane_inj_done;
+  logic          [     NUM_LANES-1:0] lane_corr;
+  logic          [     NUM_LANES-1:0] lane_uncorr;
+  logic          [               3:0] lane_ecc_addr [NUM_LANES];
+  prs_tag_t                           ecc_tag_q;
+  prs_ecc_info_t [     NUM_LANES-1:0] lane_info;
+  prs_ecc_info_t                      evt_info;
 
   function automatic logic [STATS_W-1:0] add_sat(logic [STATS_W-1:0] total,
                                                  logic [COUNT_W-1:0] count);
@@ -286,30 +286,30 @@ module prs_dfe
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     prs_dfe_lane u_lane (
-        .clk         (core_clk),
-        .rst_n       (core_rst_n),
-        .ring_we     (ing_dfe_valid),
-        .ring_waddr  (in_ptr_q[LOOK_IDX_W-1:0]),
-        .ring_hit_en (in_data),
-        .ring_wdata  (ing_dfe_data.smp[lane]),
-        .ring_thresh (thresh_q),
-        .ring_re     (emit && head.data),
-        .ring_raddr  (emit_ptr_q[LOOK_IDX_W-1:0]),
-        .step_ahead  (ahead_q),
-        .step        (step_q),
-        .cfg_we      (cfg_iq && seq_dfe_cfg.addr[1:0] == 2'(lane)),
-        .cfg_waddr   ({seq_dfe_cfg.slot, seq_dfe_cfg.addr[3:2]}),
-        .cfg_wdata   (seq_dfe_cfg.data),
+        .clk(core_clk),
+        .rst_n(core_rst_n),
+        .ring_we(ing_dfe_valid),
+        .ring_waddr(in_ptr_q[LOOK_IDX_W-1:0]),
+        .ring_hit_en(in_data),
+        .ring_wdata(ing_dfe_data.smp[lane]),
+        .ring_thresh(thresh_q),
+        .ring_re(emit && head.data),
+        .ring_raddr(emit_ptr_q[LOOK_IDX_W-1:0]),
+        .step_ahead(ahead_q),
+        .step(step_q),
+        .cfg_we(cfg_iq && seq_dfe_cfg.addr[1:0] == 2'(lane)),
+        .cfg_waddr({seq_dfe_cfg.slot, seq_dfe_cfg.addr[3:2]}),
+        .cfg_wdata(seq_dfe_cfg.data),
         .inj_arm     (regs_dfe_ecc_inj.arm && regs_dfe_ecc_inj.ram == RAM_IQ &&
                       regs_dfe_ecc_inj.inst == ECC_INST_W'(lane)),
-        .inj_double  (regs_dfe_ecc_inj.double_bit),
-        .inj_done    (lane_inj_done[lane]),
-        .ecc_corr    (lane_corr[lane]),
-        .ecc_uncorr  (lane_uncorr[lane]),
-        .ecc_addr    (lane_ecc_addr[lane]),
-        .lane_sat    (lane_sat[lane]),
+        .inj_double(regs_dfe_ecc_inj.double_bit),
+        .inj_done(lane_inj_done[lane]),
+        .ecc_corr(lane_corr[lane]),
+        .ecc_uncorr(lane_uncorr[lane]),
+        .ecc_addr(lane_ecc_addr[lane]),
+        .lane_sat(lane_sat[lane]),
         .lane_blanked(lane_blanked[lane]),
-        .lane_out    (lane_out[lane])
+        .lane_out(lane_out[lane])
     );
   end
 
@@ -327,12 +327,12 @@ module prs_dfe
   // the address is the table address, slot in bits 10:9 and receiver 4 k + lane below
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_ecc_info
     assign lane_info[lane] = '{
-        ram: RAM_IQ,
-        inst: ECC_INST_W'(lane),
-        addr: {5'd0, lane_ecc_addr[lane][3:2], 5'd0, lane_ecc_addr[lane][1:0], 2'(lane)},
-        tag_valid: 1'b1,
-        tag: ecc_tag_q
-    };
+            ram: RAM_IQ,
+            inst: ECC_INST_W'(lane),
+            addr: {5'd0, lane_ecc_addr[lane][3:2], 5'd0, lane_ecc_addr[lane][1:0], 2'(lane)},
+            tag_valid: 1'b1,
+            tag: ecc_tag_q
+        };
   end
 
   prs_ecc_merge #(

@@ -244,13 +244,13 @@ module prs_post_ring
     if (!core_rst_n) begin
       ring_post_ecc_evt <= '0;
     end else begin
-      ring_post_ecc_evt.corr      <= buf_corr & ~buf_uncorr;
-      ring_post_ecc_evt.uncorr    <= buf_uncorr;
-      ring_post_ecc_evt.ram       <= RAM_POST_BUF;
-      ring_post_ecc_evt.addr      <= 16'(buf_ecc_addr);
-      ring_post_ecc_evt.tag_valid <= buf_corr | buf_uncorr;
-      ring_post_ecc_evt.tag       <= read_tag_q;
-      ring_post_ecc_evt.inst      <= '0;
+      ring_post_ecc_evt.corr         <= buf_corr & ~buf_uncorr;
+      ring_post_ecc_evt.uncorr       <= buf_uncorr;
+      ring_post_ecc_evt.ram          <= RAM_POST_BUF;
+      ring_post_ecc_evt.addr         <= 16'(buf_ecc_addr);
+      ring_post_ecc_evt.tag_valid    <= buf_corr | buf_uncorr;
+      ring_post_ecc_evt.tag          <= read_tag_q;
+      ring_post_ecc_evt.inst         <= '0;
       ring_post_ecc_evt.corr_count   <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_corr && !buf_uncorr};
       ring_post_ecc_evt.uncorr_count <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_uncorr};
     end

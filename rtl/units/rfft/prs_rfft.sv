@@ -330,18 +330,18 @@ module prs_rfft
   end
 
   always_comb begin
-    ram_corr[0]   = window_corr;
+    ram_corr[0] = window_corr;
     ram_uncorr[0] = window_uncorr;
-    ram_info[0]   = '{
+    ram_info[0] = '{
         ram: RAM_RWIN,
         inst: '0,
         addr: 16'(window_ecc_addr),
         tag_valid: 1'b1,
         tag: window_tag_q
     };
-    ram_corr[1]   = reorder_corr;
+    ram_corr[1] = reorder_corr;
     ram_uncorr[1] = reorder_uncorr;
-    ram_info[1]   = '{
+    ram_info[1] = '{
         ram: RAM_RFFT_REO,
         inst: '0,
         addr: reorder_ecc_addr,
@@ -350,9 +350,9 @@ module prs_rfft
     };
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < DELAY_RAMS; line++) begin
-        ram_corr[2+lane*DELAY_RAMS+line]   = delay_corr[lane][line];
+        ram_corr[2+lane*DELAY_RAMS+line] = delay_corr[lane][line];
         ram_uncorr[2+lane*DELAY_RAMS+line] = delay_uncorr[lane][line];
-        ram_info[2+lane*DELAY_RAMS+line]   = '{
+        ram_info[2+lane*DELAY_RAMS+line] = '{
             ram: RAM_RFFT_DLY,
             inst: ECC_INST_W'(lane * DELAY_RAMS + line),
             addr: delay_addr[lane][line],
@@ -386,7 +386,7 @@ module prs_rfft
   assign rfft_regs_ecc_evt.tag_valid = evt_info.tag_valid;
   assign rfft_regs_ecc_evt.tag       = evt_info.tag;
 
-  assign rfft_regs_ecc_inj_done = window_inj_done || (|delay_inj_done) || reorder_inj_done;
+  assign rfft_regs_ecc_inj_done      = window_inj_done || (|delay_inj_done) || reorder_inj_done;
 
   // the other lanes mirror lane 0 and are checked by the bound checker
   logic unused_lanes;

@@ -186,12 +186,12 @@ module prs_seq_shadow
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_info
     assign ram_info[slot] = '{
-        ram: RAM_SHADOW,
-        inst: ECC_INST_W'(slot),
-        addr: 16'(ram_ecc_addr[slot]),
-        tag_valid: 1'b0,
-        tag: '0
-    };
+            ram: RAM_SHADOW,
+            inst: ECC_INST_W'(slot),
+            addr: 16'(ram_ecc_addr[slot]),
+            tag_valid: 1'b0,
+            tag: '0
+        };
   end
 
   prs_ecc_merge #(
@@ -217,6 +217,6 @@ module prs_seq_shadow
   assign ecc_evt.tag_valid = evt_info.tag_valid;
   assign ecc_evt.tag       = evt_info.tag;
 
-  assign seq_regs_ecc_evt = ecc_evt;
+  assign seq_regs_ecc_evt  = ecc_evt;
 
 endmodule
