@@ -32,6 +32,7 @@ module prs_cfar
   localparam int LINE_BANKS = 26;
   localparam int REACH = 12;
   localparam int UNFOLDED_LINES = 16;
+  localparam int BAND_ADDR_W = $clog2(UNFOLDED_LINES * DOP_MAX / BAND_MAX);
   localparam int PAYLOAD_W = $bits(prs_cfar_hit_t);
   localparam int ENTRY_W = 2 + $bits(prs_tag_t) + 1 + PAYLOAD_W;
   localparam int MAP_LATENCY = 10;
@@ -222,6 +223,11 @@ module prs_cfar
   logic fold_ecc_corr;
   logic fold_ecc_uncorr;
   logic [DOP_W-2:0] fold_ecc_addr;
+  logic fold_inj_arm;
+  logic fold_inj_done;
+
+  assign fold_inj_arm = regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_FOLD &&
+      regs_cfar_ecc_inj.inst == '0;
 
   prs_cfar_fold u_fold (
       .clk       (core_clk),
@@ -237,7 +243,10 @@ module prs_cfar
       .fold_power(fold_power),
       .ecc_corr  (fold_ecc_corr),
       .ecc_uncorr(fold_ecc_uncorr),
-      .ecc_addr  (fold_ecc_addr)
+      .ecc_addr  (fold_ecc_addr),
+      .inj_arm   (fold_inj_arm),
+      .inj_double(regs_cfar_ecc_inj.double_bit),
+      .inj_done  (fold_inj_done)
   );
 
   // line store; a frame that ends without status good is not evaluated further
@@ -250,6 +259,12 @@ module prs_cfar
   logic [LINE_BANKS-1:0] line_ecc_uncorr;
   logic [LINE_BANKS-1:0][DOP_W-1:0] line_ecc_addr;
   logic line_inj_done;
+  logic [LINE_BANKS-1:0] line_inj_arm;
+
+  for (genvar bank = 0; bank < LINE_BANKS; bank++) begin : g_line_inj
+    assign line_inj_arm[bank] = regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE &&
+        regs_cfar_ecc_inj.inst == ECC_INST_W'(bank);
+  end
 
   assign eval_stop = aborted_q || (state_q == ST_DRAIN && in_status_q != FST_GOOD);
 
@@ -279,7 +294,7 @@ module prs_cfar
       .ecc_corr     (line_ecc_corr),
       .ecc_uncorr   (line_ecc_uncorr),
       .ecc_addr     (line_ecc_addr),
-      .inj_arm      (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_LINE),
+      .inj_arm      (line_inj_arm),
       .inj_double   (regs_cfar_ecc_inj.double_bit),
       .inj_done     (line_inj_done)
   );
@@ -333,9 +348,16 @@ module prs_cfar
   logic hit_valid;
   logic hit_ready;
   prs_cfar_hit_t hit;
-  logic band_ecc_corr;
-  logic band_ecc_uncorr;
-  logic [15:0] band_ecc_addr;
+  logic [BAND_MAX-1:0] band_ecc_corr;
+  logic [BAND_MAX-1:0] band_ecc_uncorr;
+  logic [BAND_MAX-1:0][BAND_ADDR_W-1:0] band_ecc_addr;
+  logic [BAND_MAX-1:0] band_inj_arm;
+  logic band_inj_done;
+
+  for (genvar bank = 0; bank < BAND_MAX; bank++) begin : g_band_inj
+    assign band_inj_arm[bank] = regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_BAND &&
+        regs_cfar_ecc_inj.inst == ECC_INST_W'(bank);
+  end
 
   prs_cfar_band #(
       .LINES(UNFOLDED_LINES)
@@ -367,7 +389,10 @@ module prs_cfar
       .det        (hit),
       .ecc_corr   (band_ecc_corr),
       .ecc_uncorr (band_ecc_uncorr),
-      .ecc_addr   (band_ecc_addr)
+      .ecc_addr   (band_ecc_addr),
+      .inj_arm    (band_inj_arm),
+      .inj_double (regs_cfar_ecc_inj.double_bit),
+      .inj_done   (band_inj_done)
   );
 
   // detection limits and overflow policy; with policy STALL a detection waits in the band
@@ -482,6 +507,10 @@ module prs_cfar
   logic fifo_ecc_uncorr;
   logic [5:0] fifo_ecc_addr;
   logic fifo_inj_done;
+  logic fifo_inj_arm;
+
+  assign fifo_inj_arm = regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET &&
+      regs_cfar_ecc_inj.inst == '0;
 
   prs_cfar_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -498,7 +527,7 @@ module prs_cfar
       .ecc_corr  (fifo_ecc_corr),
       .ecc_uncorr(fifo_ecc_uncorr),
       .ecc_addr  (fifo_ecc_addr),
-      .inj_arm   (regs_cfar_ecc_inj.arm && regs_cfar_ecc_inj.ram == RAM_CFAR_DET),
+      .inj_arm   (fifo_inj_arm),
       .inj_double(regs_cfar_ecc_inj.double_bit),
       .inj_done  (fifo_inj_done)
   );
@@ -541,70 +570,94 @@ module prs_cfar
 
   assign cfar_angle_valid = fifo_out_valid;
 
-  // ecc events, one per cycle, uncorrectable first
-  prs_ecc_evt_t event_next;
+  // ecc events in ram table order: line banks, detection fifo, band sums, unfolded-line banks
+  localparam int ECC_FIFO = LINE_BANKS;
+  localparam int ECC_FOLD = LINE_BANKS + 1;
+  localparam int ECC_BAND = LINE_BANKS + 2;
+  localparam int ECC_RAMS = LINE_BANKS + 2 + BAND_MAX;
+
+  logic [ECC_RAMS-1:0] ram_corr;
+  logic [ECC_RAMS-1:0] ram_uncorr;
+  prs_ecc_info_t [ECC_RAMS-1:0] ram_info;
+  prs_ecc_info_t evt_info;
+  logic ecc_tag_valid;
+
+  assign ecc_tag_valid = state_q != ST_IDLE;
 
   always_comb begin
-    event_next = '0;
-    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
-      if (line_ecc_corr[i]) begin
-        event_next.corr = 1'b1;
-        event_next.ram  = RAM_CFAR_LINE;
-        event_next.addr = 16'(line_ecc_addr[i]);
-      end
+    for (int bank = 0; bank < LINE_BANKS; bank++) begin
+      ram_corr[bank] = line_ecc_corr[bank];
+      ram_uncorr[bank] = line_ecc_uncorr[bank];
+      ram_info[bank] = '{
+          ram: RAM_CFAR_LINE,
+          inst: ECC_INST_W'(bank),
+          addr: 16'(line_ecc_addr[bank]),
+          tag_valid: ecc_tag_valid,
+          tag: tag_q
+      };
     end
-    if (fold_ecc_corr) begin
-      event_next.corr = 1'b1;
-      event_next.ram  = RAM_CFAR_LINE;
-      event_next.addr = 16'(fold_ecc_addr);
+
+    ram_corr[ECC_FIFO] = fifo_ecc_corr;
+    ram_uncorr[ECC_FIFO] = fifo_ecc_uncorr;
+    ram_info[ECC_FIFO] = '{
+        ram: RAM_CFAR_DET,
+        inst: '0,
+        addr: 16'(fifo_ecc_addr),
+        tag_valid: ecc_tag_valid,
+        tag: tag_q
+    };
+
+    ram_corr[ECC_FOLD] = fold_ecc_corr;
+    ram_uncorr[ECC_FOLD] = fold_ecc_uncorr;
+    ram_info[ECC_FOLD] = '{
+        ram: RAM_CFAR_FOLD,
+        inst: '0,
+        addr: 16'(fold_ecc_addr),
+        tag_valid: ecc_tag_valid,
+        tag: tag_q
+    };
+
+    for (int bank = 0; bank < BAND_MAX; bank++) begin
+      ram_corr[ECC_BAND+bank] = band_ecc_corr[bank];
+      ram_uncorr[ECC_BAND+bank] = band_ecc_uncorr[bank];
+      ram_info[ECC_BAND+bank] = '{
+          ram: RAM_CFAR_BAND,
+          inst: ECC_INST_W'(bank),
+          addr: 16'(band_ecc_addr[bank]),
+          tag_valid: ecc_tag_valid,
+          tag: tag_q
+      };
     end
-    if (band_ecc_corr) begin
-      event_next.corr = 1'b1;
-      event_next.ram  = RAM_CFAR_LINE;
-      event_next.addr = band_ecc_addr;
-    end
-    if (fifo_ecc_corr) begin
-      event_next.corr = 1'b1;
-      event_next.ram  = RAM_CFAR_DET;
-      event_next.addr = 16'(fifo_ecc_addr);
-    end
-    if (fold_ecc_uncorr) begin
-      event_next.corr   = 1'b0;
-      event_next.uncorr = 1'b1;
-      event_next.ram    = RAM_CFAR_LINE;
-      event_next.addr   = 16'(fold_ecc_addr);
-    end
-    if (band_ecc_uncorr) begin
-      event_next.corr   = 1'b0;
-      event_next.uncorr = 1'b1;
-      event_next.ram    = RAM_CFAR_LINE;
-      event_next.addr   = band_ecc_addr;
-    end
-    if (fifo_ecc_uncorr) begin
-      event_next.corr   = 1'b0;
-      event_next.uncorr = 1'b1;
-      event_next.ram    = RAM_CFAR_DET;
-      event_next.addr   = 16'(fifo_ecc_addr);
-    end
-    for (int i = LINE_BANKS - 1; i >= 0; i--) begin
-      if (line_ecc_uncorr[i]) begin
-        event_next.corr   = 1'b0;
-        event_next.uncorr = 1'b1;
-        event_next.ram    = RAM_CFAR_LINE;
-        event_next.addr   = 16'(line_ecc_addr[i]);
-      end
-    end
-    event_next.tag_valid = state_q != ST_IDLE;
-    event_next.tag       = tag_q;
   end
+
+  prs_ecc_merge #(
+      .RAMS   (ECC_RAMS),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr),
+      .ram_uncorr      (ram_uncorr),
+      .ram_info        (ram_info),
+      .evt_corr        (cfar_regs_ecc_evt.corr),
+      .evt_uncorr      (cfar_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (cfar_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(cfar_regs_ecc_evt.uncorr_count)
+  );
+
+  assign cfar_regs_ecc_evt.ram       = evt_info.ram;
+  assign cfar_regs_ecc_evt.inst      = evt_info.inst;
+  assign cfar_regs_ecc_evt.addr      = evt_info.addr;
+  assign cfar_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign cfar_regs_ecc_evt.tag       = evt_info.tag;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      cfar_regs_ecc_evt      <= '0;
       cfar_regs_ecc_inj_done <= 1'b0;
     end else begin
-      cfar_regs_ecc_evt      <= event_next;
-      cfar_regs_ecc_inj_done <= line_inj_done || fifo_inj_done;
+      cfar_regs_ecc_inj_done <= line_inj_done || fifo_inj_done || fold_inj_done || band_inj_done;
     end
   end
 

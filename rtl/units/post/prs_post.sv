@@ -617,7 +617,8 @@ module prs_post
       .axi_post_wrsp         (axi_post_wrsp),
       .ring_post_wr_err      (wr_err),
       .ring_post_wr_err_frame(wr_err_frame),
-      .post_ring_inj_arm     (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF)),
+      .post_ring_inj_arm     (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF) &&
+                              (regs_post_ecc_inj.inst == '0)),
       .post_ring_inj_double  (regs_post_ecc_inj.double_bit),
       .ring_post_inj_done    (post_regs_ecc_inj_done),
       .ring_post_ecc_evt     (buf_ecc_evt)
