@@ -125,9 +125,12 @@ module prs_rfft
   logic                     window_corr;
   logic                     window_uncorr;
   logic [WINDOW_ADDR_W-1:0] window_ecc_addr;
+  logic                     window_inj_arm;
   logic                     window_inj_done;
 
-  assign window_we    = seq_rfft_cfg_valid && seq_rfft_cfg.table_id == TBL_RWIN;
+  assign window_inj_arm = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RWIN &&
+      regs_rfft_ecc_inj.inst == '0;
+  assign window_we = seq_rfft_cfg_valid && seq_rfft_cfg.table_id == TBL_RWIN;
   assign window_waddr = {seq_rfft_cfg.slot, seq_rfft_cfg.addr};
   assign window_raddr = {in_data_q.tag.slot, pos[POS_W-1:3]};
 
@@ -146,7 +149,7 @@ module prs_rfft
       .ecc_corr  (window_corr),
       .ecc_uncorr(window_uncorr),
       .ecc_addr  (window_ecc_addr),
-      .inj_arm   (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RWIN),
+      .inj_arm   (window_inj_arm),
       .inj_double(regs_rfft_ecc_inj.double_bit),
       .inj_done  (window_inj_done)
   );
@@ -284,7 +287,11 @@ module prs_rfft
   logic            reorder_uncorr;
   logic     [15:0] reorder_ecc_addr;
   prs_tag_t        reorder_ecc_tag;
+  logic            reorder_inj_arm;
   logic            reorder_inj_done;
+
+  assign reorder_inj_arm = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_REO &&
+      regs_rfft_ecc_inj.inst == '0;
 
   prs_rfft_reorder #(
       .WIDE_W (WIDE_W),
@@ -309,7 +316,7 @@ module prs_rfft
       .ecc_uncorr  (reorder_uncorr),
       .ecc_addr    (reorder_ecc_addr),
       .ecc_tag     (reorder_ecc_tag),
-      .inj_arm     (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_REO),
+      .inj_arm     (reorder_inj_arm),
       .inj_double  (regs_rfft_ecc_inj.double_bit),
       .inj_done    (reorder_inj_done)
   );
