@@ -511,23 +511,35 @@ void Bench::sample_outputs() {
     for (auto &entry : jobs_)
       if (entry.second.ecc_armed && !entry.second.ecc_injected) entry.second.ecc_injected = true;
   }
-  if ((top_->dfft_ecc_corr || top_->dfft_ecc_uncorr) && top_->dfft_ecc_tag_valid) {
-    Job *job = job_of(top_->dfft_ecc_frame);
-    check(job != nullptr, "ecc event tag names a job");
-    if (job) {
-      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram && top_->dfft_ecc_inst == job->c.ecc_inst,
-            "ecc event only for the injected RAM instance");
-      check(top_->dfft_ecc_corr_count == top_->dfft_ecc_corr && top_->dfft_ecc_uncorr_count == top_->dfft_ecc_uncorr,
-            "ecc event counts one failing read");
-      job->corrected += top_->dfft_ecc_corr;
-      job->uncorrectable += top_->dfft_ecc_uncorr;
-      // a table ram reports the table address: slot in bits 10:9, word index below
-      if (job->c.ecc_load_word >= 0)
-        check(top_->dfft_ecc_addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
-              "Doppler window event names the slot and word of the table");
+  struct EccEvent {
+    bool corr, uncorr, tag_valid;
+    unsigned ram, inst, corr_count, uncorr_count, addr, frame;
+  };
+  const EccEvent events[2] = {
+      {bool(top_->dfft_ecc_corr), bool(top_->dfft_ecc_uncorr), bool(top_->dfft_ecc_tag_valid), top_->dfft_ecc_ram,
+       top_->dfft_ecc_inst, top_->dfft_ecc_corr_count, top_->dfft_ecc_uncorr_count, top_->dfft_ecc_addr,
+       top_->dfft_ecc_frame},
+      {bool(top_->cfar_ecc_corr), bool(top_->cfar_ecc_uncorr), bool(top_->cfar_ecc_tag_valid), top_->cfar_ecc_ram,
+       top_->cfar_ecc_inst, top_->cfar_ecc_corr_count, top_->cfar_ecc_uncorr_count, top_->cfar_ecc_addr,
+       top_->cfar_ecc_frame}};
+  for (const EccEvent &e : events) {
+    if ((e.corr || e.uncorr) && e.tag_valid) {
+      Job *job = job_of(e.frame);
+      check(job != nullptr, "ecc event tag names a job");
+      if (job) {
+        check(job->c.ecc != 0 && e.ram == job->c.ecc_ram && e.inst == job->c.ecc_inst,
+              "ecc event only for the injected RAM instance");
+        check(e.corr_count == e.corr && e.uncorr_count == e.uncorr, "ecc event counts one failing read");
+        job->corrected += e.corr;
+        job->uncorrectable += e.uncorr;
+        // a table ram reports the table address: slot in bits 10:9, word index below
+        if (job->c.ecc_load_word >= 0)
+          check(e.addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
+                "Doppler window event names the slot and word of the table");
+      }
+    } else {
+      check(!e.corr && !e.uncorr, "ecc event carries a tag");
     }
-  } else {
-    check(!top_->dfft_ecc_corr && !top_->dfft_ecc_uncorr, "ecc event carries a tag");
   }
 
   // watermark never ahead of the write responses, and a new frame only with every older write answered
@@ -1011,6 +1023,31 @@ int main(int argc, char **argv) {
                         cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer);
+
+  // CFAR RAMs: 12 line banks, 23 band sums of the fold, 24 unfolded-line banks. Every cell of the flat
+  // map is a candidate, so every word of the unfolded lines is read back.
+  Case line_bank = {"nd64_tx1_cfar_line5_single_bit", 1, 34, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+  line_bank.ecc = 1;
+  line_bank.ecc_ram = 12;
+  line_bank.ecc_inst = 5;
+  line_bank.ecc_after = 500;
+  Case fold_sum = ddm({"ddm_tx4_k8_cfar_fold_single_bit", 2, 35, 0, 7, 4, 100, 7, 3, 0, -1, 1000,
+                       cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                      3, 1);
+  fold_sum.ecc = 1;
+  fold_sum.ecc_ram = 23;
+  fold_sum.ecc_after = 2000;
+  Case band_bank = ddm({"ddm_tx12_k16_cfar_band13_single_bit", 3, 36, 1, 8, 12, 128, 7, 0, 0, -1, 4000,
+                        cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                       4, 3);
+  band_bank.ecc = 1;
+  band_bank.ecc_ram = 24;
+  band_bank.ecc_inst = 13;
+  band_bank.ecc_after = 20000;
+  bench.run_group({line_bank}, random_memory);
+  bench.run_group({fold_sum}, random_memory);
+  bench.run_group({band_bank}, random_memory);
 
   // an abort while candidates wait in the band search; it runs last because a job that follows an
   // abort at this point stops in prs_dfft (see the known issues)

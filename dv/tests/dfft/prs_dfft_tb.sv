@@ -116,6 +116,15 @@ module prs_dfft_tb
     output logic               dfft_ecc_tag_valid,
     output logic [       15:0] dfft_ecc_addr,
     output logic [FRAME_W-1:0] dfft_ecc_frame,
+    output logic               cfar_ecc_corr,
+    output logic               cfar_ecc_uncorr,
+    output logic [        4:0] cfar_ecc_ram,
+    output logic [ECC_INST_W-1:0] cfar_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_uncorr_count,
+    output logic               cfar_ecc_tag_valid,
+    output logic [       15:0] cfar_ecc_addr,
+    output logic [FRAME_W-1:0] cfar_ecc_frame,
     output logic               ecc_corr,
     output logic               ecc_uncorr
 );
@@ -315,6 +324,15 @@ module prs_dfft_tb
   assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
   assign dfft_ecc_addr = ecc_evt.addr;
   assign dfft_ecc_frame = ecc_evt.tag.frame;
+  assign cfar_ecc_corr = cfar_ecc_evt.corr;
+  assign cfar_ecc_uncorr = cfar_ecc_evt.uncorr;
+  assign cfar_ecc_ram = cfar_ecc_evt.ram;
+  assign cfar_ecc_inst = cfar_ecc_evt.inst;
+  assign cfar_ecc_corr_count = cfar_ecc_evt.corr_count;
+  assign cfar_ecc_uncorr_count = cfar_ecc_evt.uncorr_count;
+  assign cfar_ecc_tag_valid = cfar_ecc_evt.tag_valid;
+  assign cfar_ecc_addr = cfar_ecc_evt.addr;
+  assign cfar_ecc_frame = cfar_ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
 
