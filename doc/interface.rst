@@ -1591,10 +1591,10 @@ never takes an injection. The error shows when the word is read.
    * - 24
      - ``CFAR_BAND``
      - ``prs_cfar``
-     - 16, instance 16 *k* / *K* + (*u* mod 16 / *K*) holds cell *u* of
+     - 16, instance 16 *k* / *K* + (*u* mod (16 / *K*)) holds cell *u* of
        band *k*
-     - DDM unfolded lines of 16 range bins, word 32 (*r* mod 16) + *u* *K*
-       / 16 for range bin *r*
+     - DDM unfolded lines of 16 range bins, word 32 (*r* mod 16) +
+       floor(*u* *K* / 16) for range bin *r*
      - data
 
 Identifiers 5, 18 and 19 are reserved and name no RAM. ``CFAR_FOLD`` and
