@@ -34,6 +34,7 @@ struct Case {
   unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
   int ecc_load_word = -1;   // Doppler window word that takes the injection while the table loads
+  bool ecc_unknown = false; // the instance is not in the RAM table and must never take the injection
   unsigned mimo = 0;        // 1 for DDM
   unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
   unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
@@ -665,7 +666,12 @@ void Bench::finish(Job &job) {
           "detection end marker reason");
   }
 
-  if (c.ecc) {
+  if (c.ecc && c.ecc_unknown) {
+    std::printf("  injection armed for RAM %u instance %u: %u corrected, %u uncorrectable events\n", c.ecc_ram,
+                c.ecc_inst, job.corrected, job.uncorrectable);
+    check(!job.ecc_injected && job.corrected == 0 && job.uncorrectable == 0,
+          "no instance outside the RAM table takes an injection");
+  } else if (c.ecc) {
     std::printf("  %s-bit error injected into RAM %u: %u corrected, %u uncorrectable events\n",
                 c.ecc == 2 ? "two" : "one", c.ecc_ram, job.corrected, job.uncorrectable);
     check(job.ecc_injected, "error injection taken");
@@ -1045,9 +1051,17 @@ int main(int argc, char **argv) {
   band_bank.ecc_ram = 24;
   band_bank.ecc_inst = 13;
   band_bank.ecc_after = 20000;
+  Case band_outside = ddm({"ddm_tx4_k8_cfar_band16_not_taken", 0, 37, 1, 7, 4, 100, 7, 3, 0, -1, 1000,
+                           cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                          3, 1);
+  band_outside.ecc = 1;
+  band_outside.ecc_ram = 24;
+  band_outside.ecc_inst = 16;
+  band_outside.ecc_unknown = true;
   bench.run_group({line_bank}, random_memory);
   bench.run_group({fold_sum}, random_memory);
   bench.run_group({band_bank}, random_memory);
+  bench.run_group({band_outside}, random_memory);
 
   // an abort while candidates wait in the band search; it runs last because a job that follows an
   // abort at this point stops in prs_dfft (see the known issues)
