@@ -25,7 +25,10 @@ module prs_cfar_fold
     // ecc of the band sums
     output logic                   ecc_corr,
     output logic                   ecc_uncorr,
-    output logic [FOLD_ADDR_W-1:0] ecc_addr
+    output logic [FOLD_ADDR_W-1:0] ecc_addr,
+    input  logic                   inj_arm,
+    input  logic                   inj_double,
+    output logic                   inj_done
 );
 
   // band and folded index of the cell
@@ -49,7 +52,6 @@ module prs_cfar_fold
   logic sum_write;
   logic [FOLD_ADDR_W-1:0] sum_waddr;
   logic [31:0] sum_wdata;
-  logic sum_inj_done;
 
   assign sum_read = cell_valid && !cell_first;
 
@@ -68,9 +70,9 @@ module prs_cfar_fold
       .ecc_corr  (ecc_corr),
       .ecc_uncorr(ecc_uncorr),
       .ecc_addr  (ecc_addr),
-      .inj_arm   (1'b0),
-      .inj_double(1'b0),
-      .inj_done  (sum_inj_done)
+      .inj_arm   (inj_arm),
+      .inj_double(inj_double),
+      .inj_done  (inj_done)
   );
 
   // cell registered while the partial sum is read
@@ -142,8 +144,5 @@ module prs_cfar_fold
   assign fold_valid = out_valid_q && out_last_q;
   assign fold_dop   = out_index_q;
   assign fold_power = out_sum_q;
-
-  logic unused_fold;
-  assign unused_fold = sum_inj_done;
 
 endmodule

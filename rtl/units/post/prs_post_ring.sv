@@ -114,6 +114,7 @@ module prs_post_ring
   assign post_axi_wr.addr  = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
   assign post_axi_wr.len   = req_head.len;
   assign post_axi_wr.tag   = req_head.tag;
+  assign post_axi_wr.burst = '0;
   assign req_pop           = post_axi_wr_valid && axi_post_wr_ready;
 
   // outstanding bursts
@@ -129,6 +130,10 @@ module prs_post_ring
 
   assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
   assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
+
+  // bursts are answered in count only, so their identity is not needed
+  logic unused_burst;
+  assign unused_burst = ^axi_post_wrsp.burst;
 
   // data channel: beats read from the buffer in order into a small skid fifo
   // the data channel needs only the burst length and tag
@@ -239,12 +244,15 @@ module prs_post_ring
     if (!core_rst_n) begin
       ring_post_ecc_evt <= '0;
     end else begin
-      ring_post_ecc_evt.corr      <= buf_corr & ~buf_uncorr;
-      ring_post_ecc_evt.uncorr    <= buf_uncorr;
-      ring_post_ecc_evt.ram       <= RAM_POST_BUF;
-      ring_post_ecc_evt.addr      <= 16'(buf_ecc_addr);
-      ring_post_ecc_evt.tag_valid <= buf_corr | buf_uncorr;
-      ring_post_ecc_evt.tag       <= read_tag_q;
+      ring_post_ecc_evt.corr         <= buf_corr & ~buf_uncorr;
+      ring_post_ecc_evt.uncorr       <= buf_uncorr;
+      ring_post_ecc_evt.ram          <= RAM_POST_BUF;
+      ring_post_ecc_evt.addr         <= 16'(buf_ecc_addr);
+      ring_post_ecc_evt.tag_valid    <= buf_corr | buf_uncorr;
+      ring_post_ecc_evt.tag          <= read_tag_q;
+      ring_post_ecc_evt.inst         <= '0;
+      ring_post_ecc_evt.corr_count   <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_corr && !buf_uncorr};
+      ring_post_ecc_evt.uncorr_count <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_uncorr};
     end
   end
 
