@@ -264,7 +264,6 @@ module prs_dfft_writer
   logic wbuf_data_valid_q;
   logic [COUNT_W-5:0] burst_req_q;
   logic [COUNT_W-5:0] bursts_ready;
-  logic [COUNT_W-5:0] bursts_started;
   logic wbuf_read;
   logic [AXI_DATA_W-1:0] wbuf_rdata;
   logic [1:0] out_count_q;
@@ -279,18 +278,15 @@ module prs_dfft_writer
   logic window_open;
 
   assign bursts_ready   = wbuf_pushed_q[COUNT_W-1:4];
-  assign bursts_started = wbuf_sent_q[COUNT_W-1:4] + (COUNT_W - 4)'(wbuf_sent_q[3:0] != '0);
 
-  // after a stop only bursts already requested or partly sent go out
+  // data of a burst follows its request, so a stop leaves no burst that still needs a request
   always_comb begin
+    send_allowed = wbuf_sent_q[COUNT_W-1:4] < burst_req_q || wbuf_sent_q[3:0] != '0;
     if (job_stop) begin
-      read_allowed    = wbuf_read_q[COUNT_W-1:4] < burst_req_q ||
-          wbuf_read_q[COUNT_W-1:4] < bursts_started;
-      send_allowed    = wbuf_sent_q[COUNT_W-1:4] < burst_req_q || wbuf_sent_q[3:0] != '0;
-      request_allowed = burst_req_q < bursts_started;
+      read_allowed    = wbuf_read_q[COUNT_W-1:4] < burst_req_q;
+      request_allowed = 1'b0;
     end else begin
       read_allowed    = wbuf_read_q[COUNT_W-1:4] < bursts_ready;
-      send_allowed    = 1'b1;
       request_allowed = burst_req_q < bursts_ready && window_open;
     end
   end
