@@ -42,6 +42,7 @@ package prs_pkg;
   localparam int unsigned AXI_LEN_W = 4;
   localparam int unsigned AXI_BURST_MAX = 16;
   localparam int unsigned BUF_OFFSET_W = 16;
+  localparam int unsigned BURST_ID_W = 8;
 
   // axi requesters
   localparam int unsigned RD_PORTS = 4;
@@ -327,10 +328,12 @@ package prs_pkg;
     logic                    err;
   } prs_rd_dat_t;
 
+  // burst is the requester's own identity of the burst, returned with its response
   typedef struct packed {
     logic [AXI_ADDR_W-1:0] addr;
     logic [AXI_LEN_W-1:0]  len;
     prs_tag_t              tag;
+    logic [BURST_ID_W-1:0] burst;
   } prs_wr_req_t;
 
   typedef struct packed {
@@ -340,8 +343,9 @@ package prs_pkg;
   } prs_wr_dat_t;
 
   typedef struct packed {
-    prs_tag_t tag;
-    logic     err;
+    prs_tag_t              tag;
+    logic                  err;
+    logic [BURST_ID_W-1:0] burst;
   } prs_wr_rsp_t;
 
   // per-requester arbitration settings
@@ -388,24 +392,46 @@ package prs_pkg;
     RAM_POST_BUF  = 5'd16,
     RAM_AXI_WBUF  = 5'd17,
     RAM_AXI_TABLE = 5'd18,
-    RAM_DFE_DLY   = 5'd19
+    RAM_DFE_DLY   = 5'd19,
+    RAM_DFFT_WBUF = 5'd20,
+    RAM_ANGLE_STR = 5'd21,
+    RAM_ANGLE_DSC = 5'd22
   } prs_ram_id_e;
 
 
+  localparam int unsigned ECC_INST_W = 6;
+  localparam int unsigned ECC_COUNT_W = 7;
+
+  // one event per unit and cycle. ram, inst and addr name the first failing read, uncorrectable
+  // before corrected, and the counts cover every failing read of the cycle. A flag set with a
+  // count of 0 counts as one.
   typedef struct packed {
-    logic              corr;
-    logic              uncorr;
-    prs_ram_id_e       ram;
-    logic [15:0]       addr;
-    logic              tag_valid;
-    prs_tag_t          tag;
+    logic                   corr;
+    logic                   uncorr;
+    prs_ram_id_e            ram;
+    logic [15:0]            addr;
+    logic                   tag_valid;
+    prs_tag_t               tag;
+    logic [ECC_INST_W-1:0]  inst;
+    logic [ECC_COUNT_W-1:0] corr_count;
+    logic [ECC_COUNT_W-1:0] uncorr_count;
   } prs_ecc_evt_t;
 
   typedef struct packed {
-    logic        arm;
-    logic        double_bit;
-    prs_ram_id_e ram;
+    logic                  arm;
+    logic                  double_bit;
+    prs_ram_id_e           ram;
+    logic [ECC_INST_W-1:0] inst;
   } prs_ecc_inj_t;
+
+  // what a unit reports of one failing ram read, merged by prs_ecc_merge
+  typedef struct packed {
+    prs_ram_id_e           ram;
+    logic [ECC_INST_W-1:0] inst;
+    logic [15:0]           addr;
+    logic                  tag_valid;
+    prs_tag_t              tag;
+  } prs_ecc_info_t;
 
   // abort broadcast from prs_seq
   typedef struct packed {
@@ -538,7 +564,7 @@ package prs_pkg;
 
 
   // bursts in flight per frame, kept by prs_axi
-  localparam int unsigned INFLIGHT_ENTRIES = 4;
+  localparam int unsigned INFLIGHT_ENTRIES = 8;
 
   typedef struct packed {
     logic               valid;

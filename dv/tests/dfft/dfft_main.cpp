@@ -29,6 +29,7 @@ struct Case {
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
+  unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
 };
 
@@ -37,6 +38,8 @@ struct Memory {
   double ready = 0.8;       // chance of AR, AW and W ready
   double data = 0.85;       // chance of an R beat or B response in a cycle
   double det_ready = 0.9;   // chance that the detection consumer is ready
+  int hold_bin = -1;        // responses of this range bin come hold_cycles late
+  unsigned hold_cycles = 0;
 };
 
 struct Det {
@@ -53,6 +56,9 @@ struct Job {
   unsigned max_exp = 0;
   uint64_t rd_base = 0, bin_bytes = 0;
   std::map<unsigned, unsigned> bin_responses;
+  unsigned answered_bins = 0;    // bins 0 to answered_bins - 1 have every response
+  uint64_t answered_cycle = 0;   // cycle in which the last of them arrived
+  bool mark_early = false;       // the watermark moved while writes of the frame were in flight
   unsigned requests = 0, outstanding_writes = 0;
   size_t stream_pos = 0;
   bool sof = false, eof = false;
@@ -75,7 +81,11 @@ struct Response {
   uint64_t due;
   uint64_t addr;
   unsigned frame;
+  unsigned burst;
 };
+
+// the watermark follows the write responses of its bins within this many cycles
+constexpr uint64_t kMarkLag = 40;
 
 int failures = 0;
 unsigned checks = 0;
@@ -154,6 +164,7 @@ class Bench {
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
   std::deque<unsigned> write_requests_;
+  std::deque<unsigned> write_bursts_;
   std::deque<uint64_t> write_addrs_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
@@ -262,9 +273,15 @@ void Bench::drive_memory() {
     size_t i = due[pick(0, unsigned(due.size()) - 1)];
     top_->wrsp_valid = 1;
     top_->wrsp_frame = responses_[i].frame;
+    top_->wrsp_burst = responses_[i].burst;
     if (Job *job = job_of(responses_[i].frame)) {
       ++job->bin_responses[unsigned((responses_[i].addr - job->rd_base) / job->bin_bytes)];
       --job->outstanding_writes;
+      unsigned per_bin = unsigned(job->bin_bytes / 512);
+      unsigned before = job->answered_bins;
+      while (job->bin_responses.count(job->answered_bins) && job->bin_responses[job->answered_bins] == per_bin)
+        ++job->answered_bins;
+      if (job->answered_bins != before) job->answered_cycle = cycle_;
     }
     --outstanding_writes_;
     responses_.erase(responses_.begin() + long(i));
@@ -294,6 +311,7 @@ void Bench::sample_outputs() {
       ++job->outstanding_writes;
     }
     write_requests_.push_back(top_->wr_frame);
+    write_bursts_.push_back(top_->wr_burst);
     write_addrs_.push_back(top_->wr_addr);
     ++outstanding_writes_;
   }
@@ -306,8 +324,10 @@ void Bench::sample_outputs() {
   while (!write_requests_.empty() && write_beats_.size() >= 16) {
     uint64_t addr = write_addrs_.front();
     unsigned frame = write_requests_.front();
+    unsigned burst = write_bursts_.front();
     write_addrs_.pop_front();
     write_requests_.pop_front();
+    write_bursts_.pop_front();
     uint64_t offset;
     std::vector<uint8_t> &h = half(addr, offset);
     for (int beat = 0; beat < 16; ++beat) {
@@ -317,7 +337,11 @@ void Bench::sample_outputs() {
             h[offset + 32 * beat + 4 * w + k] = uint8_t(write_beats_.front()[w] >> (8 * k));
       write_beats_.pop_front();
     }
-    responses_.push_back({cycle_ + pick(memory_.min_latency, memory_.max_latency), addr, frame});
+    uint64_t due = cycle_ + pick(memory_.min_latency, memory_.max_latency);
+    if (Job *job = job_of(frame))
+      if (memory_.hold_bin >= 0 && (addr - job->rd_base) / job->bin_bytes == uint64_t(memory_.hold_bin))
+        due += memory_.hold_cycles;
+    responses_.push_back({due, addr, frame, burst});
   }
 
   // stream between the units
@@ -394,7 +418,10 @@ void Bench::sample_outputs() {
     Job *job = job_of(top_->dfft_ecc_frame);
     check(job != nullptr, "ecc event tag names a job");
     if (job) {
-      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram, "ecc event only for the injected RAM");
+      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram && top_->dfft_ecc_inst == job->c.ecc_inst,
+            "ecc event only for the injected RAM instance");
+      check(top_->dfft_ecc_corr_count == top_->dfft_ecc_corr && top_->dfft_ecc_uncorr_count == top_->dfft_ecc_uncorr,
+            "ecc event counts one failing read");
       job->corrected += top_->dfft_ecc_corr;
       job->uncorrectable += top_->dfft_ecc_uncorr;
     }
@@ -425,10 +452,24 @@ void Bench::sample_outputs() {
       std::snprintf(text, sizeof text, "mark %u, bin %u has %u of %u responses", b, first_bad,
                     job->bin_responses[first_bad], per_bin);
       check(ok, "watermark behind write responses", text);
+      if (job->outstanding_writes != 0 && (!mark_seen_ || f != mark_frame_ || b != mark_bin_))
+        job->mark_early = true;
     }
     mark_seen_ = true;
     mark_frame_ = f;
     mark_bin_ = b;
+  }
+
+  // and reaches every bin soon after its last response, without waiting for later bins
+  for (auto &entry : jobs_) {
+    Job &job = entry.second;
+    if (!job.taken || job.answered_bins == 0 || cycle_ < job.answered_cycle + kMarkLag) continue;
+    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2) continue;
+    bool reached = top_->mark_valid && top_->mark_frame == job.c.frame && top_->mark_bin + 1 >= job.answered_bins;
+    char text[96];
+    std::snprintf(text, sizeof text, "frame %u, bins 0 to %u answered %llu cycles ago", job.c.frame,
+                  job.answered_bins - 1, (unsigned long long)(cycle_ - job.answered_cycle));
+    check(reached, "watermark follows its answered bins", text);
   }
 }
 
@@ -553,6 +594,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       reads_.clear();
       responses_.clear();
       write_requests_.clear();
+      write_bursts_.clear();
       write_addrs_.clear();
       write_beats_.clear();
       outstanding_writes_ = 0;
@@ -583,6 +625,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
         top_->inj_arm = 1;
         top_->inj_double = job.c.ecc == 2;
         top_->inj_ram = job.c.ecc_ram;
+        top_->inj_inst = job.c.ecc_inst;
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
@@ -632,6 +675,9 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
   check(reads_.empty() && responses_.empty() && write_requests_.empty() && write_beats_.empty(),
         "memory side idle after the group");
   for (unsigned frame : order) finish(jobs_[frame]);
+  if (memory.hold_bin >= 0)
+    for (unsigned frame : order)
+      check(jobs_[frame].mark_early, "watermark moves while later writes of the frame are in flight");
   std::printf("  stream to cfar held back in %llu cycles\n", (unsigned long long)stream_stalls_);
   if (expect_stall) check(stream_stalls_ > 10000, "a slow detection consumer holds back the stream");
 }
@@ -688,7 +734,8 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
-  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose
+  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose, 20 write buffer. Delay line
+  // instance 6 is pipeline 0, stage 3, the first stage that a 64-point FFT uses.
   Case single = {"nd64_tx1_ct_single_bit", 0, 14, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                  cfar1(400, 4, 1024)};
   single.ecc = 1;
@@ -698,6 +745,7 @@ int main(int argc, char **argv) {
                 cfar1(400, 4, 1024)};
   twice.ecc = 2;
   twice.ecc_ram = 10;
+  twice.ecc_inst = 6;
   twice.ecc_after = 5000;
   Case transpose = {"nd32_tx2_tr_double_bit", 2, 16, 0, 7, 2, 30, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
@@ -706,6 +754,25 @@ int main(int argc, char **argv) {
   transpose.ecc_after = 3000;
   bench.run_group({single, twice}, random_memory);
   bench.run_group({transpose}, random_memory);
+  Case corner_bank = {"nd64_tx1_ct_bank11_single_bit", 0, 21, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                      cfar1(400, 4, 1024)};
+  corner_bank.ecc = 1;
+  corner_bank.ecc_ram = 9;
+  corner_bank.ecc_inst = 11;
+  corner_bank.ecc_after = 500;
+  Case second_pipe = {"nd128_tx1_dly_pipe1_single_bit", 1, 22, 1, 7, 1, 100, 7, 4, 0, -1, 3000,
+                      cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+  second_pipe.ecc = 1;
+  second_pipe.ecc_ram = 10;
+  second_pipe.ecc_inst = 13;
+  second_pipe.ecc_after = 3000;
+  Case write_buffer = {"nd32_tx1_wbuf_double_bit", 2, 23, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                       cfar1(400, 4, 1024)};
+  write_buffer.ecc = 2;
+  write_buffer.ecc_ram = 20;
+  write_buffer.ecc_after = 3000;
+  bench.run_group({corner_bank, second_pipe}, random_memory);
+  bench.run_group({write_buffer}, random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
@@ -724,6 +791,16 @@ int main(int argc, char **argv) {
   bench.run_group({{"nd32_tx1_stall", 2, 9, 0, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 0),
                     cfar1(300, 4, 1024)}},
                   slow_consumer, true);
+
+  // responses of one range bin held back: gathers of earlier bins may start, later ones wait for it
+  Memory held_bin = random_memory;
+  held_bin.hold_bin = 5;
+  held_bin.hold_cycles = 4000;
+  bench.run_group({{"nd64_tx2_held_bin", 0, 19, 0, 7, 2, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)},
+                   {"nd32_tx1_after_held_bin", 1, 20, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  held_bin);
 
   std::printf("dfft: %u checks, %d failures\n", checks, failures);
   return failures ? 1 : 0;

@@ -115,6 +115,7 @@ module prs_post_ring
   assign post_axi_wr.addr  = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
   assign post_axi_wr.len   = req_head.len;
   assign post_axi_wr.tag   = req_head.tag;
+  assign post_axi_wr.burst = '0;
   assign req_pop           = post_axi_wr_valid && axi_post_wr_ready;
 
   // outstanding bursts
@@ -243,6 +244,9 @@ module prs_post_ring
       ring_post_ecc_evt.addr      <= 16'(buf_ecc_addr);
       ring_post_ecc_evt.tag_valid <= buf_corr | buf_uncorr;
       ring_post_ecc_evt.tag       <= read_tag_q;
+      ring_post_ecc_evt.inst      <= '0;
+      ring_post_ecc_evt.corr_count   <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_corr && !buf_uncorr};
+      ring_post_ecc_evt.uncorr_count <= {{(ECC_COUNT_W - 1) {1'b0}}, buf_uncorr};
     end
   end
 
