@@ -98,6 +98,7 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     write_ids_[b.id] = true;
     stats.max_writes_out = std::max(stats.max_writes_out, unsigned(write_ids_.size()));
     b.resp = error_for(b.addr, b.len + 1, true);
+    if (on_write_addr) on_write_addr(b.addr, b.len + 1, b.user);
     aw_pending_.push_back(b);
     stats.write_bursts++;
   }
@@ -121,6 +122,13 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     if (last) {
       std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
       b.due = cycle + lat(rng_);
+      if (write_due) {
+        const uint64_t due = write_due(b.addr, b.len + 1, b.user, b.due);
+        if (due) {
+          b.due = due;
+          b.pinned = true;
+        }
+      }
       if (on_write) on_write(b.addr, b.len + 1, b.user);
       b_pending_.push_back(b);
       aw_pending_.pop_front();
@@ -128,6 +136,7 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
   }
   // write response
   if (bvalid_ && top->m_axi_bready) {
+    if (on_write_resp) on_write_resp(b_out_.addr, b_out_.len + 1, b_out_.user, b_out_.resp);
     write_ids_.erase(b_out_.id);
     bvalid_ = false;
   }
@@ -148,6 +157,7 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
     b.due = cycle + lat(rng_);
     b.resp = error_for(b.addr, b.len + 1, false);
+    if (on_read_addr) on_read_addr(b.addr, b.len + 1, b.user);
     r_pending_.push_back(b);
     stats.read_bursts++;
   }
@@ -172,10 +182,19 @@ void AxiMemory::drive(Vprs_top* top, uint64_t cycle) {
   arready_ = !chance(cfg.ready_stall);
 
   // a response stays valid until it is taken
-  if (!bvalid_ && !chance(cfg.valid_stall)) {
+  const bool resp_hold = cycle < cfg.resp_hold_until;
+  int pinned = -1;
+  for (size_t k = 0; k < b_pending_.size() && pinned < 0; ++k)
+    if (b_pending_[k].pinned && b_pending_[k].due <= cycle) pinned = int(k);
+  if (!bvalid_ && !resp_hold && pinned >= 0) {
+    b_out_ = b_pending_[pinned];
+    b_pending_.erase(b_pending_.begin() + pinned);
+    bvalid_ = true;
+  }
+  if (!bvalid_ && !resp_hold && !chance(cfg.valid_stall)) {
     std::vector<size_t> due;
     for (size_t k = 0; k < b_pending_.size(); ++k)
-      if (b_pending_[k].due <= cycle) due.push_back(k);
+      if (b_pending_[k].due <= cycle && !b_pending_[k].pinned) due.push_back(k);
     if (!due.empty()) {
       size_t pick = cfg.reorder ? due[std::uniform_int_distribution<size_t>(0, due.size() - 1)(rng_)] : due[0];
       b_out_ = b_pending_[pick];
@@ -183,7 +202,7 @@ void AxiMemory::drive(Vprs_top* top, uint64_t cycle) {
       bvalid_ = true;
     }
   }
-  if (!rvalid_ && !chance(cfg.valid_stall)) {
+  if (!rvalid_ && !resp_hold && !chance(cfg.valid_stall)) {
     int pick = -1;
     if (r_current_ >= 0 && !cfg.interleave) {
       pick = r_current_;

@@ -48,6 +48,7 @@ struct MemConfig {
   bool interleave = true;      // R beats of different IDs interleaved
   uint64_t hold_from = 0;      // AWREADY and WREADY low from this core cycle ...
   uint64_t hold_until = 0;     // ... up to this one
+  uint64_t resp_hold_until = 0;  // no B or R beat presented before this core cycle
   // the reference system: 300 ns latency, 20 % stall on every channel
   static MemConfig reference_system() {
     MemConfig c;
@@ -85,6 +86,14 @@ class AxiMemory {
   AxiStats stats;
   // called with write bursts as they complete (address, beats), for scoreboards
   std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_write;
+  // address handshakes and write responses as the ports see them
+  std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_write_addr;
+  std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_read_addr;
+  std::function<void(uint64_t addr, unsigned beats, uint32_t user, uint8_t resp)> on_write_resp;
+  // Sets the response cycle of a write burst whose data is complete; 0 keeps the drawn latency. A
+  // burst given a cycle here is answered ahead of the others once due, so a test can reorder
+  // responses or place one on an exact cycle.
+  std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> write_due;
 
   void reset();
   // sample the DUT outputs before the rising edge
@@ -103,6 +112,7 @@ class AxiMemory {
     unsigned beat = 0;
     uint64_t due = 0;
     uint8_t resp = 0;
+    bool pinned = false;
   };
   uint8_t error_for(uint64_t addr, unsigned beats, bool write) const;
   bool chance(double p);

@@ -1,0 +1,587 @@
+#include <cstdio>
+#include <deque>
+
+#include "top_safety.h"
+
+namespace prs_tb {
+
+namespace {
+
+const char *ram_name(unsigned ram) {
+  static const char *names[] = {"SHADOW",    "RWIN",      "DWIN",     "CAL",       "IQ",        "reserved 5",
+                                "RFFT_DLY",  "RFFT_REO",  "CUBE_BUF", "DFFT_CT",   "DFFT_DLY",  "DFFT_TR",
+                                "CFAR_LINE", "CFAR_DET",  "ANGLE_VEC", "ANGLE_ACC", "POST_BUF",  "AXI_WBUF",
+                                "reserved 18", "reserved 19", "DFFT_WBUF", "ANGLE_STR", "ANGLE_DSC"};
+  return ram < 23 ? names[ram] : "?";
+}
+
+uint32_t inject_word(const RamSite &site, bool two_bits) {
+  return PRS_ECC_ARM | (two_bits ? PRS_ECC_DOUBLE : 0) | PRS_ECC_INJECT_INST(site.inst) | site.ram;
+}
+
+// run while good frames keep flowing; the ring is read every call
+struct Runner {
+  Bench &b;
+  PortWatch &watch;
+  const std::vector<Scene> &scenes;
+  size_t next_scene = 0;
+  bool feeding = true;
+  std::string label;
+
+  void feed() {
+    if (!feeding || b.expected.size() >= 2 || b.env.src.queue.size() > 64) return;
+    b.push_good(watch.slot, *watch.setup, scenes[next_scene++ % scenes.size()], label);
+  }
+  void advance(uint64_t cycles) {
+    const uint64_t end = b.env.core_cycle + cycles;
+    while (b.env.core_cycle < end) {
+      b.env.run_core(std::min<uint64_t>(256, end - b.env.core_cycle));
+      feed();
+    }
+    b.service();
+  }
+  bool wait_for(const std::function<bool()> &done, uint64_t limit) {
+    const uint64_t start = b.env.core_cycle;
+    while (!done()) {
+      if (b.env.core_cycle - start > limit) return false;
+      advance(128);
+    }
+    return true;
+  }
+};
+
+// a consistent pair: the second count read between two equal reads of the first
+void read_pair(Bench &b, uint32_t first_addr, uint32_t second_addr, uint32_t &first, uint32_t &second) {
+  for (unsigned k = 0; k < 50; ++k) {
+    first = b.reg(first_addr);
+    second = b.reg(second_addr);
+    if (b.reg(first_addr) == first) return;
+  }
+}
+
+void clear_log(Bench &b) {
+  b.env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+  b.env.apb.write(PRS_ECC_CORR_COUNT, 0);
+  b.env.apb.write(PRS_ECC_UNCORR_COUNT, 0);
+  b.env.apb.write(PRS_IRQ_STATUS, PRS_IRQ_ERROR);
+  b.env.run_core(4);
+}
+
+void check_last(Bench &b, const RamSite &site, bool two_bits, const std::string &who, int slot = -1) {
+  const uint32_t last = b.reg(PRS_ECC_LAST);
+  const unsigned ram = last & PRS_ECC_RAM_MASK;
+  const unsigned inst = (last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT;
+  const bool uncorr = (last & PRS_ECC_DOUBLE) != 0;
+  b.env.check(ram == site.ram && inst == site.inst && uncorr == two_bits,
+              who + ": ECC_LAST names " + ram_name(site.ram) + " instance " + std::to_string(site.inst) +
+                  (two_bits ? ", uncorrectable" : ", corrected") + " (" + hex(last) + ")");
+  if (slot >= 0) {
+    const unsigned address = last >> PRS_ECC_ADDR_SHIFT;
+    b.env.check(((address >> 9) & 3) == unsigned(slot) && (address >> 11) == 0,
+                who + ": ECC_LAST table address in slot " + std::to_string(slot) + " (" + hex(address) + ")");
+  }
+}
+
+}  // namespace
+
+std::string site_name(const RamSite &site) {
+  return std::string(ram_name(site.ram)) + " instance " + std::to_string(site.inst);
+}
+
+PortWatch::PortWatch(Bench &b, const SlotSetup &s) : bench(b), setup(&s) {
+  Env &env = b.env;
+  env.src.on_accept = [this](const Beat &beat) {
+    if (beat.user & TUSER_FRAME_START) {
+      frame_starts++;
+      beats_in_frame = 0;
+    }
+    beats_in_frame++;
+  };
+  env.axi.on_read_addr = [this](uint64_t addr, unsigned, uint32_t user) {
+    FramePorts &f = frames[uint16_t(user & 0xFFFF)];
+    const uint64_t now = bench.env.core_cycle;
+    int half = -1;
+    if (in_range_cube(addr, half) && !f.first_doppler_read) f.first_doppler_read = now;
+    if (in_rd_cube(addr, half) && !f.first_gather) f.first_gather = now;
+    if (in_steer(addr) && !f.first_steer_read) f.first_steer_read = now;
+  };
+  env.axi.on_write_addr = [this](uint64_t addr, unsigned, uint32_t user) {
+    FramePorts &f = frames[uint16_t(user & 0xFFFF)];
+    if (in_ring(addr) && !f.first_ring_write) f.first_ring_write = bench.env.core_cycle;
+  };
+}
+
+PortWatch::~PortWatch() {
+  bench.env.src.on_accept = nullptr;
+  bench.env.axi.on_read_addr = nullptr;
+  bench.env.axi.on_write_addr = nullptr;
+}
+
+bool PortWatch::in_range_cube(uint64_t addr, int &half) const {
+  const Layout &l = bench.host.layout;
+  for (int h = 0; h < 2; ++h)
+    if (addr >= l.half[h] && addr < l.half[h] + setup->profile.rd_base) {
+      half = h;
+      return true;
+    }
+  return false;
+}
+
+bool PortWatch::in_rd_cube(uint64_t addr, int &half) const {
+  const Layout &l = bench.host.layout;
+  for (int h = 0; h < 2; ++h)
+    if (addr >= l.half[h] + setup->profile.rd_base && addr < l.half[h] + setup->profile.footprint) {
+      half = h;
+      return true;
+    }
+  return false;
+}
+
+bool PortWatch::in_steer(uint64_t addr) const {
+  const Layout &l = bench.host.layout;
+  return addr >= l.steer_base && addr < l.steer_base + 4 * 0x100000ull;
+}
+
+bool PortWatch::in_ring(uint64_t addr) const {
+  const Layout &l = bench.host.layout;
+  return addr >= l.ring_base && addr < l.ring_base + uint64_t(l.ring_size) * 32;
+}
+
+void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
+                         uint64_t site_limit) {
+  Env &env = b.env;
+  Runner run{b, watch, scenes};
+  run.label = "frame under single-bit injections";
+  clear_log(b);
+  unsigned total = 0;
+  for (const RamSite &site : sites) {
+    const std::string who = "single-bit " + site_name(site);
+    const uint32_t corr_before = b.reg(PRS_ECC_CORR_COUNT);
+    const uint32_t uncorr_before = b.reg(PRS_ECC_UNCORR_COUNT);
+    env.apb.write(PRS_ECC_INJECT, inject_word(site, false));
+    const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
+    env.check(taken, who + ": injection taken by a write within " + std::to_string(site_limit) + " cycles");
+    if (!taken) {
+      env.apb.write(PRS_ECC_INJECT, 0);
+      continue;
+    }
+    const bool counted = run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > corr_before; }, site_limit);
+    env.check(counted, who + ": corrected read counted in ECC_CORR_COUNT");
+    if (!counted) continue;
+    run.advance(600);
+    uint32_t corr = 0, minor = 0;
+    read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+    check_last(b, site, false, who);
+    env.check(b.reg(PRS_ECC_UNCORR_COUNT) == uncorr_before && b.reg(PRS_ERR_MAJOR_COUNT) == 0,
+              who + ": no uncorrectable read and no major error");
+    env.check(minor == corr, who + ": ERR_MINOR_COUNT equals ECC_CORR_COUNT (" + std::to_string(minor) + ", " +
+                                 std::to_string(corr) + ")");
+    const uint32_t last_minor = b.reg(PRS_ERR_LAST_MINOR);
+    env.check((last_minor & PRS_ERR_REASON_MASK) == PRS_RSN_ECC_CORR, who + ": ERR_LAST_MINOR ECC_CORR (" + hex(last_minor) + ")");
+    env.check(env.top->err_minor && !env.top->err_major, who + ": err_minor high, err_major low");
+    std::printf("  %s: %u corrected reads\n", who.c_str(), corr - corr_before);
+    total += corr - corr_before;
+  }
+  run.feeding = false;
+  b.wait_frames(1500000);
+  const uint32_t first = b.reg(PRS_ERR_FIRST_MINOR);
+  env.check((first & PRS_ERR_REASON_MASK) == PRS_RSN_ECC_CORR, "ERR_FIRST_MINOR ECC_CORR (" + hex(first) + ")");
+  env.check((b.reg(PRS_IRQ_STATUS) & PRS_IRQ_ERROR) && env.top->irq_error, "IRQ_STATUS.ERROR and irq_error set");
+  env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "ECC_INJECT not armed after the single-bit run");
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted by a corrected error");
+  std::printf("  %zu sites, %u corrected reads\n", sites.size(), total);
+}
+
+void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
+                        uint64_t site_limit) {
+  Env &env = b.env;
+  Runner run{b, watch, scenes};
+  run.feeding = false;
+  unsigned scene = 0;
+  for (const RamSite &site : sites) {
+    const std::string who = "double-bit " + site_name(site);
+    b.wait_frames(1500000);
+    clear_log(b);
+    env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
+    const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+
+    // the victim, then the frame that must come out exact
+    const unsigned reason = site.table ? PRS_RSN_ECC_TABLE : PRS_RSN_ECC_DATA;
+    FrameSamples victim_samples = make_frame(watch.setup->profile, scenes[scene++ % scenes.size()]);
+    push_frame(env.src, victim_samples);
+    const uint16_t victim = b.next_frame++;
+    b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
+    const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
+    if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+
+    const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
+    auto reached = [&] {
+      const FramePorts &f = watch.frames[victim];
+      switch (site.phase) {
+        case Phase::Capture:
+          return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
+        case Phase::Doppler:
+          return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 1500;
+        case Phase::Gather:
+          return f.first_gather != 0;
+        case Phase::Steer:
+          return f.first_steer_read != 0;
+      }
+      return false;
+    };
+    const bool phase = run.wait_for(reached, site_limit);
+    env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
+    env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+    const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
+    env.check(taken, who + ": injection taken by a write");
+    if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
+    b.wait_frames(1500000);
+    if (!overlap) {
+      b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+      b.wait_frames(1500000);
+    }
+
+    uint32_t uncorr = 0, major = 0;
+    read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+    env.check(uncorr >= 1 && major == uncorr,
+              who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) + " at least 1 and equal to ERR_MAJOR_COUNT " +
+                  std::to_string(major));
+    check_last(b, site, true, who);
+    const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
+    const uint32_t want = reason | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+    env.check(first == want, who + ": ERR_FIRST_MAJOR " + reason_name(reason) + " of frame " + std::to_string(victim) + " (" +
+                                 hex(first) + ")");
+    env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
+    env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+    env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+    std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+  }
+}
+
+void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile, const std::vector<Scene> &scenes) {
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  const SlotSetup *slot_setup[2];
+  for (unsigned s = 0; s < 2; ++s) {
+    setups.push_back(prepare_slot(profile, b.host.layout.steer(s)));
+    slot_setup[s] = &setups.back();
+  }
+  unsigned current = 0, scene = 0;
+  const uint64_t limit = 300000;
+  for (bool two_bits : {false, true})
+    for (const RamSite &site : sites) {
+      const std::string who = std::string(two_bits ? "double-bit " : "single-bit ") + site_name(site);
+      const unsigned next = 1 - current;
+      b.wait_frames(limit);
+      env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), next) == PRS_SLOT_IDLE; }, 100000),
+                who + ": slot " + std::to_string(next) + " IDLE");
+      clear_log(b);
+
+      // the load of the slot takes the injection
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, two_bits));
+      const uint32_t status = b.host.load_slot(next, *slot_setup[next]);
+      env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot " + std::to_string(next) + " armed (" + hex(status) + ")");
+      const bool taken = (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0;
+      env.check(taken, who + ": injection taken by the table load");
+      if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
+      current = next;
+
+      if (!two_bits) {
+        b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", first frame");
+        b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", second frame");
+        b.wait_frames(limit);
+        uint32_t corr = 0, minor = 0;
+        read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+        env.check(corr >= 1 && minor == corr, who + ": corrected reads counted (" + std::to_string(corr) +
+                                                  ") and each logged as minor (" + std::to_string(minor) +
+                                                  ", ERR_FIRST_MINOR " + hex(b.reg(PRS_ERR_FIRST_MINOR)) + ")");
+        env.check(b.reg(PRS_ECC_UNCORR_COUNT) == 0 && b.reg(PRS_ERR_MAJOR_COUNT) == 0, who + ": no uncorrectable read");
+        check_last(b, site, false, who, int(next));
+        env.check(env.top->err_minor && !env.top->err_major, who + ": err_minor high, err_major low");
+        std::printf("  %s: %u corrected reads over two frames\n", who.c_str(), corr);
+        continue;
+      }
+
+      // victim alone, then the frame that reads the repaired word
+      FrameSamples victim_samples = make_frame(slot_setup[next]->profile, scenes[scene++ % scenes.size()]);
+      push_frame(env.src, victim_samples);
+      const uint16_t victim = b.next_frame++;
+      b.expect_closed(victim, next, prs::kAborted, PRS_RSN_ECC_TABLE, who + ", victim");
+      b.wait_frames(limit);
+      uint32_t uncorr = 0, major = 0;
+      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+      env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                    " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+      check_last(b, site, true, who, int(next));
+      const uint32_t want = PRS_RSN_ECC_TABLE | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+      const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR);
+      env.check(first == want, who + ": ERR_FIRST_MAJOR ECC_TABLE of frame " + std::to_string(victim) + " (" + hex(first) + ")");
+      env.check(env.top->err_major, who + ": err_major high");
+      b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", frame after the repair");
+      b.wait_frames(limit);
+      env.check(b.reg(PRS_ECC_UNCORR_COUNT) == uncorr && b.reg(PRS_ECC_CORR_COUNT) == 0,
+                who + ": the repaired word reads clean in the next frame");
+    }
+}
+
+namespace {
+
+std::vector<Scene> target_scenes(unsigned count, uint64_t seed) {
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < count; ++k) {
+    scenes.push_back(simple_scene(seed + k, 3));
+  }
+  return scenes;
+}
+
+prs::Profile ecc_profile() {
+  prs::Profile p = small_profile(7);
+  p.alpha = 6 * 256;
+  return p;
+}
+
+struct Group {
+  std::vector<RamSite> sites;
+  void add(unsigned ram, unsigned first, unsigned count, Phase phase, bool table = false) {
+    for (unsigned k = first; k < first + count; ++k) sites.push_back(RamSite{ram, k, phase, table});
+  }
+};
+
+void run_data_group(Bench &b, const prs::Profile &profile, const Group &singles, const Group &doubles,
+                    const std::vector<Scene> &scenes, uint64_t site_limit) {
+  b.full = true;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  inject_single_chain(b, watch, singles.sites, scenes, site_limit);
+  inject_double_each(b, watch, doubles.sites, scenes, site_limit);
+  b.check_src_ready("injection run");
+}
+
+// range FFT delay lines and reorder buffer, cube writer buffer and the three write buffers of the port
+Group front_sites() {
+  Group g;
+  g.add(PRS_RAM_RFFT_DLY, 0, 20, Phase::Capture);
+  g.add(PRS_RAM_RFFT_REO, 0, 1, Phase::Capture);
+  g.add(PRS_RAM_CUBE_BUF, 0, 1, Phase::Capture);
+  g.add(PRS_RAM_AXI_WBUF, 0, 1, Phase::Capture);
+  g.add(PRS_RAM_AXI_WBUF, 1, 1, Phase::Doppler);
+  g.add(PRS_RAM_AXI_WBUF, 2, 1, Phase::Gather);
+  return g;
+}
+
+// single-bit into every instance, double-bit into the first ten delay lines
+void ecc_front_case(Bench &b) {
+  const Group all = front_sites();
+  Group doubles;
+  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 10);
+  run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 300), 120000);
+}
+
+// double-bit into the other delay lines and the buffers
+void ecc_front_buffers_case(Bench &b) {
+  const Group all = front_sites();
+  Group doubles;
+  doubles.sites.assign(all.sites.begin() + 10, all.sites.end());
+  run_data_group(b, ecc_profile(), Group(), doubles, target_scenes(6, 310), 120000);
+}
+
+// corner turn, transpose and write-back buffer of the Doppler unit
+void ecc_doppler_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_DFFT_CT, 0, 16, Phase::Doppler);
+  g.add(PRS_RAM_DFFT_TR, 0, 8, Phase::Doppler);
+  g.add(kRamDfftWbuf, 0, 1, Phase::Doppler);
+  run_data_group(b, ecc_profile(), g, g, target_scenes(6, 320), 120000);
+}
+
+// Doppler FFT delay lines: stage 3 with 64 points for both kinds, then all stages with 512 points
+void ecc_dfft_delay_case(Bench &b) {
+  Group short_lines;
+  for (unsigned p = 0; p < 2; ++p) short_lines.add(PRS_RAM_DFFT_DLY, 8 * p + 6, 2, Phase::Doppler);
+  prs::Profile p64 = base_profile(7, 0, 1, 33, 6);
+  p64.alpha = 6 * 256;
+  run_data_group(b, p64, short_lines, short_lines, target_scenes(4, 340), 200000);
+
+  Group all_lines;
+  all_lines.add(PRS_RAM_DFFT_DLY, 0, 16, Phase::Doppler);
+  prs::Profile p512 = base_profile(7, 0, 1, 257, 9);
+  p512.alpha = 6 * 256;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(p512, b.host.layout.steer(1)));
+  const SlotSetup &setup = setups.back();
+  b.wait_frames(1500000);
+  const uint32_t status = b.host.load_slot(1, setup);
+  b.env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "512-point slot armed (" + hex(status) + ")");
+  PortWatch watch(b, setup);
+  watch.slot = 1;
+  const std::vector<Scene> one = target_scenes(1, 350);
+  Runner run{b, watch, one};
+  run.feeding = false;
+  b.push_good(1, setup, one[0], "512-point frame under single-bit injections");
+  clear_log(b);
+  const uint16_t frame = b.next_frame - 1;
+  b.env.check(run.wait_for([&] { return watch.frames[frame].first_doppler_read != 0; }, 800000),
+              "512-point frame reached the Doppler unit");
+  for (const RamSite &site : all_lines.sites) {
+    const std::string who = "single-bit " + site_name(site) + ", 512 points";
+    const uint32_t before = b.reg(PRS_ECC_CORR_COUNT);
+    b.env.apb.write(PRS_ECC_INJECT, inject_word(site, false));
+    const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 20000);
+    const bool counted = taken && run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > before; }, 20000);
+    b.env.check(taken && counted, who + ": taken and counted as corrected");
+    if (!taken) b.env.apb.write(PRS_ECC_INJECT, 0);
+    if (counted) check_last(b, site, false, who);
+  }
+  b.wait_frames(1500000);
+  uint32_t corr = 0, minor = 0;
+  read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+  b.env.check(corr >= 16 && minor == corr, "512 points: " + std::to_string(corr) +
+                                               " corrected reads, each logged as minor (" + std::to_string(minor) + ")");
+  b.check_reg(PRS_ECC_UNCORR_COUNT, 0, "512 points: ECC_UNCORR_COUNT");
+}
+
+// CFAR line banks with the widest range window, detection FIFO and the record buffer
+void ecc_cfar_case(Bench &b) {
+  prs::Profile p = ecc_profile();
+  p.rg_guard = 4;
+  p.rg_train_log2 = 3;
+  Group g;
+  g.add(PRS_RAM_CFAR_LINE, 0, 26, Phase::Doppler);
+  g.add(PRS_RAM_CFAR_DET, 0, 1, Phase::Doppler);
+  g.add(PRS_RAM_POST_BUF, 0, 1, Phase::Gather);
+  run_data_group(b, p, g, g, target_scenes(6, 360), 120000);
+}
+
+// 40 targets and 256 beams fill a batch of 32 lanes while the first batch runs
+Scene crowded_scene(uint64_t seed) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  for (unsigned k = 0; k < 40; ++k) {
+    Target t;
+    t.range_bin = 8.0 + 3.0 * (k / 4) + 0.2 * (seed % 3);
+    t.doppler_bin = -12.0 + 8.0 * (k % 4);
+    t.sine_angle = -0.5 + 0.025 * k;
+    t.amplitude = 0.02;
+    s.targets.push_back(t);
+  }
+  return s;
+}
+
+void ecc_angle_case(Bench &b) {
+  prs::Profile p = ecc_profile();
+  p.alpha = 8 * 256;
+  p.n_az = 16;
+  p.n_el = 16;
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < 4; ++k) scenes.push_back(crowded_scene(380 + k));
+  Group singles, doubles;
+  singles.add(PRS_RAM_ANGLE_VEC, 0, 32, Phase::Gather);
+  singles.add(PRS_RAM_ANGLE_ACC, 0, 32, Phase::Steer);
+  singles.add(kRamAngleStr, 0, 1, Phase::Steer);
+  singles.add(kRamAngleDsc, 0, 1, Phase::Gather);
+  for (unsigned lane : {0u, 31u}) {
+    doubles.add(PRS_RAM_ANGLE_VEC, lane, 1, Phase::Gather);
+    doubles.add(PRS_RAM_ANGLE_ACC, lane, 1, Phase::Steer);
+  }
+  doubles.add(kRamAngleStr, 0, 1, Phase::Steer);
+  doubles.add(kRamAngleDsc, 0, 1, Phase::Gather);
+  run_data_group(b, p, singles, doubles, scenes, 200000);
+}
+
+void run_table_group(Bench &b, const Group &g) {
+  b.full = true;
+  const prs::Profile p = ecc_profile();
+  const std::vector<Scene> scenes = target_scenes(6, 400);
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  b.push_good(0, setup, scenes[0], "frame before the table injections");
+  b.wait_frames(300000);
+  inject_tables(b, g.sites, p, scenes);
+  b.check_src_ready("tables");
+}
+
+void ecc_table_iq_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_IQ, 0, 4, Phase::Capture, true);
+  run_table_group(b, g);
+}
+
+void ecc_table_windows_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_RWIN, 0, 1, Phase::Capture, true);
+  g.add(PRS_RAM_DWIN, 0, 1, Phase::Doppler, true);
+  run_table_group(b, g);
+}
+
+void ecc_table_cal_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_CAL, 0, 8, Phase::Gather, true);
+  run_table_group(b, g);
+}
+
+// a corrected shadow word still seals; an uncorrectable one fails the commit
+void ecc_shadow_case(Bench &b) {
+  b.full = true;
+  const prs::Profile p = ecc_profile();
+  const std::vector<Scene> scenes = target_scenes(4, 420);
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  b.push_good(0, setup, scenes[0], "frame before the shadow injections");
+  b.wait_frames(300000);
+  Env &env = b.env;
+  const std::pair<unsigned, bool> order[] = {{2, false}, {3, true}, {3, false}, {2, true},
+                                             {0, false}, {1, true}, {1, false}, {0, true}};
+  for (const auto &step : order) {
+    const unsigned slot = step.first;
+    const bool two_bits = step.second;
+    const SlotSetup s = prepare_slot(p, b.host.layout.steer(slot));
+    const RamSite site{PRS_RAM_SHADOW, slot, Phase::Capture, false};
+    const std::string who = std::string(two_bits ? "double-bit " : "single-bit ") + site_name(site);
+    env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), slot) == PRS_SLOT_IDLE; }, 200000),
+              who + ": slot IDLE before the image is written");
+    clear_log(b);
+    b.host.place_steer(s);
+    env.apb.write(PRS_ECC_INJECT, inject_word(site, two_bits));
+    env.check(b.host.write_image(slot, s.image) == 0, who + ": image written");
+    env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, who + ": injection taken by the first image write");
+    b.host.commit(slot, s.seal);
+    const uint32_t status = b.host.wait_commit();
+    if (two_bits) {
+      env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_REJECTED &&
+                    ((status & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT) == PRS_RSN_COMMIT_ECC,
+                who + ": commit rejected with COMMIT_ECC (" + hex(status) + ")");
+      env.check(b.reg(PRS_ECC_UNCORR_COUNT) >= 1 && env.top->err_major, who + ": counted uncorrectable, err_major high");
+      const uint32_t minor = b.reg(PRS_ERR_LAST_MINOR);
+      env.check((minor & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_ECC, who + ": ERR_LAST_MINOR COMMIT_ECC (" + hex(minor) + ")");
+      check_last(b, site, true, who);
+      continue;
+    }
+    env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": commit armed with a corrected word (" + hex(status) + ")");
+    env.check(b.reg(PRS_ECC_CORR_COUNT) >= 1 && b.reg(PRS_ECC_UNCORR_COUNT) == 0, who + ": counted as corrected");
+    check_last(b, site, false, who);
+    static std::deque<SlotSetup> kept;
+    kept.push_back(s);
+    b.push_good(slot, kept.back(), scenes[slot], who + ", frame on the slot");
+    b.wait_frames(300000);
+  }
+  b.check_src_ready("shadow");
+}
+
+CaseRegistration front_registration("ecc_front", ecc_front_case, Layout(), 4000000);
+CaseRegistration buffers_registration("ecc_front_buffers", ecc_front_buffers_case, Layout(), 4000000);
+CaseRegistration doppler_registration("ecc_doppler", ecc_doppler_case, Layout(), 4000000);
+CaseRegistration delay_registration("ecc_dfft_delay", ecc_dfft_delay_case, Layout(), 4000000);
+CaseRegistration cfar_registration("ecc_cfar", ecc_cfar_case, Layout(), 4000000);
+CaseRegistration angle_registration("ecc_angle", ecc_angle_case, Layout(), 4000000);
+CaseRegistration iq_registration("ecc_table_iq", ecc_table_iq_case, Layout(), 4000000);
+CaseRegistration windows_registration("ecc_table_windows", ecc_table_windows_case, Layout(), 4000000);
+CaseRegistration cal_registration("ecc_table_cal", ecc_table_cal_case, Layout(), 4000000);
+CaseRegistration shadow_registration("ecc_shadow", ecc_shadow_case, Layout(), 4000000);
+
+}  // namespace
+
+}  // namespace prs_tb

@@ -1,0 +1,63 @@
+#pragma once
+
+#include <cstdint>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "top_bench.h"
+
+namespace prs_tb {
+
+// ram identifiers of the specification that the register header does not name yet
+constexpr unsigned kRamDfftWbuf = 20;
+constexpr unsigned kRamAngleStr = 21;
+constexpr unsigned kRamAngleDsc = 22;
+
+// what the ports show of each frame, by tag
+struct FramePorts {
+  uint64_t first_doppler_read = 0;   // range cube and exponent reads
+  uint64_t first_gather = 0;         // range-Doppler cube reads
+  uint64_t first_steer_read = 0;
+  uint64_t first_ring_write = 0;
+};
+
+// follows accepted beats and AXI handshakes for the safety cases
+class PortWatch {
+ public:
+  PortWatch(Bench &bench, const SlotSetup &setup);
+  ~PortWatch();
+  Bench &bench;
+  const SlotSetup *setup;
+  unsigned slot = 0;
+  uint64_t frame_starts = 0;        // frame-start beats accepted since the watch began
+  uint64_t beats_in_frame = 0;      // beats accepted since the last frame start
+  std::map<uint16_t, FramePorts> frames;
+  bool in_range_cube(uint64_t addr, int &half) const;
+  bool in_rd_cube(uint64_t addr, int &half) const;
+  bool in_steer(uint64_t addr) const;
+  bool in_ring(uint64_t addr) const;
+};
+
+enum class Phase { Capture, Doppler, Gather, Steer };
+
+struct RamSite {
+  unsigned ram;
+  unsigned inst;
+  Phase phase;
+  bool table;
+};
+
+std::string site_name(const RamSite &site);
+
+// single-bit injections one after another while good frames run; every frame exact
+void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites,
+                         const std::vector<Scene> &scenes, uint64_t site_limit);
+// one double-bit injection per victim frame, each followed by a frame that must be exact
+void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites,
+                        const std::vector<Scene> &scenes, uint64_t site_limit);
+// table rams: single-bit and double-bit on the next load of an idle slot, frames on that slot
+void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile,
+                   const std::vector<Scene> &scenes);
+
+}  // namespace prs_tb
