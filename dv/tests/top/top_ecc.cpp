@@ -168,7 +168,15 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
     const bool counted = run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > corr_before; }, site_limit);
     env.check(counted, who + ": corrected read counted in ECC_CORR_COUNT");
     if (!counted) continue;
+    // a word read several times (line buffers, lane vectors) is given time to leave the window
     run.advance(600);
+    uint32_t settled = b.reg(PRS_ECC_CORR_COUNT);
+    for (unsigned k = 0; k < 20 && settled > corr_before + 1; ++k) {
+      run.advance(4000);
+      const uint32_t now = b.reg(PRS_ECC_CORR_COUNT);
+      if (now == settled) break;
+      settled = now;
+    }
     uint32_t corr = 0, minor = 0;
     read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
     check_last(b, site, false, who);
@@ -198,9 +206,21 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
   Runner run{b, watch, scenes};
   run.feeding = false;
   unsigned scene = 0;
+  auto pending = [&](uint16_t frame) {
+    for (const Expect &e : b.expected)
+      if (e.frame == frame) return true;
+    return false;
+  };
   for (const RamSite &site : sites) {
     const std::string who = "double-bit " + site_name(site);
-    b.wait_frames(1500000);
+    const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
+
+    // The frame after the previous victim may still be in processing when an early-unit victim
+    // follows it; it holds no error, so the log below belongs to this site alone.
+    if (overlap)
+      run.wait_for([&] { return b.expected.size() <= 1 && env.src.queue.empty(); }, 1500000);
+    else
+      b.wait_frames(1500000);
     clear_log(b);
     env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
     const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
@@ -211,7 +231,6 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
     push_frame(env.src, victim_samples);
     const uint16_t victim = b.next_frame++;
     b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
-    const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
     if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
 
     const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
@@ -221,7 +240,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
         case Phase::Capture:
           return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
         case Phase::Doppler:
-          return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 1500;
+          return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
         case Phase::Gather:
           return f.first_gather != 0;
         case Phase::Steer:
@@ -235,7 +254,8 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
     const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
     env.check(taken, who + ": injection taken by a write");
     if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
-    b.wait_frames(1500000);
+    const bool closed = run.wait_for([&] { return !pending(victim); }, 1500000);
+    env.check(closed, who + ": victim frame " + std::to_string(victim) + " recorded");
     if (!overlap) {
       b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
       b.wait_frames(1500000);
@@ -256,6 +276,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
     env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
     std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
   }
+  b.wait_frames(1500000);
 }
 
 void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile, const std::vector<Scene> &scenes) {
@@ -355,7 +376,7 @@ void run_data_group(Bench &b, const prs::Profile &profile, const Group &singles,
   const SlotSetup &setup = setups.back();
   if (!b.bring_up(0, setup)) return;
   PortWatch watch(b, setup);
-  inject_single_chain(b, watch, singles.sites, scenes, site_limit);
+  if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, site_limit);
   inject_double_each(b, watch, doubles.sites, scenes, site_limit);
   b.check_src_ready("injection run");
 }
@@ -388,13 +409,28 @@ void ecc_front_buffers_case(Bench &b) {
   run_data_group(b, ecc_profile(), Group(), doubles, target_scenes(6, 310), 120000);
 }
 
-// corner turn, transpose and write-back buffer of the Doppler unit
-void ecc_doppler_case(Bench &b) {
+Group doppler_sites() {
   Group g;
   g.add(PRS_RAM_DFFT_CT, 0, 16, Phase::Doppler);
   g.add(PRS_RAM_DFFT_TR, 0, 8, Phase::Doppler);
   g.add(kRamDfftWbuf, 0, 1, Phase::Doppler);
-  run_data_group(b, ecc_profile(), g, g, target_scenes(6, 320), 120000);
+  return g;
+}
+
+// corner turn, transpose and write-back buffer of the Doppler unit: single-bit into every instance,
+// double-bit into the first side of the corner turn
+void ecc_doppler_case(Bench &b) {
+  const Group all = doppler_sites();
+  Group doubles;
+  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 8);
+  run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 320), 120000);
+}
+
+void ecc_doppler_buffers_case(Bench &b) {
+  const Group all = doppler_sites();
+  Group doubles;
+  doubles.sites.assign(all.sites.begin() + 8, all.sites.end());
+  run_data_group(b, ecc_profile(), Group(), doubles, target_scenes(6, 330), 120000);
 }
 
 // Doppler FFT delay lines: stage 3 with 64 points for both kinds, then all stages with 512 points
@@ -455,16 +491,17 @@ void ecc_cfar_case(Bench &b) {
   run_data_group(b, p, g, g, target_scenes(6, 360), 120000);
 }
 
-// 40 targets and 256 beams fill a batch of 32 lanes while the first batch runs
+// 48 targets on exact bins in 13 range bins, with rectangular windows and the narrowest CFAR window, so
+// all are queued while the first 256-beam batch runs and the second batch fills 32 lanes
 Scene crowded_scene(uint64_t seed) {
   Scene s;
   s.seed = seed;
   s.noise_rms = 4.0;
-  for (unsigned k = 0; k < 40; ++k) {
+  for (unsigned k = 0; k < 48; ++k) {
     Target t;
-    t.range_bin = 8.0 + 3.0 * (k / 4) + 0.2 * (seed % 3);
-    t.doppler_bin = -12.0 + 8.0 * (k % 4);
-    t.sine_angle = -0.5 + 0.025 * k;
+    t.range_bin = 8.0 + 3.0 * (k / 10);
+    t.doppler_bin = -15.0 + 3.0 * (k % 10);
+    t.sine_angle = -0.5 + 0.02 * k + 0.01 * (seed % 5);
     t.amplitude = 0.02;
     s.targets.push_back(t);
   }
@@ -472,7 +509,13 @@ Scene crowded_scene(uint64_t seed) {
 }
 
 void ecc_angle_case(Bench &b) {
-  prs::Profile p = ecc_profile();
+  prs::Profile p = base_profile(7, 0, 1, 32, 5);
+  for (unsigned n = 0; n < 128; ++n) p.range_window[n] = 32767;
+  for (unsigned n = 0; n < 32; ++n) p.doppler_window[n] = 32767;
+  p.rg_guard = 0;
+  p.rg_train_log2 = 1;
+  p.dp_guard = 0;
+  p.dp_train_log2 = 1;
   p.alpha = 8 * 256;
   p.n_az = 16;
   p.n_el = 16;
@@ -571,9 +614,49 @@ void ecc_shadow_case(Bench &b) {
   b.check_src_ready("shadow");
 }
 
+// identifiers and instances outside the RAM table never take an injection
+void ecc_absent_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  const prs::Profile p = ecc_profile();
+  const std::vector<Scene> scenes = target_scenes(4, 440);
+  static std::deque<SlotSetup> setups;
+  for (unsigned s = 0; s < 2; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
+  if (!b.bring_up(0, setups[0])) return;
+  b.push_good(0, setups[0], scenes[3], "frame before the injections");
+  b.wait_frames(300000);
+  const RamSite absent[] = {{5, 0, Phase::Capture, false},  {18, 0, Phase::Capture, false},
+                            {19, 0, Phase::Capture, false}, {23, 0, Phase::Capture, false},
+                            {31, 0, Phase::Capture, false}, {PRS_RAM_RFFT_DLY, 20, Phase::Capture, false},
+                            {PRS_RAM_DFFT_CT, 16, Phase::Doppler, false}, {PRS_RAM_CFAR_LINE, 26, Phase::Doppler, false},
+                            {PRS_RAM_ANGLE_VEC, 32, Phase::Gather, false}, {PRS_RAM_AXI_WBUF, 3, Phase::Capture, false},
+                            {PRS_RAM_SHADOW, 4, Phase::Capture, false}, {PRS_RAM_IQ, 4, Phase::Capture, true},
+                            {PRS_RAM_RWIN, 1, Phase::Capture, true},    {PRS_RAM_CAL, 8, Phase::Gather, true}};
+  unsigned slot = 0, scene = 0;
+  for (const RamSite &site : absent) {
+    const std::string who = "injection armed for " + site_name(site);
+    // a commit of the other slot gives table rams and the shadow ram a write
+    slot = 1 - slot;
+    env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), slot) == PRS_SLOT_IDLE; }, 200000),
+              who + ": slot " + std::to_string(slot) + " IDLE");
+    env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+    const uint32_t status = b.host.load_slot(slot, setups[slot]);
+    env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot armed (" + hex(status) + ")");
+    b.push_good(slot, setups[slot], scenes[scene++ % scenes.size()], who);
+    b.wait_frames(300000);
+    env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) != 0, who + ": still armed after a table load and a frame");
+    env.check(b.reg(PRS_ECC_CORR_COUNT) == 0 && b.reg(PRS_ECC_UNCORR_COUNT) == 0 && b.reg(PRS_ERR_MAJOR_COUNT) == 0,
+              who + ": no ECC event");
+  }
+  env.apb.write(PRS_ECC_INJECT, 0);
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted");
+}
+
+CaseRegistration absent_registration("ecc_absent", ecc_absent_case, Layout(), 3000000);
 CaseRegistration front_registration("ecc_front", ecc_front_case, Layout(), 4000000);
 CaseRegistration buffers_registration("ecc_front_buffers", ecc_front_buffers_case, Layout(), 4000000);
 CaseRegistration doppler_registration("ecc_doppler", ecc_doppler_case, Layout(), 4000000);
+CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", ecc_doppler_buffers_case, Layout(), 4000000);
 CaseRegistration delay_registration("ecc_dfft_delay", ecc_dfft_delay_case, Layout(), 4000000);
 CaseRegistration cfar_registration("ecc_cfar", ecc_cfar_case, Layout(), 4000000);
 CaseRegistration angle_registration("ecc_angle", ecc_angle_case, Layout(), 4000000);

@@ -19,7 +19,7 @@ prs::Profile safety_profile() {
 Scene target_scene(uint64_t seed, unsigned targets = 3) { return simple_scene(seed, targets); }
 
 // Persistent single-bit errors in table words of four units are read while frames run. Each is
-// measured alone, then all four in one slot, where reads of different units meet in one cycle.
+// measured alone, then all four in one slot, where reads of different units fall in the same cycles.
 void ecc_multi_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
@@ -65,11 +65,11 @@ void ecc_multi_case(Bench &b) {
     env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot armed (" + hex(status) + ")");
     if (taken < list.size()) env.apb.write(PRS_ECC_INJECT, 0);
   };
-  auto one_frame = [&](const std::string &who) {
+  auto run_frames = [&](const std::string &who, unsigned frames) {
     b.wait_frames(600000);
     b.env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
     b.env.apb.write(PRS_ECC_CORR_COUNT, 0);
-    b.push_good(slot, setups[slot], scene, who);
+    for (unsigned k = 0; k < frames; ++k) b.push_good(slot, setups[slot], scene, who);
     b.wait_frames(600000);
     uint32_t corr = b.reg(PRS_ECC_CORR_COUNT), minor = b.reg(PRS_ERR_MINOR_COUNT);
     env.check(minor == corr, who + ": every corrected read logged as minor (" + std::to_string(corr) + " reads, " +
@@ -82,14 +82,15 @@ void ecc_multi_case(Bench &b) {
   for (const RamSite &site : sites) {
     const std::string who = "single-bit " + site_name(site) + " alone";
     load_with({site}, who);
-    const unsigned reads = one_frame(who);
+    const unsigned reads = run_frames(who, 1);
     env.check(reads >= 1, who + ": " + std::to_string(reads) + " corrected reads in one frame");
     sum += reads;
   }
+  // two frames back to back, so Doppler and angle reads of the first meet front-end reads of the second
   load_with({sites[0], sites[1], sites[2], sites[3]}, "four tables");
-  const unsigned together = one_frame("four tables in one slot");
-  env.check(together == sum, "four tables in one slot: " + std::to_string(together) +
-                                 " corrected reads, the sum of the four alone is " + std::to_string(sum));
+  const unsigned together = run_frames("four tables in one slot", 2);
+  env.check(together == 2 * sum, "four tables in one slot, two frames: " + std::to_string(together) +
+                                     " corrected reads, twice the sum of the four alone is " + std::to_string(2 * sum));
   b.check_src_ready("ecc_multi");
 }
 
@@ -238,11 +239,12 @@ void errpair_case(Bench &b) {
   std::printf("  clear offsets %d to %d: %s (K kept, R removed)\n", first_offset, last_offset, pattern.c_str());
   env.check(outcome.front() == 1 && outcome.back() == 0 && changes == 1,
             "late error kept while the clear comes early enough, removed after, with one change over the sweep (" + pattern + ")");
-  // a report is removed by a clear whose access phase is at or after the cycle its count shows
+  // An output that rises at edge r shows in cycle r + 1, so the report was presented in cycle r - 1,
+  // and the first clear that removes it has its access phase in cycle r + 1.
   const int first_removed = first_offset + int(std::find(outcome.begin(), outcome.end(), 0) - outcome.begin());
-  env.check(first_removed == rise_offset, "the first clear that removes the late error is on the edge where err_major rises without "
-                                          "a clear (" + std::to_string(first_removed) + " and " + std::to_string(rise_offset) +
-                                          " cycles after the response)");
+  env.check(first_removed == rise_offset + 1, "the first clear that removes the late error has its access phase in the "
+                                              "cycle after err_major rises without a clear (" + std::to_string(first_removed) +
+                                              " and " + std::to_string(rise_offset) + " cycles after the response)");
   env.axi.write_due = nullptr;
   env.axi.on_write_resp = nullptr;
   env.axi.errors.clear();
