@@ -156,6 +156,10 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     stats.max_reads_out = std::max(stats.max_reads_out, unsigned(read_ids_.size()));
     std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
     b.due = cycle + lat(rng_);
+    if (read_due) {
+      const uint64_t due = read_due(b.addr, b.len + 1, b.user, b.due);
+      if (due) b.due = due;
+    }
     b.resp = error_for(b.addr, b.len + 1, false);
     if (on_read_addr) on_read_addr(b.addr, b.len + 1, b.user);
     r_pending_.push_back(b);

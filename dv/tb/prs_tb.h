@@ -94,6 +94,8 @@ class AxiMemory {
   // burst given a cycle here is answered ahead of the others once due, so a test can reorder
   // responses or place one on an exact cycle.
   std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> write_due;
+  // the same for the first data beat of a read burst, set when its address is taken
+  std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> read_due;
 
   void reset();
   // sample the DUT outputs before the rising edge

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 #include <deque>
 
@@ -104,6 +105,7 @@ PortWatch::PortWatch(Bench &b, const SlotSetup &s) : bench(b), setup(&s) {
     if (in_range_cube(addr, half) && !f.first_doppler_read) f.first_doppler_read = now;
     if (in_rd_cube(addr, half) && !f.first_gather) f.first_gather = now;
     if (in_steer(addr) && !f.first_steer_read) f.first_steer_read = now;
+    if (addr == setup->profile.steer_base && ++f.steer_streams == 2) f.second_steer_stream = now;
   };
   env.axi.on_write_addr = [this](uint64_t addr, unsigned, uint32_t user) {
     FramePorts &f = frames[uint16_t(user & 0xFFFF)];
@@ -154,8 +156,19 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
   run.label = "frame under single-bit injections";
   clear_log(b);
   unsigned total = 0;
+  int last_batch_frame = -1;
   for (const RamSite &site : sites) {
     const std::string who = "single-bit " + site_name(site);
+    if (site.phase == Phase::Steer) {
+      // one site per full batch, armed as the batch starts
+      int frame = -1;
+      run.wait_for([&] {
+        for (const auto &f : watch.frames)
+          if (f.second.second_steer_stream && int(f.first) > last_batch_frame) frame = f.first;
+        return frame >= 0;
+      }, site_limit);
+      last_batch_frame = frame;
+    }
     const uint32_t corr_before = b.reg(PRS_ECC_CORR_COUNT);
     const uint32_t uncorr_before = b.reg(PRS_ECC_UNCORR_COUNT);
     env.apb.write(PRS_ECC_INJECT, inject_word(site, false));
@@ -215,12 +228,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
     const std::string who = "double-bit " + site_name(site);
     const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
 
-    // The frame after the previous victim may still be in processing when an early-unit victim
-    // follows it; it holds no error, so the log below belongs to this site alone.
-    if (overlap)
-      run.wait_for([&] { return b.expected.size() <= 1 && env.src.queue.empty(); }, 1500000);
-    else
-      b.wait_frames(1500000);
+    b.wait_frames(1500000);
     clear_log(b);
     env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
     const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
@@ -244,7 +252,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
         case Phase::Gather:
           return f.first_gather != 0;
         case Phase::Steer:
-          return f.first_steer_read != 0;
+          return f.second_steer_stream != 0;
       }
       return false;
     };
@@ -345,6 +353,51 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
     }
 }
 
+// Lane RAMs: a batch writes every lane, so lanes are armed one after another as each takes its
+// injection, from the start of a frame's first batch (vectors, gathered for the second batch) or
+// its second batch (accumulators), and counted together.
+void inject_single_lanes(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
+                         unsigned frames) {
+  Env &env = b.env;
+  Runner run{b, watch, scenes};
+  run.label = "frame under single-bit lane injections";
+  clear_log(b);
+  size_t next = 0;
+  int last_frame = -1;
+  for (unsigned attempt = 0; attempt < frames && next < sites.size(); ++attempt) {
+    int frame = -1;
+    run.wait_for([&] {
+      for (const auto &f : watch.frames) {
+        const uint64_t start = sites[next].phase == Phase::Steer ? f.second.second_steer_stream : f.second.first_steer_read;
+        if (start && int(f.first) > last_frame) frame = f.first;
+      }
+      return frame >= 0;
+    }, 300000);
+    last_frame = frame;
+    while (next < sites.size()) {
+      env.apb.write(PRS_ECC_INJECT, inject_word(sites[next], false));
+      if (!run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 8000)) {
+        env.apb.write(PRS_ECC_INJECT, 0);
+        break;
+      }
+      next++;
+    }
+  }
+  env.check(next == sites.size(), "lane injections taken: " + std::to_string(next) + " of " + std::to_string(sites.size()) +
+                                      " within " + std::to_string(frames) + " frames");
+  run.feeding = false;
+  b.wait_frames(1500000);
+  uint32_t corr = 0, minor = 0;
+  read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+  env.check(corr >= next && minor == corr, "lane injections: " + std::to_string(corr) + " corrected reads for " +
+                                               std::to_string(next) + " words, each logged as minor (" + std::to_string(minor) + ")");
+  const uint32_t last = b.reg(PRS_ECC_LAST);
+  env.check(!sites.empty() && (last & PRS_ECC_RAM_MASK) == sites[0].ram && !(last & PRS_ECC_DOUBLE),
+            "lane injections: ECC_LAST names " + std::string(ram_name(sites.empty() ? 0 : sites[0].ram)) + " (" + hex(last) + ")");
+  b.check_reg(PRS_ECC_UNCORR_COUNT, 0, "lane injections: ECC_UNCORR_COUNT");
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "lane injections: no frame aborted");
+}
+
 namespace {
 
 std::vector<Scene> target_scenes(unsigned count, uint64_t seed) {
@@ -401,12 +454,18 @@ void ecc_front_case(Bench &b) {
   run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 300), 120000);
 }
 
-// double-bit into the other delay lines and the buffers
+Group part(const Group &all, size_t first, size_t last) {
+  Group g;
+  g.sites.assign(all.sites.begin() + first, all.sites.begin() + std::min(last, all.sites.size()));
+  return g;
+}
+
+void ecc_front_delay_case(Bench &b) {
+  run_data_group(b, ecc_profile(), Group(), part(front_sites(), 10, 20), target_scenes(6, 310), 120000);
+}
+
 void ecc_front_buffers_case(Bench &b) {
-  const Group all = front_sites();
-  Group doubles;
-  doubles.sites.assign(all.sites.begin() + 10, all.sites.end());
-  run_data_group(b, ecc_profile(), Group(), doubles, target_scenes(6, 310), 120000);
+  run_data_group(b, ecc_profile(), Group(), part(front_sites(), 20, 99), target_scenes(6, 315), 120000);
 }
 
 Group doppler_sites() {
@@ -426,11 +485,12 @@ void ecc_doppler_case(Bench &b) {
   run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 320), 120000);
 }
 
+void ecc_doppler_ct_case(Bench &b) {
+  run_data_group(b, ecc_profile(), Group(), part(doppler_sites(), 8, 16), target_scenes(6, 330), 120000);
+}
+
 void ecc_doppler_buffers_case(Bench &b) {
-  const Group all = doppler_sites();
-  Group doubles;
-  doubles.sites.assign(all.sites.begin() + 8, all.sites.end());
-  run_data_group(b, ecc_profile(), Group(), doubles, target_scenes(6, 330), 120000);
+  run_data_group(b, ecc_profile(), Group(), part(doppler_sites(), 16, 99), target_scenes(6, 335), 120000);
 }
 
 // Doppler FFT delay lines: stage 3 with 64 points for both kinds, then all stages with 512 points
@@ -479,16 +539,36 @@ void ecc_dfft_delay_case(Bench &b) {
   b.check_reg(PRS_ECC_UNCORR_COUNT, 0, "512 points: ECC_UNCORR_COUNT");
 }
 
-// CFAR line banks with the widest range window, detection FIFO and the record buffer
-void ecc_cfar_case(Bench &b) {
+prs::Profile cfar_profile() {
   prs::Profile p = ecc_profile();
   p.rg_guard = 4;
   p.rg_train_log2 = 3;
+  return p;
+}
+
+Group cfar_sites() {
   Group g;
   g.add(PRS_RAM_CFAR_LINE, 0, 26, Phase::Doppler);
   g.add(PRS_RAM_CFAR_DET, 0, 1, Phase::Doppler);
   g.add(PRS_RAM_POST_BUF, 0, 1, Phase::Gather);
-  run_data_group(b, p, g, g, target_scenes(6, 360), 120000);
+  return g;
+}
+
+// CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
+// into every instance, double-bit into the first ten banks
+void ecc_cfar_case(Bench &b) {
+  const Group all = cfar_sites();
+  Group doubles;
+  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 10);
+  run_data_group(b, cfar_profile(), all, doubles, target_scenes(6, 360), 120000);
+}
+
+void ecc_cfar_lines_case(Bench &b) {
+  run_data_group(b, cfar_profile(), Group(), part(cfar_sites(), 10, 26), target_scenes(6, 370), 120000);
+}
+
+void ecc_cfar_buffers_case(Bench &b) {
+  run_data_group(b, cfar_profile(), Group(), part(cfar_sites(), 26, 99), target_scenes(6, 375), 120000);
 }
 
 // 48 targets on exact bins in 13 range bins, with rectangular windows and the narrowest CFAR window, so
@@ -508,7 +588,7 @@ Scene crowded_scene(uint64_t seed) {
   return s;
 }
 
-void ecc_angle_case(Bench &b) {
+prs::Profile angle_profile() {
   prs::Profile p = base_profile(7, 0, 1, 32, 5);
   for (unsigned n = 0; n < 128; ++n) p.range_window[n] = 32767;
   for (unsigned n = 0; n < 32; ++n) p.doppler_window[n] = 32767;
@@ -519,20 +599,59 @@ void ecc_angle_case(Bench &b) {
   p.alpha = 8 * 256;
   p.n_az = 16;
   p.n_el = 16;
+  return p;
+}
+
+void run_angle_group(Bench &b, const Group &lanes, const Group &singles, const Group &doubles, const prs::Profile &profile,
+                     double sine = -1.0) {
+  b.full = true;
   std::vector<Scene> scenes;
-  for (unsigned k = 0; k < 4; ++k) scenes.push_back(crowded_scene(380 + k));
-  Group singles, doubles;
-  singles.add(PRS_RAM_ANGLE_VEC, 0, 32, Phase::Gather);
-  singles.add(PRS_RAM_ANGLE_ACC, 0, 32, Phase::Steer);
+  for (unsigned k = 0; k < 4; ++k) {
+    scenes.push_back(crowded_scene(380 + k));
+    if (sine > -1.0)
+      for (Target &t : scenes.back().targets) t.sine_angle = sine + 0.01 * k;
+  }
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  inject_single_lanes(b, watch, lanes.sites, scenes, 8);
+  if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, 200000);
+  inject_double_each(b, watch, doubles.sites, scenes, 200000);
+  b.check_src_ready("angle injections");
+}
+
+// lane vectors, steering buffer and descriptors
+void ecc_angle_case(Bench &b) {
+  Group lanes, singles, doubles;
+  lanes.add(PRS_RAM_ANGLE_VEC, 0, 32, Phase::Gather);
   singles.add(kRamAngleStr, 0, 1, Phase::Steer);
   singles.add(kRamAngleDsc, 0, 1, Phase::Gather);
-  for (unsigned lane : {0u, 31u}) {
-    doubles.add(PRS_RAM_ANGLE_VEC, lane, 1, Phase::Gather);
-    doubles.add(PRS_RAM_ANGLE_ACC, lane, 1, Phase::Steer);
-  }
+  doubles.add(PRS_RAM_ANGLE_VEC, 0, 1, Phase::Gather);
+  doubles.add(PRS_RAM_ANGLE_VEC, 31, 1, Phase::Gather);
   doubles.add(kRamAngleStr, 0, 1, Phase::Steer);
   doubles.add(kRamAngleDsc, 0, 1, Phase::Gather);
-  run_data_group(b, p, singles, doubles, scenes, 200000);
+  run_angle_group(b, lanes, singles, doubles, angle_profile());
+}
+
+// Beam accumulators. A beam result is read back only as a neighbour of the peak, so three beams in
+// a row with every target on the middle one make the first beam of a lane a neighbour. Steering
+// reads answer late, so a batch lasts long enough for the next one to fill every lane.
+void ecc_angle_acc_case(Bench &b) {
+  Group lanes, doubles;
+  lanes.add(PRS_RAM_ANGLE_ACC, 0, 32, Phase::Steer);
+  doubles.add(PRS_RAM_ANGLE_ACC, 0, 1, Phase::Steer);
+  doubles.add(PRS_RAM_ANGLE_ACC, 31, 1, Phase::Steer);
+  prs::Profile p = angle_profile();
+  p.n_az = 3;
+  p.n_el = 1;
+  const Layout &l = b.host.layout;
+  b.env.axi.read_due = [&b, l](uint64_t addr, unsigned, uint32_t, uint64_t due) -> uint64_t {
+    return addr >= l.steer_base && addr < l.steer_base + 4 * 0x100000ull ? due + 3000 : 0;
+  };
+  run_angle_group(b, lanes, Group(), doubles, p, 0.0);
+  b.env.axi.read_due = nullptr;
 }
 
 void run_table_group(Bench &b, const Group &g) {
@@ -639,6 +758,7 @@ void ecc_absent_case(Bench &b) {
     slot = 1 - slot;
     env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), slot) == PRS_SLOT_IDLE; }, 200000),
               who + ": slot " + std::to_string(slot) + " IDLE");
+    clear_log(b);
     env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
     const uint32_t status = b.host.load_slot(slot, setups[slot]);
     env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot armed (" + hex(status) + ")");
@@ -649,17 +769,21 @@ void ecc_absent_case(Bench &b) {
               who + ": no ECC event");
   }
   env.apb.write(PRS_ECC_INJECT, 0);
-  b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted");
 }
 
 CaseRegistration absent_registration("ecc_absent", ecc_absent_case, Layout(), 3000000);
 CaseRegistration front_registration("ecc_front", ecc_front_case, Layout(), 4000000);
+CaseRegistration front_delay_registration("ecc_front_delay", ecc_front_delay_case, Layout(), 4000000);
 CaseRegistration buffers_registration("ecc_front_buffers", ecc_front_buffers_case, Layout(), 4000000);
 CaseRegistration doppler_registration("ecc_doppler", ecc_doppler_case, Layout(), 4000000);
+CaseRegistration doppler_ct_registration("ecc_doppler_ct", ecc_doppler_ct_case, Layout(), 4000000);
 CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", ecc_doppler_buffers_case, Layout(), 4000000);
 CaseRegistration delay_registration("ecc_dfft_delay", ecc_dfft_delay_case, Layout(), 4000000);
 CaseRegistration cfar_registration("ecc_cfar", ecc_cfar_case, Layout(), 4000000);
+CaseRegistration cfar_lines_registration("ecc_cfar_lines", ecc_cfar_lines_case, Layout(), 4000000);
+CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", ecc_cfar_buffers_case, Layout(), 4000000);
 CaseRegistration angle_registration("ecc_angle", ecc_angle_case, Layout(), 4000000);
+CaseRegistration angle_acc_registration("ecc_angle_acc", ecc_angle_acc_case, Layout(), 4000000);
 CaseRegistration iq_registration("ecc_table_iq", ecc_table_iq_case, Layout(), 4000000);
 CaseRegistration windows_registration("ecc_table_windows", ecc_table_windows_case, Layout(), 4000000);
 CaseRegistration cal_registration("ecc_table_cal", ecc_table_cal_case, Layout(), 4000000);

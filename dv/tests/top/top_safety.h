@@ -19,6 +19,8 @@ struct FramePorts {
   uint64_t first_doppler_read = 0;   // range cube and exponent reads
   uint64_t first_gather = 0;         // range-Doppler cube reads
   uint64_t first_steer_read = 0;
+  unsigned steer_streams = 0;        // reads of the first steering-matrix word, one per batch
+  uint64_t second_steer_stream = 0;
   uint64_t first_ring_write = 0;
 };
 
@@ -39,6 +41,7 @@ class PortWatch {
   bool in_ring(uint64_t addr) const;
 };
 
+// Steer is the second batch of a frame, the first one that can fill every lane
 enum class Phase { Capture, Doppler, Gather, Steer };
 
 struct RamSite {
