@@ -239,17 +239,24 @@ release, is at most
    * - *T*\ :sub:`cfar`
      - (*g*\ :sub:`r` + *t*\ :sub:`r` + 2) x *N*\ :sub:`d` x max(4, *C* / 4)
    * - *T*\ :sub:`beam`
-     - ceil(*n*\ :sub:`det` / 32 + 1) x (*beams* x *V* + 300)
+     - ceil(*n*\ :sub:`det` / 32 + 1) x (max(*beams* x *V*, *G*) + 300)
 
 *C* is the number of cube channels, *V* the number of virtual channels,
-*N*\ :sub:`d` the Doppler size and
+*G* the gather time of a batch, *N*\ :sub:`d` the Doppler size and
 *B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
 running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
-captured at the 300 ns memory latency of the reference system. The host keeps
-the start of frame *N* + 2 later than the release of frame *N*, which is the
-end of capture of frame *N* plus *T* when frame *N* + 1 is captured during
-the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
-never silently.
+captured at the 300 ns memory latency of the reference system. A batch of 32
+detections gathers 2 ``n_tx`` beats per detection in *b* bursts, while the
+batch before it computes: *b* = ``n_tx`` bursts of 2 beats in DDM, and *b* =
+ceil(``n_tx`` / 8) in TDM, plus one where the channels of a detection cross a
+4 KB boundary. With *n*\ :sub:`g` gather reads in flight at that latency, *G*
+is about max(64 ``n_tx``, 32 *b* x 175 / *n*\ :sub:`g`) cycles, which is 350
+``n_tx`` in DDM with all 16 read IDs. The gather therefore sets the pace of
+DDM profiles, and of TDM profiles with one transmitter, that have fewer than
+22 beams. The host keeps the start of frame *N* + 2 later than the release of
+frame *N*, which is the end of capture of frame *N* plus *T* when frame *N* +
+1 is captured during the whole of *T*. Frames that break the rule are dropped
+with ``NO_HALF``, never silently.
 
 Commit
 ------
@@ -272,7 +279,12 @@ checks its CRC against word ``STEER_CRC``. The commit is rejected on the
 first failed check, in this order: ``COMMIT_ECC`` (a double-bit error in the
 image), ``COMMIT_CRC``, ``COMMIT_RANGE``, ``COMMIT_FOOT``, ``COMMIT_STEER``.
 A passed commit moves the slot to LOADING, copies its tables into the units'
-working RAMs over the configuration bus, and moves it to ARMED.
+working RAMs over the configuration bus, and moves it to ARMED. The image scan
+reads one word per cycle and the table load copies 992 words. The steering
+matrix is read with up to eight 16-beat bursts in flight, returned beats may
+arrive in any order, and the CRC takes one beat (eight words) per cycle in
+address order, so the matrix check takes about one cycle per beat plus the
+memory latency.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is
@@ -558,7 +570,16 @@ that got no record. ``prs_post`` never waits for ring space.
 
 A frame aborted after some of its detection records were written gets a
 frame record with status aborted and a detection count of zero, and the head
-moves to just past that frame record.
+moves to just past that frame record. Detection records already written stay
+in memory beyond the head and are overwritten by later frames. An abort that
+arrives after the frame record was written, but before the head is published,
+makes ``prs_post`` write the frame record again with status aborted. The
+second write is issued only after the first one has its response, because
+AXI does not order writes with different IDs, and the head is published after
+the second response. An uncorrectable error in the record buffer of
+``prs_post`` aborts the frame being written with ``ECC_DATA``, and an error
+response to a ring write aborts it with ``AXI_RESP``. An abort that arrives
+after ``prs_post`` has closed the frame changes nothing in the ring.
 
 .. list-table:: Frame record
    :header-rows: 1
@@ -923,6 +944,17 @@ issuing, its outstanding bursts complete and their data is discarded, its
 frame record has status aborted, the reason and no detections, and the next
 frame is processed normally.
 
+Abort broadcast
+   ``prs_seq`` takes the first abort of a frame, records its reason and
+   broadcasts the frame number and reason once on ``prs_abort_t``. Every
+   unit that holds the frame drains it, and a unit that has not yet seen the
+   start marker of the frame keeps the abort for it. A job already offered
+   to ``prs_dfft`` is held unchanged, and ``prs_dfft`` applies the broadcast
+   to it. A capture overrun is reported with the end of capture, so it marks
+   the job aborted without a broadcast. An abort of a frame that ``prs_post``
+   has closed, or of a frame that holds no cube half, is logged and changes
+   no frame.
+
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame that has not been closed that many
    core cycles after its capture ended is aborted with ``WATCHDOG`` (major).
@@ -955,14 +987,12 @@ Bursts in flight
    aborted frame whose half was handed over while its bursts drain, the
    commit check of ``prs_seq``, and frames recorded without a half, whose
    ring writes are at most the ring port's outstanding limit. With that limit
-   at its reset value of 4 the table holds every case, so a request of a new
-   frame is taken at most 2 cycles after it is first offered, given a free
-   ID and room under its port's limit. A checker asserts that a new frame
-   always finds a free entry. With the ring limit raised above 4, a ring
+   at its reset value of 4 the table holds every case, so it delays the first
+   request of a new frame by at most 2 cycles. A checker asserts that a new
+   frame always finds a free entry. With the ring limit raised above 4, a ring
    burst of a further frame waits for an entry, which frees as soon as the
    ring writes of an earlier recorded frame have their responses; it never
    waits on a frame that is still being processed.
-
 
 Internal streams
 ----------------
@@ -1363,7 +1393,7 @@ ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
 at 2\ :sup:`32` - 1. ECC_CORR_COUNT and ECC_UNCORR_COUNT count the ECC reads
 in the same way, and AXI_ERRORS counts SLVERR and DECERR responses.
 ERR_FIRST_MINOR holds the first minor error since reset or the last
-ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one; the major registers work
+ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one. The major registers work
 alike. Among errors of one severity in the same cycle the first is taken in
 this order: the unit errors of ``prs_ingress``, ``prs_seq``,
 ``prs_cube_wr``, ``prs_cfar``, ``prs_angle``, ``prs_post`` and ``prs_axi``,
@@ -1375,7 +1405,7 @@ that ECC_LAST shows, uncorrectable reports first.
 
 ``err_minor`` rises with the first minor error and stays high until an
 ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
-ERR_FIRST_MINOR to 0; ``err_major`` and bit 1 work alike. Counts and outputs
+ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts and outputs
 change two cycles after a unit presents its report. A clear acts in the
 cycle of its access phase and removes the reports presented up to two cycles
 before it. A report presented in the cycle before the access phase, or
@@ -1390,14 +1420,19 @@ Every RAM word carries a SECDED code. A read with one bit in error returns
 corrected data and counts as a corrected read. A read with two bits in
 error is uncorrectable:
 
-* in a data RAM it aborts the frame named by the report with ``ECC_DATA``;
-* in a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
+* In a data RAM it aborts the frame named by the report with ``ECC_DATA``.
+* In a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
   rewrites the word from the same slot's shadow image within 64 core cycles
   of the report, ahead of any table load, so the next frame reads the image
   value. A word that is uncorrectable in the shadow image too is not
-  rewritten;
-* in the shadow RAM it is counted and logged, and a commit check that reads
+  rewritten.
+* In the shadow RAM it is counted and logged, and a commit check that reads
   it rejects the commit with ``COMMIT_ECC``.
+
+When one unit reports uncorrectable reads of a table RAM and of a data RAM in
+the same cycle, all of them take the reason of the RAM the report names. A
+word of the range-FFT delay lines belongs to the chirp whose samples it
+holds, and its frame is the one aborted.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
@@ -1409,7 +1444,7 @@ Each RAM instance is named by its RAM identifier and instance number. Writing
 ECC_INJECT with bit 31 set arms an injection into that instance: its next
 write stores the word with code bit 0 inverted, or bits 0 and 1 with bit 8
 set, and bit 31 then reads 0. An instance that is not written keeps the
-injection armed; a new ECC_INJECT write replaces it, and one with bit 31
+injection armed. A new ECC_INJECT write replaces it, and one with bit 31
 clear cancels it. An identifier or instance that is not in the table below
 never takes an injection. The error shows when the word is read.
 
