@@ -376,7 +376,10 @@ void inject_single_lanes(Bench &b, PortWatch &watch, const std::vector<RamSite> 
     last_frame = frame;
     while (next < sites.size()) {
       env.apb.write(PRS_ECC_INJECT, inject_word(sites[next], false));
-      if (!run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 8000)) {
+      const uint64_t armed = env.core_cycle;
+      bool taken = false;
+      while (!taken && env.core_cycle - armed < 8000) taken = (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0;
+      if (!taken) {
         env.apb.write(PRS_ECC_INJECT, 0);
         break;
       }
@@ -615,6 +618,8 @@ void run_angle_group(Bench &b, const Group &lanes, const Group &singles, const G
   setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
   const SlotSetup &setup = setups.back();
   if (!b.bring_up(0, setup)) return;
+  // one gather read at a time, so the lanes of a batch are written far enough apart to arm each
+  b.env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
   PortWatch watch(b, setup);
   inject_single_lanes(b, watch, lanes.sites, scenes, 8);
   if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, 200000);
