@@ -255,8 +255,9 @@ void errpair_case(Bench &b) {
   b.check_src_ready("errpair");
 }
 
-// Ring-write responses and the second frame's writes are held, so both half owners and two frames
-// dropped for want of a half hold bursts. A commit check of another slot then asks for a new entry.
+// Ring-write responses and the second frame's write-back are held, so both half owners hold bursts
+// and two frames dropped for want of a half have records to write. A commit check of another slot
+// then asks for a new entry in the table of frames with bursts in flight.
 void inflight_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
@@ -302,7 +303,7 @@ void inflight_case(Bench &b) {
   env.check(alone != 0, "commit check of slot 1 reads the steering matrix (" + std::to_string(alone) + " cycles after COMMIT)");
   env.check((b.host.wait_commit() & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed");
 
-  // four frames holding ring bursts
+  // frames holding bursts
   const uint64_t release = env.core_cycle + 400000;
   // The second frame's write-back is held as well, so it keeps its half with bursts in flight. Its
   // port limit leaves write IDs for the ring.
