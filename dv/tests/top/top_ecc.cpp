@@ -621,8 +621,9 @@ void run_angle_group(Bench &b, const Group &lanes, const Group &singles, const G
   setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
   const SlotSetup &setup = setups.back();
   if (!b.bring_up(0, setup)) return;
-  // one gather read at a time, so the lanes of a batch are written far enough apart to arm each
-  b.env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
+  // one gather read at a time, so the lane vectors of a batch are written far enough apart to arm each
+  if (lanes.sites[0].ram == PRS_RAM_ANGLE_VEC)
+    b.env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
   PortWatch watch(b, setup);
   inject_single_lanes(b, watch, lanes.sites, scenes, lanes.sites[0].ram == PRS_RAM_ANGLE_ACC ? 16 : 8);
   if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, 200000);
