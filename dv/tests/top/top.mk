@@ -3,9 +3,10 @@ TOP_SEED ?= 1
 TOP_BIN := $(TOP_BUILD)/prs_top_tests
 TOP_CASES := apb commit capture_128 capture_512 capture_1024 capture_dec2 capture_dec4 capture_blank \
   sizes drain framing resets fullrate pipeline ecc ecc_double overrun
-TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler_ct ecc_doppler_buffers ecc_dfft_delay \
-  ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_angle ecc_angle_acc ecc_table_iq ecc_table_windows \
-  ecc_table_cal ecc_shadow ecc_absent ecc_multi errpair inflight watermark watermark_short reset_edges
+TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler_ct ecc_doppler_buffers \
+  ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_long ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_angle \
+  ecc_angle_acc ecc_table_iq ecc_table_windows ecc_table_cal ecc_shadow ecc_absent ecc_multi errpair inflight \
+  watermark watermark_short reset_edges
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)

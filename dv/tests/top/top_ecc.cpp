@@ -560,6 +560,23 @@ Group cfar_sites() {
   return g;
 }
 
+// double-bit into one delay line of stage s with the smallest Doppler size that uses it
+void dfft_stage_double(Bench &b, unsigned stage, unsigned instance) {
+  const unsigned dop_log2 = 9 - stage;
+  prs::Profile p = base_profile(7, 0, 1, (1u << (dop_log2 - 1)) + 1, dop_log2);
+  p.alpha = 6 * 256;
+  Group g;
+  g.add(PRS_RAM_DFFT_DLY, instance, 1, Phase::Doppler);
+  run_data_group(b, p, Group(), g, target_scenes(2, 345 + stage), 1200000);
+}
+
+void ecc_dfft_delay_mid_case(Bench &b) {
+  dfft_stage_double(b, 2, 4);
+  dfft_stage_double(b, 1, 11);
+}
+
+void ecc_dfft_delay_long_case(Bench &b) { dfft_stage_double(b, 0, 9); }
+
 // CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
 // into every instance, double-bit into the first ten banks
 void ecc_cfar_case(Bench &b) {
@@ -788,6 +805,8 @@ CaseRegistration doppler_registration("ecc_doppler", ecc_doppler_case, Layout(),
 CaseRegistration doppler_ct_registration("ecc_doppler_ct", ecc_doppler_ct_case, Layout(), 4000000);
 CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", ecc_doppler_buffers_case, Layout(), 4000000);
 CaseRegistration delay_registration("ecc_dfft_delay", ecc_dfft_delay_case, Layout(), 4000000);
+CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case, Layout(), 4000000);
+CaseRegistration delay_long_registration("ecc_dfft_delay_long", ecc_dfft_delay_long_case, Layout(), 4000000);
 CaseRegistration cfar_registration("ecc_cfar", ecc_cfar_case, Layout(), 4000000);
 CaseRegistration cfar_lines_registration("ecc_cfar_lines", ecc_cfar_lines_case, Layout(), 4000000);
 CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", ecc_cfar_buffers_case, Layout(), 4000000);
