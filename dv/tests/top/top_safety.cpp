@@ -335,7 +335,7 @@ void inflight_case(Bench &b) {
 
   const uint64_t loaded = measure_commit(2);
   env.check(loaded != 0 && loaded <= alone + 2,
-            "commit check of slot 2 with four frames holding bursts requests within 2 cycles of the unloaded case (" +
+            "commit check of slot 2 with the frames above holding bursts requests within 2 cycles of the unloaded case (" +
                 std::to_string(loaded) + " against " + std::to_string(alone) + " cycles)");
   const uint32_t status = b.host.wait_commit();
   env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 2 armed while the ring bursts are held (" + hex(status) + ")");
