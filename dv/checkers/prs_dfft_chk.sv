@@ -107,8 +107,12 @@ module prs_dfft_chk
   a_wbuf_level :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_level <= 20'd32);
 
+  // requests still queued in prs_axi hold no id yet, so the writer's own bound is its retire window;
+  // ids on the bus are checked in the prs_axi checker
+  localparam int WRITE_WINDOW = 32;
+
   a_write_ids :
-  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= 6'(AXI_NUM_IDS));
+  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= 6'(WRITE_WINDOW));
 
   // pipelines take a pair only when one is there, and the pair index follows the step count
   a_pair_take :
