@@ -10,6 +10,12 @@ module prs_dfft_chk
     input prs_job_t job,
     input logic     job_active,
     input prs_tag_t job_tag,
+    input prs_job_t job_cur,
+    input logic     job_start,
+    input logic     job_running,
+
+    // cube half state from the sequencer
+    input prs_half_t [NUM_HALVES-1:0] half_in,
     input logic     cfar_valid,
     input logic     cfar_ready,
     input prs_rd_t  cfar_data,
@@ -27,7 +33,10 @@ module prs_dfft_chk
     input logic        wdat_ready,
     input prs_wr_dat_t wdat,
     input logic        wrsp_valid,
+    input prs_wr_rsp_t wrsp,
     input prs_mark_t   mark,
+    input logic [ 3:0] n_tx,
+    input logic [ 3:0] dop_log2,
 
     // internal counters and buffers
     input logic [ 7:0] read_outstanding,
@@ -98,8 +107,12 @@ module prs_dfft_chk
   a_wbuf_level :
   assert property (@(posedge clk) disable iff (!rst_n) wbuf_level <= 20'd32);
 
+  // requests still queued in prs_axi hold no id yet, so the writer's own bound is its retire window;
+  // ids on the bus are checked in the prs_axi checker
+  localparam int WRITE_WINDOW = 32;
+
   a_write_ids :
-  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= 6'(AXI_NUM_IDS));
+  assert property (@(posedge clk) disable iff (!rst_n) write_outstanding <= 6'(WRITE_WINDOW));
 
   // pipelines take a pair only when one is there, and the pair index follows the step count
   a_pair_take :
@@ -142,15 +155,88 @@ module prs_dfft_chk
   a_stream_tag :
   assert property (@(posedge clk) disable iff (!rst_n) cfar_valid && open_q |-> cfar_data.tag == open_tag_q);
 
-  // the watermark moves to another frame only with every write answered, and never backwards in a frame
+  // write bursts in flight by identity, each with its frame and its place in the job
+  localparam int IDS = 1 << BURST_ID_W;
+
+  logic [IDS-1:0] pend_q;
+  logic [IDS-1:0][FRAME_W-1:0] pend_frame_q;
+  logic [FRAME_W-1:0] wr_frame_q;
+  logic [15:0] issued_q;
+  logic [15:0] oldest_open;
+  logic [15:0] bin_bursts;
+  logic [15:0] frame_bin_bursts_q;
+  logic old_frame_open;
+  logic wr_fire;
+  logic [FRAME_W-1:0] mark_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mark_frame_q <= '0;
+    end else begin
+      mark_frame_q <= mark.frame;
+    end
+  end
+
+  assign wr_fire = wr_valid && wr_ready;
+  assign bin_bursts = 16'(n_tx) << (dop_log2 - 4'd3);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_q       <= '0;
+      pend_frame_q <= '0;
+      wr_frame_q   <= '0;
+      issued_q     <= '0;
+      frame_bin_bursts_q <= '0;
+    end else begin
+      if (wr_fire && wr.tag.frame != wr_frame_q) begin
+        frame_bin_bursts_q <= bin_bursts;
+      end
+      if (wr_fire) begin
+        pend_q[wr.burst]       <= 1'b1;
+        pend_frame_q[wr.burst] <= wr.tag.frame;
+        wr_frame_q             <= wr.tag.frame;
+        issued_q               <= (wr.tag.frame != wr_frame_q) ? 16'd1 : issued_q + 16'd1;
+      end
+      if (wrsp_valid) begin
+        pend_q[wrsp.burst] <= 1'b0;
+      end
+    end
+  end
+
+  // lowest place in the job that has no response yet
+  always_comb begin
+    oldest_open = issued_q;
+    old_frame_open = 1'b0;
+    for (int id = 0; id < IDS; id++) begin
+      logic [15:0] place;
+      place = issued_q - 16'(BURST_ID_W'(issued_q - 16'(id)));
+      if (pend_q[id] && pend_frame_q[id] == wr_frame_q && place < oldest_open) begin
+        oldest_open = place;
+      end
+      if (pend_q[id] && pend_frame_q[id] == mark_frame_q) begin
+        old_frame_open = 1'b1;
+      end
+    end
+  end
+
+  a_burst_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_fire |-> !pend_q[wr.burst]);
+
+  a_burst_id_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> pend_q[wrsp.burst]);
+
+  // the watermark never passes a bin with a write still unanswered
+  a_mark_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mark.valid && mark.frame == wr_frame_q |-> (16'(mark.range_bin) + 16'd1) * frame_bin_bursts_q <= oldest_open);
+
+  // and moves to another frame only with every write of the last one answered
   a_mark_frame :
   assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
       mark.valid
   ) && mark.frame != $past(
       mark.frame
-  ) |-> $past(
-      write_outstanding
-  ) == '0);
+  ) |-> !old_frame_open);
 
   a_mark_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n) mark.valid && $past(
@@ -161,14 +247,49 @@ module prs_dfft_chk
       mark.range_bin
   ));
 
-  a_mark_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) mark.valid && !$stable(
-      mark
-  ) |-> $past(
-      write_outstanding
-  ) == '0);
+  // a job starts only while its half is owned by its frame and not aborted, and no burst of it is
+  // offered later than HALF_LAG cycles after the half was lost
+  localparam int HALF_LAG = 4;
+
+  function automatic logic half_good(input prs_half_t [NUM_HALVES-1:0] halves, input prs_job_t job);
+    return halves[job.half].owned && halves[job.half].frame == job.tag.frame && !halves[job.half].aborted;
+  endfunction
+
+  logic rd_held_q;
+  logic wr_held_q;
+  logic rd_new;
+  logic wr_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_held_q <= 1'b0;
+      wr_held_q <= 1'b0;
+    end else begin
+      rd_held_q <= rd_valid && !rd_ready;
+      wr_held_q <= wr_valid && !wr_ready;
+    end
+  end
+
+  assign rd_new = rd_valid && !rd_held_q;
+  assign wr_new = wr_valid && !wr_held_q;
+
+  a_start_half :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> half_good($past(half_in, 2), job_cur));
+
+  a_rd_half :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_new |-> half_good($past(half_in, HALF_LAG), job_cur));
+
+  a_wr_half :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_new |-> half_good($past(half_in, HALF_LAG), job_cur));
+
+  a_start_good :
+  assert property (@(posedge clk) disable iff (!rst_n) job_start |-> job_cur.status == FST_GOOD);
+
+  // the corner turn is written only while a job runs or drains, never after its end marker
+  a_ct_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n) ct_we != '0 |-> job_running);
 
   logic unused;
-  assign unused = ^{job_active, rdat, wdat.last};
+  assign unused = ^{job_active, rdat, wdat.last, wrsp.tag, wrsp.err};
 
 endmodule

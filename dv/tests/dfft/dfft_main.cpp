@@ -31,17 +31,36 @@ struct Case {
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
+  unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
+  int ecc_load_word = -1;   // Doppler window word that takes the injection while the table loads
+  bool ecc_unknown = false; // the instance is not in the RAM table and must never take the injection
   unsigned mimo = 0;        // 1 for DDM
   unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
   unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
+  long abort_at = -1;       // cycle after the jobs are first offered at which the sequencer aborts the frame
+  unsigned abort_reason = 13;
 };
+
+// cube half as the sequencer exports it
+struct Half {
+  bool owned = false;
+  unsigned frame = 0;
+  bool aborted = false;
+  unsigned reason = 0;
+  uint64_t aborted_cycle = 0;
+};
+
+// the lookup of a frame in its half may lag the sequencer by this many cycles before bursts stop
+constexpr uint64_t kHalfLag = 4;
 
 struct Memory {
   unsigned min_latency = 20, max_latency = 120;
   double ready = 0.8;       // chance of AR, AW and W ready
   double data = 0.85;       // chance of an R beat or B response in a cycle
   double det_ready = 0.9;   // chance that the detection consumer is ready
+  int hold_bin = -1;        // responses of this range bin come hold_cycles late
+  unsigned hold_cycles = 0;
 };
 
 struct Det {
@@ -58,12 +77,15 @@ struct Job {
   unsigned max_exp = 0;
   uint64_t rd_base = 0, bin_bytes = 0;
   std::map<unsigned, unsigned> bin_responses;
+  unsigned answered_bins = 0;    // bins 0 to answered_bins - 1 have every response
+  uint64_t answered_cycle = 0;   // cycle in which the last of them arrived
+  bool mark_early = false;       // the watermark moved while writes of the frame were in flight
   unsigned requests = 0, outstanding_writes = 0;
   size_t stream_pos = 0;
   bool sof = false, eof = false;
   unsigned eof_status = 0, eof_reason = 0;
   std::vector<Det> dets;
-  bool taken = false;
+  bool taken = false, aborted = false;
   uint64_t taken_cycle = 0, eof_cycle = 0, det_end_cycle = 0;
   unsigned corrected = 0, uncorrectable = 0;
   bool ecc_armed = false, ecc_injected = false, ecc_aborted = false;
@@ -80,7 +102,11 @@ struct Response {
   uint64_t due;
   uint64_t addr;
   unsigned frame;
+  unsigned burst;
 };
+
+// the watermark follows the write responses of its bins within this many cycles
+constexpr uint64_t kMarkLag = 40;
 
 int failures = 0;
 unsigned checks = 0;
@@ -143,6 +169,9 @@ class Bench {
     top_->inj_arm = 0;
   }
   void prepare(Job &job);
+  void assign_halves(const std::vector<unsigned> &order, bool settle = true);
+  void abort_frame(unsigned frame, unsigned reason);
+  void drive_halves();
   void drive_memory();
   void sample_outputs();
   void finish(Job &job);
@@ -163,6 +192,7 @@ class Bench {
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
   std::deque<unsigned> write_requests_;
+  std::deque<unsigned> write_bursts_;
   std::deque<uint64_t> write_addrs_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
@@ -172,7 +202,84 @@ class Bench {
   bool mark_seen_ = false;
   unsigned mark_frame_ = 0, mark_bin_ = 0;
   uint64_t stream_stalls_ = 0;
+  Half halves_state_[2];
+  std::vector<unsigned> half_queue_[2];
+  uint64_t offer_start_ = 0;
+  std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> broadcasts_;
+  std::deque<std::pair<uint64_t, unsigned>> handovers_;
 };
+
+// every half goes to the first frame that uses it; later frames of that half wait for a hand-over
+void Bench::assign_halves(const std::vector<unsigned> &order, bool settle) {
+  for (unsigned h = 0; h < 2; ++h) {
+    halves_state_[h] = Half();
+    half_queue_[h].clear();
+  }
+  broadcasts_.clear();
+  handovers_.clear();
+  for (unsigned frame : order) {
+    const Case &c = jobs_[frame].c;
+    if (c.status == 3) continue;
+    half_queue_[c.half].push_back(frame);
+  }
+  for (unsigned h = 0; h < 2; ++h) {
+    if (half_queue_[h].empty()) continue;
+    halves_state_[h].owned = true;
+    halves_state_[h].frame = half_queue_[h].front();
+  }
+
+  // the sequencer allocates a half long before it offers the job, so the state settles first
+  top_->job_valid = 0;
+  for (int i = 0; settle && i < 4; ++i) {
+    drive_halves();
+    tick();
+  }
+}
+
+// the sequencer marks the half at once and broadcasts a cycle later; a half whose frame has not been
+// taken yet goes to the next frame of that half two cycles later, as a new frame start would take it
+void Bench::abort_frame(unsigned frame, unsigned reason) {
+  Job *job = job_of(frame);
+  for (unsigned h = 0; h < 2; ++h) {
+    Half &half = halves_state_[h];
+    if (!half.owned || half.frame != frame || half.aborted) continue;
+    half.aborted = true;
+    half.reason = reason;
+    half.aborted_cycle = cycle_;
+    broadcasts_.push_back({cycle_ + 1, {frame, reason}});
+    if (job && !job->taken) handovers_.push_back({cycle_ + 3, h});
+  }
+  if (job) job->aborted = true;
+}
+
+void Bench::drive_halves() {
+  while (!handovers_.empty() && handovers_.front().first <= cycle_) {
+    unsigned h = handovers_.front().second;
+    handovers_.pop_front();
+    std::vector<unsigned> &queue = half_queue_[h];
+    if (!queue.empty()) queue.erase(queue.begin());
+    halves_state_[h] = Half();
+    if (!queue.empty()) {
+      halves_state_[h].owned = true;
+      halves_state_[h].frame = queue.front();
+    }
+  }
+  top_->abort_valid = 0;
+  while (!broadcasts_.empty() && broadcasts_.front().first <= cycle_) {
+    top_->abort_valid = 1;
+    top_->abort_frame = broadcasts_.front().second.first;
+    top_->abort_reason = broadcasts_.front().second.second;
+    broadcasts_.pop_front();
+    break;
+  }
+  for (unsigned h = 0; h < 2; ++h) {
+    const Half &half = halves_state_[h];
+    top_->half_owned = (top_->half_owned & ~(1u << h)) | (unsigned(half.owned) << h);
+    top_->half_aborted = (top_->half_aborted & ~(1u << h)) | (unsigned(half.aborted) << h);
+    top_->half_frame[h] = half.frame;
+    top_->half_reason[h] = half.reason;
+  }
+}
 
 void Bench::prepare(Job &job) {
   const Case &c = job.c;
@@ -225,6 +332,13 @@ void Bench::prepare(Job &job) {
     top_->cfg_slot = c.slot;
     top_->cfg_addr = a;
     top_->cfg_data = image[576 + a];
+    bool inject = c.ecc_load_word == int(a);
+    top_->inj_arm = inject;
+    top_->inj_double = c.ecc == 2;
+    top_->inj_ram = c.ecc_ram;
+    top_->inj_inst = c.ecc_inst;
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
     tick();
   }
   for (unsigned a = 0; a < 16; ++a) {
@@ -236,6 +350,13 @@ void Bench::prepare(Job &job) {
     tick();
   }
   top_->cfg_valid = 0;
+  top_->inj_arm = 0;
+  for (int i = 0; i < 4; ++i) {
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
+    tick();
+  }
+  if (c.ecc_load_word >= 0) check(job.ecc_injected, "injection into the Doppler window during its load");
 
   // range cube with per-chirp exponents
   prs::RangeCube cube;
@@ -339,9 +460,15 @@ void Bench::drive_memory() {
     size_t i = due[pick(0, unsigned(due.size()) - 1)];
     top_->wrsp_valid = 1;
     top_->wrsp_frame = responses_[i].frame;
+    top_->wrsp_burst = responses_[i].burst;
     if (Job *job = job_of(responses_[i].frame)) {
       ++job->bin_responses[unsigned((responses_[i].addr - job->rd_base) / job->bin_bytes)];
       --job->outstanding_writes;
+      unsigned per_bin = unsigned(job->bin_bytes / 512);
+      unsigned before = job->answered_bins;
+      while (job->bin_responses.count(job->answered_bins) && job->bin_responses[job->answered_bins] == per_bin)
+        ++job->answered_bins;
+      if (job->answered_bins != before) job->answered_cycle = cycle_;
     }
     --outstanding_writes_;
     responses_.erase(responses_.begin() + long(i));
@@ -367,10 +494,15 @@ void Bench::sample_outputs() {
     Job *job = job_of(top_->wr_frame);
     check(job != nullptr, "write tag names a job");
     if (job) {
+      const Half &half = halves_state_[job->c.half];
+      check(half.owned && half.frame == job->c.frame && (!half.aborted || cycle_ <= half.aborted_cycle + kHalfLag),
+            "write burst into a half owned by its frame and not aborted",
+            "frame " + std::to_string(job->c.frame));
       ++job->requests;
       ++job->outstanding_writes;
     }
     write_requests_.push_back(top_->wr_frame);
+    write_bursts_.push_back(top_->wr_burst);
     write_addrs_.push_back(top_->wr_addr);
     ++outstanding_writes_;
   }
@@ -383,8 +515,10 @@ void Bench::sample_outputs() {
   while (!write_requests_.empty() && write_beats_.size() >= 16) {
     uint64_t addr = write_addrs_.front();
     unsigned frame = write_requests_.front();
+    unsigned burst = write_bursts_.front();
     write_addrs_.pop_front();
     write_requests_.pop_front();
+    write_bursts_.pop_front();
     uint64_t offset;
     std::vector<uint8_t> &h = half(addr, offset);
     for (int beat = 0; beat < 16; ++beat) {
@@ -394,7 +528,11 @@ void Bench::sample_outputs() {
             h[offset + 32 * beat + 4 * w + k] = uint8_t(write_beats_.front()[w] >> (8 * k));
       write_beats_.pop_front();
     }
-    responses_.push_back({cycle_ + pick(memory_.min_latency, memory_.max_latency), addr, frame});
+    uint64_t due = cycle_ + pick(memory_.min_latency, memory_.max_latency);
+    if (Job *job = job_of(frame))
+      if (memory_.hold_bin >= 0 && (addr - job->rd_base) / job->bin_bytes == uint64_t(memory_.hold_bin))
+        due += memory_.hold_cycles;
+    responses_.push_back({due, addr, frame, burst});
   }
 
   // stream between the units
@@ -472,16 +610,35 @@ void Bench::sample_outputs() {
     for (auto &entry : jobs_)
       if (entry.second.ecc_armed && !entry.second.ecc_injected) entry.second.ecc_injected = true;
   }
-  if ((top_->dfft_ecc_corr || top_->dfft_ecc_uncorr) && top_->dfft_ecc_tag_valid) {
-    Job *job = job_of(top_->dfft_ecc_frame);
-    check(job != nullptr, "ecc event tag names a job");
-    if (job) {
-      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram, "ecc event only for the injected RAM");
-      job->corrected += top_->dfft_ecc_corr;
-      job->uncorrectable += top_->dfft_ecc_uncorr;
+  struct EccEvent {
+    bool corr, uncorr, tag_valid;
+    unsigned ram, inst, corr_count, uncorr_count, addr, frame;
+  };
+  const EccEvent events[2] = {
+      {bool(top_->dfft_ecc_corr), bool(top_->dfft_ecc_uncorr), bool(top_->dfft_ecc_tag_valid), top_->dfft_ecc_ram,
+       top_->dfft_ecc_inst, top_->dfft_ecc_corr_count, top_->dfft_ecc_uncorr_count, top_->dfft_ecc_addr,
+       top_->dfft_ecc_frame},
+      {bool(top_->cfar_ecc_corr), bool(top_->cfar_ecc_uncorr), bool(top_->cfar_ecc_tag_valid), top_->cfar_ecc_ram,
+       top_->cfar_ecc_inst, top_->cfar_ecc_corr_count, top_->cfar_ecc_uncorr_count, top_->cfar_ecc_addr,
+       top_->cfar_ecc_frame}};
+  for (const EccEvent &e : events) {
+    if ((e.corr || e.uncorr) && e.tag_valid) {
+      Job *job = job_of(e.frame);
+      check(job != nullptr, "ecc event tag names a job");
+      if (job) {
+        check(job->c.ecc != 0 && e.ram == job->c.ecc_ram && e.inst == job->c.ecc_inst,
+              "ecc event only for the injected RAM instance");
+        check(e.corr_count == e.corr && e.uncorr_count == e.uncorr, "ecc event counts one failing read");
+        job->corrected += e.corr;
+        job->uncorrectable += e.uncorr;
+        // a table ram reports the table address: slot in bits 10:9, word index below
+        if (job->c.ecc_load_word >= 0)
+          check(e.addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
+                "Doppler window event names the slot and word of the table");
+      }
+    } else {
+      check(!e.corr && !e.uncorr, "ecc event carries a tag");
     }
-  } else {
-    check(!top_->dfft_ecc_corr && !top_->dfft_ecc_uncorr, "ecc event carries a tag");
   }
 
   // watermark never ahead of the write responses, and a new frame only with every older write answered
@@ -507,10 +664,24 @@ void Bench::sample_outputs() {
       std::snprintf(text, sizeof text, "mark %u, bin %u has %u of %u responses", b, first_bad,
                     job->bin_responses[first_bad], per_bin);
       check(ok, "watermark behind write responses", text);
+      if (job->outstanding_writes != 0 && (!mark_seen_ || f != mark_frame_ || b != mark_bin_))
+        job->mark_early = true;
     }
     mark_seen_ = true;
     mark_frame_ = f;
     mark_bin_ = b;
+  }
+
+  // and reaches every bin soon after its last response, without waiting for later bins
+  for (auto &entry : jobs_) {
+    Job &job = entry.second;
+    if (!job.taken || job.answered_bins == 0 || cycle_ < job.answered_cycle + kMarkLag) continue;
+    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2) continue;
+    bool reached = top_->mark_valid && top_->mark_frame == job.c.frame && top_->mark_bin + 1 >= job.answered_bins;
+    char text[96];
+    std::snprintf(text, sizeof text, "frame %u, bins 0 to %u answered %llu cycles ago", job.c.frame,
+                  job.answered_bins - 1, (unsigned long long)(cycle_ - job.answered_cycle));
+    check(reached, "watermark follows its answered bins", text);
   }
 }
 
@@ -525,7 +696,7 @@ void Bench::finish(Job &job) {
   // detection stream: start marker, detections, end marker
   check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
   bool drop_policy = (c.cfar0 >> 31) & 1;
-  if (c.status == 0 && c.abort_after < 0 && c.ecc != 2 && dets.size() >= 2) {
+  if (c.status == 0 && c.abort_after < 0 && c.abort_at < 0 && c.ecc != 2 && dets.size() >= 2) {
     prs::CfarResult cfar = prs::cfar_frame(p, job.expected);
     size_t got = dets.size() - 2;
     const Det &end = dets.back();
@@ -589,10 +760,16 @@ void Bench::finish(Job &job) {
     if (memory_.det_ready >= 0.9) check(drain <= t_cfar, "CFAR drain within T_cfar");
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
-    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : 13u), "detection end marker reason");
+    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? (c.ecc_ram == 2 ? 12u : 11u) : c.abort_reason),
+          "detection end marker reason");
   }
 
-  if (c.ecc) {
+  if (c.ecc && c.ecc_unknown) {
+    std::printf("  injection armed for RAM %u instance %u: %u corrected, %u uncorrectable events\n", c.ecc_ram,
+                c.ecc_inst, job.corrected, job.uncorrectable);
+    check(!job.ecc_injected && job.corrected == 0 && job.uncorrectable == 0,
+          "no instance outside the RAM table takes an injection");
+  } else if (c.ecc) {
     std::printf("  %s-bit error injected into RAM %u: %u corrected, %u uncorrectable events\n",
                 c.ecc == 2 ? "two" : "one", c.ecc_ram, job.corrected, job.uncorrectable);
     check(job.ecc_injected, "error injection taken");
@@ -600,12 +777,19 @@ void Bench::finish(Job &job) {
     if (c.ecc == 2) check(job.uncorrectable >= 1 && job.corrected == 0, "double-bit error reported");
   }
   if (c.ecc == 2) {
-    check(job.eof_status == 1 && job.eof_reason == 11, "end marker of the frame with an uncorrectable error");
+    check(job.eof_status == 1 && job.eof_reason == (c.ecc_ram == 2 ? 12u : 11u),
+          "end marker of the frame with an uncorrectable error");
     check(job.outstanding_writes == 0, "aborted job drained its writes");
   } else if (c.status != 0) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
     check(job.stream_pos == 0 && job.requests == 0, "skipped job has no data and no memory traffic");
     check(dets.size() == 2, "skipped job has no detections");
+  } else if (c.abort_at >= 0) {
+    // aborted while offered: the job is taken and skipped, however many aborts came after it
+    check(job.eof_status == 1 && job.eof_reason == c.abort_reason, "end marker of a job aborted while it waited",
+          "status " + std::to_string(job.eof_status) + " reason " + std::to_string(job.eof_reason));
+    check(job.stream_pos == 0 && job.requests == 0, "job aborted while it waited has no data and no memory traffic");
+    check(dets.size() == 2, "job aborted while it waited has no detections");
   } else if (c.abort_after >= 0) {
     check(job.eof_status == 1 && job.eof_reason == 13, "end marker of an aborted job");
     check(job.outstanding_writes == 0, "aborted job drained its writes");
@@ -644,6 +828,8 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
     order.push_back(c.frame);
   }
   stream_stalls_ = 0;
+  assign_halves(order);
+  offer_start_ = cycle_;
 
   // jobs are offered back to back: the next one waits on the ready of the unit only
   size_t next = 0;
@@ -665,6 +851,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       reads_.clear();
       responses_.clear();
       write_requests_.clear();
+      write_bursts_.clear();
       write_addrs_.clear();
       write_beats_.clear();
       outstanding_writes_ = 0;
@@ -672,47 +859,49 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       jobs_.erase(order[0]);
       order.erase(order.begin());
       --next;
+      assign_halves(order, false);
       top_->core_rst_n = 1;
       reset_done = true;
       reset_release = cycle_;
       continue;
     }
     drive_memory();
-    top_->abort_valid = 0;
     for (auto &entry : jobs_) {
       Job &job = entry.second;
-      if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after)) {
-        top_->abort_valid = 1;
-        top_->abort_frame = job.c.frame;
-        top_->abort_reason = 13;
+      if (job.taken && job.c.abort_after >= 0 && cycle_ == job.taken_cycle + uint64_t(job.c.abort_after))
+        abort_frame(job.c.frame, 13);
+      if (job.c.abort_at >= 0 && cycle_ == offer_start_ + uint64_t(job.c.abort_at)) {
+        check(!job.taken, "frame aborted while its job waits", job.c.name);
+        abort_frame(job.c.frame, job.c.abort_reason);
       }
     }
     // error injection held until taken; an uncorrectable event aborts its frame as the sequencer would
     top_->inj_arm = 0;
     for (auto &entry : jobs_) {
       Job &job = entry.second;
-      if (job.taken && job.c.ecc && !job.ecc_injected && cycle_ >= job.taken_cycle + job.c.ecc_after) {
+      if (job.taken && job.c.ecc && !job.ecc_injected && job.c.ecc_load_word < 0 &&
+          cycle_ >= job.taken_cycle + job.c.ecc_after) {
         top_->inj_arm = 1;
         top_->inj_double = job.c.ecc == 2;
         top_->inj_ram = job.c.ecc_ram;
+        top_->inj_inst = job.c.ecc_inst;
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
-        top_->abort_valid = 1;
-        top_->abort_frame = job.c.frame;
-        top_->abort_reason = 11;
+        abort_frame(job.c.frame, job.c.ecc_ram == 2 ? 12 : 11);
         job.ecc_aborted = true;
       }
     }
+    drive_halves();
     top_->job_valid = 0;
-    if (next < order.size()) {
+    if (next < order.size() && (!reset_done || cycle_ >= reset_release + 4)) {
       const Case &c = jobs_[order[next]].c;
       top_->job_valid = 1;
       top_->job_slot = c.slot;
       top_->job_frame = c.frame;
       top_->job_half = c.half;
       top_->job_status = c.status;
-      top_->job_reason = c.status ? 9 : 0;
+      top_->job_reason = c.status == 1 ? c.abort_reason : c.status ? 9 : 0;
       top_->job_max_exp = jobs_[order[next]].max_exp;
       top_->job_sat_count = 0x123456;
       top_->job_blank_count = 0x654321;
@@ -744,6 +933,9 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
   check(reads_.empty() && responses_.empty() && write_requests_.empty() && write_beats_.empty(),
         "memory side idle after the group");
   for (unsigned frame : order) finish(jobs_[frame]);
+  if (memory.hold_bin >= 0)
+    for (unsigned frame : order)
+      check(jobs_[frame].mark_early, "watermark moves while later writes of the frame are in flight");
   std::printf("  stream to cfar held back in %llu cycles\n", (unsigned long long)stream_stalls_);
   if (expect_stall) check(stream_stalls_ > 10000, "a slow detection consumer holds back the stream");
 }
@@ -803,6 +995,47 @@ int main(int argc, char **argv) {
   bench.run_group({{"aborted", 1, 4, 1, 7, 3, 37, 6, 3, 0, 9000, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)}},
                   random_memory);
+  // frame 21 waits behind frame 20 and is aborted, its half passes to frame 22, which is aborted in turn,
+  // and then to frame 23; job 21 must still be skipped and frame 23 must find its cube untouched
+  {
+    Case busy = {"waits_busy_frame", 0, 20, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
+                 cfar1(300, 6, 1024)};
+    Case waiting = {"waits_aborted", 1, 21, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+    waiting.abort_at = 2000;
+    waiting.abort_reason = 13;
+    Case framing = {"waits_framing_error", 2, 22, 1, 7, 1, 17, 5, 2, 1, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+    framing.abort_at = 3000;
+    framing.abort_reason = 3;
+    Case after = {"waits_next_in_half", 3, 23, 1, 7, 2, 20, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                  cfar1(400, 4, 1024)};
+    bench.run_group({busy, waiting, framing, after}, random_memory);
+
+    // the same with three aborts after the waiting frame's own, the waiting job now in half 0
+    busy.frame = 24;
+    busy.half = 1;
+    busy.name = "waits_busy_frame_half1";
+    waiting.frame = 25;
+    waiting.half = 0;
+    waiting.abort_reason = 11;
+    waiting.name = "waits_aborted_ecc";
+    std::vector<Case> group = {busy, waiting};
+    for (unsigned k = 0; k < 3; ++k) {
+      Case next = framing;
+      next.frame = 26 + k;
+      next.half = 0;
+      next.slot = 2 + (k & 1);
+      next.abort_at = 3000 + 1000 * long(k);
+      next.abort_reason = 1 + k;
+      next.name = "waits_aborted_after_" + std::to_string(k + 1);
+      group.push_back(next);
+    }
+    after.frame = 29;
+    after.half = 0;
+    group.push_back(after);
+    bench.run_group(group, random_memory);
+  }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
                    {"nd128_tx2_l100_max_dets", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1),
@@ -816,7 +1049,8 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
-  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose
+  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose, 20 write buffer. Delay line
+  // instance 6 is pipeline 0, stage 3, the first stage that a 64-point FFT uses.
   Case single = {"nd64_tx1_ct_single_bit", 0, 14, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                  cfar1(400, 4, 1024)};
   single.ecc = 1;
@@ -826,6 +1060,7 @@ int main(int argc, char **argv) {
                 cfar1(400, 4, 1024)};
   twice.ecc = 2;
   twice.ecc_ram = 10;
+  twice.ecc_inst = 6;
   twice.ecc_after = 5000;
   Case transpose = {"nd32_tx2_tr_double_bit", 2, 16, 0, 7, 2, 30, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
@@ -834,6 +1069,36 @@ int main(int argc, char **argv) {
   transpose.ecc_after = 3000;
   bench.run_group({single, twice}, random_memory);
   bench.run_group({transpose}, random_memory);
+  Case corner_bank = {"nd64_tx1_ct_bank11_single_bit", 0, 21, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                      cfar1(400, 4, 1024)};
+  corner_bank.ecc = 1;
+  corner_bank.ecc_ram = 9;
+  corner_bank.ecc_inst = 11;
+  corner_bank.ecc_after = 500;
+  Case second_pipe = {"nd128_tx1_dly_pipe1_single_bit", 1, 22, 1, 7, 1, 100, 7, 4, 0, -1, 3000,
+                      cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+  second_pipe.ecc = 1;
+  second_pipe.ecc_ram = 10;
+  second_pipe.ecc_inst = 13;
+  second_pipe.ecc_after = 3000;
+  Case write_buffer = {"nd32_tx1_wbuf_double_bit", 2, 23, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                       cfar1(400, 4, 1024)};
+  write_buffer.ecc = 2;
+  write_buffer.ecc_ram = 20;
+  write_buffer.ecc_after = 3000;
+  bench.run_group({corner_bank, second_pipe}, random_memory);
+  bench.run_group({write_buffer}, random_memory);
+  // a double-bit error in the Doppler window of slot 3: the event names slot 3 and the word, and
+  // the frame is aborted with ECC_TABLE; the same slot then runs exact after the word is reloaded
+  Case window = {"nd64_tx1_dwin_slot3_double_bit", 3, 24, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                 cfar1(400, 4, 1024)};
+  window.ecc = 2;
+  window.ecc_ram = 2;
+  window.ecc_load_word = 13;
+  bench.run_group({window}, random_memory);
+  bench.run_group({{"nd64_tx1_dwin_slot3_reloaded", 3, 25, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
@@ -853,6 +1118,15 @@ int main(int argc, char **argv) {
                     cfar1(300, 4, 1024)}},
                   slow_consumer, true);
 
+  // responses of one range bin held back: gathers of earlier bins may start, later ones wait for it
+  Memory held_bin = random_memory;
+  held_bin.hold_bin = 5;
+  held_bin.hold_cycles = 4000;
+  bench.run_group({{"nd64_tx2_held_bin", 0, 32, 0, 7, 2, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)},
+                   {"nd32_tx1_after_held_bin", 1, 33, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  held_bin);
 
   // DDM: fold of K bands, CFAR on the folded line, band search on the unfolded cells
   auto ddm = [](Case c, unsigned bands_log2, unsigned scene) {
@@ -902,6 +1176,39 @@ int main(int argc, char **argv) {
                         cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer);
+
+  // CFAR RAMs: 12 line banks, 23 band sums of the fold, 24 unfolded-line banks. Every cell of the flat
+  // map is a candidate, so every word of the unfolded lines is read back.
+  Case line_bank = {"nd64_tx1_cfar_line5_single_bit", 1, 34, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+  line_bank.ecc = 1;
+  line_bank.ecc_ram = 12;
+  line_bank.ecc_inst = 5;
+  line_bank.ecc_after = 500;
+  Case fold_sum = ddm({"ddm_tx4_k8_cfar_fold_single_bit", 2, 35, 0, 7, 4, 100, 7, 3, 0, -1, 1000,
+                       cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                      3, 1);
+  fold_sum.ecc = 1;
+  fold_sum.ecc_ram = 23;
+  fold_sum.ecc_after = 2000;
+  Case band_bank = ddm({"ddm_tx12_k16_cfar_band13_single_bit", 3, 36, 1, 8, 12, 128, 7, 0, 0, -1, 4000,
+                        cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                       4, 3);
+  band_bank.ecc = 1;
+  band_bank.ecc_ram = 24;
+  band_bank.ecc_inst = 13;
+  band_bank.ecc_after = 20000;
+  Case band_outside = ddm({"ddm_tx4_k8_cfar_band16_not_taken", 0, 37, 1, 7, 4, 100, 7, 3, 0, -1, 1000,
+                           cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                          3, 1);
+  band_outside.ecc = 1;
+  band_outside.ecc_ram = 24;
+  band_outside.ecc_inst = 16;
+  band_outside.ecc_unknown = true;
+  bench.run_group({line_bank}, random_memory);
+  bench.run_group({fold_sum}, random_memory);
+  bench.run_group({band_bank}, random_memory);
+  bench.run_group({band_outside}, random_memory);
 
   // an abort while candidates wait in the band search; it runs last because a job that follows an
   // abort at this point stops in prs_dfft (see the known issues)

@@ -179,6 +179,13 @@ void step() {
   top->axi_err_valid = 0;
   top->ext_ecc_corr = 0;
   top->ext_ecc_uncorr = 0;
+  top->ext_ecc_corr_count = 0;
+  top->ext_ecc_uncorr_count = 0;
+  top->log_ecc_corr = 0;
+  top->log_ecc_uncorr = 0;
+  top->log_ecc_corr_count = 0;
+  top->log_ecc_uncorr_count = 0;
+  top->log_err_valid = 0;
   top->core_clk = 0;
   top->eval();
   if (Verilated::gotFinish()) fatal("assertion or $finish");
@@ -222,6 +229,16 @@ ApbResult apb(bool write, uint32_t addr, uint32_t data) {
 }
 
 uint32_t rd(uint32_t addr) { return apb(false, addr, 0).data; }
+
+// exported state of cube half h
+bool half_is(unsigned h, bool owned, unsigned frame, bool aborted, unsigned reason) {
+  bool got_owned = (top->half_owned >> h) & 1;
+  bool got_aborted = (top->half_aborted >> h) & 1;
+  unsigned got_frame = (top->half_frames >> (16 * h)) & 0xFFFF;
+  unsigned got_reason = (top->half_reasons >> (5 * h)) & 0x1F;
+  if (!owned) return !got_owned;
+  return got_owned && got_frame == (frame & 0xFFFF) && got_aborted == aborted && got_reason == reason;
+}
 bool wr(uint32_t addr, uint32_t data) { return apb(true, addr, data).err; }
 
 // images
@@ -461,6 +478,13 @@ void init_inputs() {
   top->ext_ecc_addr = 0;
   top->ext_ecc_tag_valid = 0;
   top->ext_ecc_frame = 0;
+  top->ext_ecc_inst = 0;
+  top->log_ecc_ram = 0;
+  top->log_ecc_inst = 0;
+  top->log_ecc_frame = 0;
+  top->log_err_sev = 0;
+  top->log_err_reason = 0;
+  top->log_err_frame = 0;
   top->prof_sel = 0;
   // a falling reset edge clears the asynchronous flops before any clock edge
   top->core_rst_n = 1;
@@ -1196,6 +1220,106 @@ int main(int argc, char **argv) {
     check(rd(PRS_FRAME_COUNT) == next_frame, "FRAME_COUNT equals frames numbered (%u)", next_frame);
   }
 
+  printf("error log: several events in one cycle, back to back, and at a clear\n");
+  {
+    // error events of prs_cfar (unit 0), prs_angle (1) and prs_post (2) of the testbench
+    auto log_err = [](unsigned unit, unsigned sev, unsigned reason, unsigned frame) {
+      top->log_err_valid |= 1u << unit;
+      top->log_err_sev = (top->log_err_sev & ~(3u << (2 * unit))) | (sev << (2 * unit));
+      top->log_err_reason = (top->log_err_reason & ~(0x1Fu << (5 * unit))) | (reason << (5 * unit));
+      top->log_err_frame = (top->log_err_frame & ~(0xFFFFull << (16 * unit))) | (uint64_t(frame) << (16 * unit));
+    };
+    auto entry = [](unsigned reason, unsigned frame) { return (frame << PRS_ERR_FRAME_SHIFT) | reason; };
+    const unsigned minor = 1, major = 2;
+
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+    wr(PRS_ECC_CORR_COUNT, 0);
+    wr(PRS_ECC_UNCORR_COUNT, 0);
+    steps(4);
+    check(rd(PRS_ERR_MINOR_COUNT) == 0 && rd(PRS_ERR_MAJOR_COUNT) == 0 && rd(PRS_ERR_FIRST_MINOR) == 0 &&
+              rd(PRS_ERR_FIRST_MAJOR) == 0 && top->err_minor == 0 && top->err_major == 0,
+          "log empty after ERR_CLEAR");
+
+    // one cycle: three unit errors and two ecc sources, one of them with both kinds
+    log_err(0, minor, PRS_RSN_DET_FIFO, 0x111);
+    log_err(1, major, PRS_RSN_STEER_CRC, 0x222);
+    log_err(2, minor, PRS_RSN_RING_FULL, 0x333);
+    top->ext_ecc_corr = 1;
+    top->ext_ecc_corr_count = 3;
+    top->ext_ecc_ram = PRS_RAM_RFFT_DLY;
+    top->ext_ecc_inst = 5;
+    top->ext_ecc_tag_valid = 1;
+    top->ext_ecc_frame = 0x444;
+    top->log_ecc_corr = 1;
+    top->log_ecc_corr_count = 1;
+    top->log_ecc_uncorr = 1;
+    top->log_ecc_uncorr_count = 2;
+    top->log_ecc_ram = PRS_RAM_ANGLE_VEC;
+    top->log_ecc_inst = 17;
+    top->log_ecc_frame = 0x555;
+    step();
+    top->ext_ecc_tag_valid = 0;
+    steps(3);
+    check(rd(PRS_ERR_MINOR_COUNT) == 6, "minor count 6 from one cycle (%u)", rd(PRS_ERR_MINOR_COUNT));
+    check(rd(PRS_ERR_MAJOR_COUNT) == 3, "major count 3 from one cycle (%u)", rd(PRS_ERR_MAJOR_COUNT));
+    check(rd(PRS_ECC_CORR_COUNT) == 4 && rd(PRS_ECC_UNCORR_COUNT) == 2, "ECC counts 4 and 2 (%u, %u)",
+          rd(PRS_ECC_CORR_COUNT), rd(PRS_ECC_UNCORR_COUNT));
+    check(rd(PRS_ERR_FIRST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "first minor is the lowest source");
+    check(rd(PRS_ERR_FIRST_MAJOR) == entry(PRS_RSN_STEER_CRC, 0x222), "first major is the unit error");
+    check(rd(PRS_ERR_LAST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "last minor of a cycle is its lowest source");
+    uint32_t last = rd(PRS_ECC_LAST);
+    check((last & PRS_ECC_RAM_MASK) == PRS_RAM_ANGLE_VEC && (last & PRS_ECC_DOUBLE) &&
+              ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 17,
+          "ECC_LAST names the uncorrectable ram and its instance (%08x)", last);
+    check(top->err_minor == 1 && top->err_major == 1, "error pair raised");
+
+    // back to back from one source
+    for (unsigned n = 0; n < 5; ++n) {
+      log_err(0, minor, PRS_RSN_DET_MAX, 0x600 + n);
+      step();
+    }
+    steps(3);
+    check(rd(PRS_ERR_MINOR_COUNT) == 11, "five back-to-back events counted (%u)", rd(PRS_ERR_MINOR_COUNT));
+    check(rd(PRS_ERR_FIRST_MINOR) == entry(PRS_RSN_DET_FIFO, 0x111), "first minor kept");
+    check(rd(PRS_ERR_LAST_MINOR) == entry(PRS_RSN_DET_MAX, 0x604), "last minor is the latest");
+
+    // a clear with an event presented a few cycles around its access phase
+    for (int offset = -3; offset <= 2; ++offset) {
+      log_err(0, minor, PRS_RSN_DET_FIFO, 0x6ff);
+      steps(8);
+      check(top->err_minor == 1, "err_minor set before the clear");
+      unsigned frame = 0x700 + unsigned(offset + 3);
+      for (int index = 0; index < 9; ++index) {
+        if (index == 3) {
+          top->apb_psel = 1;
+          top->apb_penable = 0;
+          top->apb_pwrite = 1;
+          top->apb_paddr = PRS_ERR_CLEAR;
+          top->apb_pwdata = PRS_ERR_CLEAR_MINOR;
+        } else if (index == 4) {
+          top->apb_penable = 1;
+          top->eval();
+          check(top->apb_pready, "ERR_CLEAR without wait state");
+        } else if (index == 5) {
+          top->apb_psel = 0;
+          top->apb_penable = 0;
+        }
+        if (index == 4 + offset) log_err(0, minor, PRS_RSN_RING_FULL, frame);
+        step();
+      }
+      steps(2);
+      bool kept = offset >= -1;
+      unsigned count = rd(PRS_ERR_MINOR_COUNT);
+      check(count == (kept ? 1u : 0u), "event %d cycles from the clear: minor count %u", offset, count);
+      check(top->err_minor == (kept ? 1 : 0), "event %d cycles from the clear: err_minor %u", offset, top->err_minor);
+      check(rd(PRS_ERR_FIRST_MINOR) == (kept ? entry(PRS_RSN_RING_FULL, frame) : 0u),
+            "event %d cycles from the clear: ERR_FIRST_MINOR", offset);
+    }
+    check(rd(PRS_ERR_MAJOR_COUNT) == 3 && top->err_major == 1, "major side untouched by ERR_CLEAR.MINOR");
+    wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+    steps(2);
+  }
+
   printf("ecc injection on the shadow ram\n");
   {
     check(slot_state(0) == PRS_SLOT_IDLE, "slot 0 IDLE");
@@ -1358,6 +1482,8 @@ int main(int argc, char **argv) {
       steps(6);
 
       const bool aborted = state != kClosed;
+      check(half_is(r.half, true, f, aborted, aborted ? reason : 0), "%s: half %u shows frame %u %s", name.c_str(),
+            r.half, f, aborted ? "aborted with the reason" : "not aborted");
       if (!aborted) {
         check(aborts.empty(), "%s: no abort of a closed frame", name.c_str());
       } else if (source == kOverrun) {
@@ -1373,7 +1499,7 @@ int main(int argc, char **argv) {
       job_hold = false;
       steps(4);
       if (state == kQueued) {
-        // a job offered to the Doppler stage is held unchanged, and the broadcast reaches that stage
+        // a job offered to the Doppler stage is held unchanged, and the stage finds the abort in the half state
         const Job *j = job_of(f);
         check(j && j->status == 0, "%s: job of frame %u offered before the abort and taken unchanged", name.c_str(), f);
       }
@@ -1415,6 +1541,99 @@ int main(int argc, char **argv) {
       steps(4);
       check(top->capture == 0 && aborts.size() <= 1, "%s: capture idle, no further abort", name.c_str());
     }
+  }
+
+  // the half state that the Doppler and angle stages look up, while the job of one frame is held and
+  // two later aborts pass; frames e and f take the two halves, g and h take the half of f in turn
+  printf("half state while a job waits\n");
+  {
+    aborts.clear();
+    jobs.clear();
+    unsigned fe = next_frame;
+    StartRsp re = start_frame();
+    evt(fe, false, false, true);
+    unsigned ff = next_frame;
+    StartRsp rf = start_frame();
+    evt(ff, false, false, true);
+    check(re.accept && rf.accept && re.half != rf.half, "frames %u and %u take both halves", fe, ff);
+    const unsigned he = re.half, hf = rf.half;
+    steps(2);
+    check(half_is(he, true, fe, false, 0) && half_is(hf, true, ff, false, 0), "halves owned by frames %u and %u",
+          fe, ff);
+
+    // e is taken and keeps a burst in flight, f waits with its job offered
+    set_inflight(0, true, fe, 2);
+    cube_done(fe);
+    steps(4);
+    job_hold = true;
+    cube_done(ff);
+    steps(4);
+    check(top->job_valid && top->job_frame == ff && top->job_status == 0, "job of frame %u offered good", ff);
+
+    // f keeps a burst in flight, so its aborted half is handed over rather than released
+    set_inflight(1, true, ff, 1);
+    top->axi_err_valid = 1;
+    top->axi_err_frame = ff;
+    step();
+    steps(4);
+    check(half_is(hf, true, ff, true, PRS_RSN_AXI_RESP), "half %u: frame %u aborted AXI_RESP", hf, ff);
+
+    unsigned fg = next_frame;
+    StartRsp rg = start_frame();
+    steps(2);
+    check(rg.accept && rg.half == hf && half_is(hf, true, fg, false, 0), "frame %u takes half %u, not aborted", fg, hf);
+    top->evt_aborted = 1;
+    top->evt_reason = PRS_RSN_GROUP_ORDER;
+    evt(fg, false, false, true);
+    steps(4);
+    check(half_is(hf, true, fg, true, PRS_RSN_GROUP_ORDER), "half %u: frame %u aborted GROUP_ORDER", hf, fg);
+    set_inflight(1, false, 0, 0);
+    cube_done(fg, 1, PRS_RSN_GROUP_ORDER);
+    steps(3);
+
+    unsigned fh = next_frame;
+    StartRsp rh = start_frame();
+    evt(fh, false, false, true);
+    unsigned fi = next_frame;
+    StartRsp ri = start_frame();
+    steps(2);
+    check(rh.accept && rh.half == hf, "frame %u takes half %u", fh, hf);
+    check(!ri.accept && ri.reason == PRS_RSN_NO_HALF, "frame %u dropped NO_HALF", fi);
+    check(half_is(he, true, fe, false, 0) && half_is(hf, true, fh, false, 0),
+          "a drop changes no half: %u in half %u, %u in half %u", fe, he, fh, hf);
+    check(aborts.size() == 2 && aborts[0].frame == ff && aborts[1].frame == fg, "broadcasts of %u then %u", ff, fg);
+    check(top->job_valid && top->job_frame == ff && top->job_status == 0,
+          "job of frame %u still offered unchanged while its half belongs to %u", ff, fh);
+
+    // the held jobs go; a closed frame keeps its half until its last burst has its response
+    job_hold = false;
+    steps(4);
+    bool order_ok = jobs.size() == 3 && jobs[0].frame == fe && jobs[1].frame == ff && jobs[2].frame == fg;
+    check(order_ok, "jobs %u to %u in order (%zu)", fe, fg, jobs.size());
+    if (order_ok) {
+      check(jobs[1].status == 0 && jobs[2].status == 1 && jobs[2].reason == PRS_RSN_GROUP_ORDER,
+            "job %u good as offered, %u aborted GROUP_ORDER", ff, fg);
+    }
+    close_frame(fe, 0, 0);
+    steps(3);
+    check(half_is(he, true, fe, false, 0), "half %u kept by closed frame %u with a burst in flight", he, fe);
+    set_inflight(0, false, 0, 0);
+    steps(3);
+    check(half_is(he, false, 0, false, 0), "half %u released", he);
+    close_frame(ff, 0, 1);
+    close_frame(fg, 0, 1);
+    close_frame(fi, 0, 3);
+    steps(2);
+    check(half_is(hf, true, fh, false, 0), "closes of %u and %u leave half %u to frame %u", ff, fg, hf, fh);
+    cube_done(fh);
+    steps(4);
+    check(jobs.size() == 5 && jobs[3].frame == fh && jobs[3].status == 0 && jobs[4].frame == fi &&
+              jobs[4].status == 3,
+          "job %u good, then %u dropped", fh, fi);
+    close_frame(fh, 0, 0);
+    steps(3);
+    check(half_is(0, false, 0, false, 0) && half_is(1, false, 0, false, 0), "both halves free");
+    check(aborts.size() == 2, "no further abort");
   }
 
   // the whole largest matrix, 256 beams x 192 channels, from a memory that returns beats out of order

@@ -95,6 +95,22 @@ module seq_tb
     input logic [15:0] ext_ecc_addr,
     input logic        ext_ecc_tag_valid,
     input logic [15:0] ext_ecc_frame,
+    input logic [ 5:0] ext_ecc_inst,
+    input logic [ 6:0] ext_ecc_corr_count,
+    input logic [ 6:0] ext_ecc_uncorr_count,
+
+    // a second ecc source and error events of three other units, for the log
+    input logic        log_ecc_corr,
+    input logic        log_ecc_uncorr,
+    input logic [ 4:0] log_ecc_ram,
+    input logic [ 5:0] log_ecc_inst,
+    input logic [ 6:0] log_ecc_corr_count,
+    input logic [ 6:0] log_ecc_uncorr_count,
+    input logic [15:0] log_ecc_frame,
+    input logic [ 2:0] log_err_valid,
+    input logic [ 5:0] log_err_sev,
+    input logic [14:0] log_err_reason,
+    input logic [47:0] log_err_frame,
 
     // sequencer outputs
     output logic        cfg_valid,
@@ -105,6 +121,10 @@ module seq_tb
     output logic        abort_valid,
     output logic [15:0] abort_frame,
     output logic [ 4:0] abort_reason,
+    output logic [ 1:0] half_owned,
+    output logic [ 1:0] half_aborted,
+    output logic [31:0] half_frames,
+    output logic [ 9:0] half_reasons,
     output logic        commit_valid,
     output logic        inj_arm,
     output logic        cfg_enable,
@@ -132,6 +152,7 @@ module seq_tb
   logic                                    seq_all_cfg_valid;
   prs_cfg_wr_t                             seq_all_cfg;
   prs_abort_t                              seq_all_abort;
+  prs_half_t        [      NUM_HALVES-1:0] seq_all_half;
   prs_ecc_inj_t                            regs_all_ecc_inj;
   prs_ecc_evt_t     [        ECC_SRCS-1:0] all_regs_ecc_evt;
   logic             [        ECC_SRCS-1:0] all_regs_ecc_inj_done;
@@ -204,7 +225,9 @@ module seq_tb
   assign axi_seq_err_tag = '{slot: 2'd0, frame: axi_err_frame};
 
   always_comb begin
-    for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+    // the memory port model drives the first four entries, the others stay empty
+    axi_seq_inflight = '0;
+    for (int entry = 0; entry < 4; entry++) begin
       axi_seq_inflight[entry].valid = inflight_valid[entry];
       axi_seq_inflight[entry].frame = inflight_frame[16*entry+:16];
       axi_seq_inflight[entry].count = inflight_count[6*entry+:6];
@@ -221,8 +244,30 @@ module seq_tb
         ram: prs_ram_id_e'(ext_ecc_ram),
         addr: ext_ecc_addr,
         tag_valid: ext_ecc_tag_valid,
-        tag: '{slot: 2'd0, frame: ext_ecc_frame}
+        tag: '{slot: 2'd0, frame: ext_ecc_frame},
+        inst: ext_ecc_inst,
+        corr_count: ext_ecc_corr_count,
+        uncorr_count: ext_ecc_uncorr_count
     };
+    all_regs_ecc_evt[ECC_SRC_ANGLE] = '{
+        corr: log_ecc_corr,
+        uncorr: log_ecc_uncorr,
+        ram: prs_ram_id_e'(log_ecc_ram),
+        addr: 16'h0000,
+        tag_valid: 1'b1,
+        tag: '{slot: 2'd0, frame: log_ecc_frame},
+        inst: log_ecc_inst,
+        corr_count: log_ecc_corr_count,
+        uncorr_count: log_ecc_uncorr_count
+    };
+    for (int unit = 0; unit < 3; unit++) begin
+      all_regs_err[ERR_SRC_CFAR+unit] = '{
+          valid: log_err_valid[unit],
+          sev: prs_sev_e'(log_err_sev[2*unit+:2]),
+          reason: prs_reason_e'(log_err_reason[5*unit+:5]),
+          frame: log_err_frame[16*unit+:16]
+      };
+    end
     all_regs_err[ERR_SRC_SEQ] = seq_regs_err;
     all_regs_ecc_evt[ECC_SRC_SEQ] = seq_regs_ecc_evt;
     all_regs_ecc_inj_done[ECC_SRC_SEQ] = seq_regs_ecc_inj_done;
@@ -249,6 +294,7 @@ module seq_tb
       .seq_all_cfg_valid    (seq_all_cfg_valid),
       .seq_all_cfg          (seq_all_cfg),
       .seq_all_abort        (seq_all_abort),
+      .seq_all_half         (seq_all_half),
       .ing_seq_start_req    (start_req),
       .ing_seq_start_frame  (start_frame),
       .seq_ing_start_done   (start_done),
@@ -347,6 +393,10 @@ module seq_tb
   assign abort_valid        = seq_all_abort.valid;
   assign abort_frame        = seq_all_abort.frame;
   assign abort_reason       = seq_all_abort.reason;
+  assign half_owned         = {seq_all_half[1].owned, seq_all_half[0].owned};
+  assign half_aborted       = {seq_all_half[1].aborted, seq_all_half[0].aborted};
+  assign half_frames        = {seq_all_half[1].frame, seq_all_half[0].frame};
+  assign half_reasons       = {seq_all_half[1].reason, seq_all_half[0].reason};
   assign commit_valid       = regs_seq_commit_valid;
   assign inj_arm            = regs_all_ecc_inj.arm;
   assign cfg_enable         = regs_all_cfg.enable;

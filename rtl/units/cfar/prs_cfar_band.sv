@@ -45,10 +45,13 @@ module prs_cfar_band
     input  logic          det_ready,
     output prs_cfar_hit_t det,
 
-    // ecc of the unfolded lines
-    output logic        ecc_corr,
-    output logic        ecc_uncorr,
-    output logic [15:0] ecc_addr
+    // ecc of the unfolded-line banks
+    output logic [BAND_MAX-1:0]                  ecc_corr,
+    output logic [BAND_MAX-1:0]                  ecc_uncorr,
+    output logic [BAND_MAX-1:0][BANK_ADDR_W-1:0] ecc_addr,
+    input  logic [BAND_MAX-1:0]                  inj_arm,
+    input  logic                                 inj_double,
+    output logic                                 inj_done
 );
 
   localparam int SUM_W = 36;
@@ -172,9 +175,6 @@ module prs_cfar_band
   end
 
   logic [BAND_MAX-1:0][31:0] bank_rdata;
-  logic [BAND_MAX-1:0] bank_corr;
-  logic [BAND_MAX-1:0] bank_uncorr;
-  logic [BAND_MAX-1:0][BANK_ADDR_W-1:0] bank_ecc_addr;
   logic [BAND_MAX-1:0] bank_inj_done;
 
   for (genvar b = 0; b < BAND_MAX; b++) begin : g_bank
@@ -190,14 +190,16 @@ module prs_cfar_band
         .re        (bank_read[b]),
         .raddr     (read_addr),
         .rdata     (bank_rdata[b]),
-        .ecc_corr  (bank_corr[b]),
-        .ecc_uncorr(bank_uncorr[b]),
-        .ecc_addr  (bank_ecc_addr[b]),
-        .inj_arm   (1'b0),
-        .inj_double(1'b0),
+        .ecc_corr  (ecc_corr[b]),
+        .ecc_uncorr(ecc_uncorr[b]),
+        .ecc_addr  (ecc_addr[b]),
+        .inj_arm   (inj_arm[b]),
+        .inj_double(inj_double),
         .inj_done  (bank_inj_done[b])
     );
   end
+
+  assign inj_done = |bank_inj_done;
 
   // ram data lasts one cycle, so it is held until the candidate steps out of the window
   logic read_valid_q;
@@ -390,27 +392,7 @@ module prs_cfar_band
   assign det_valid = out_valid_q;
   assign idle = !issue_valid_q && stage_valid_q == '0 && !out_valid_q;
 
-  // ecc events, uncorrectable first
-  always_comb begin
-    ecc_corr   = 1'b0;
-    ecc_uncorr = 1'b0;
-    ecc_addr   = '0;
-    for (int b = BAND_MAX - 1; b >= 0; b--) begin
-      if (bank_corr[b]) begin
-        ecc_corr = 1'b1;
-        ecc_addr = 16'({4'(b), bank_ecc_addr[b]});
-      end
-    end
-    for (int b = BAND_MAX - 1; b >= 0; b--) begin
-      if (bank_uncorr[b]) begin
-        ecc_corr   = 1'b0;
-        ecc_uncorr = 1'b1;
-        ecc_addr   = 16'({4'(b), bank_ecc_addr[b]});
-      end
-    end
-  end
-
   logic unused_band;
-  assign unused_band = ^{bank_inj_done, cell_range[RANGE_W-1:LINE_W], eval_line[RANGE_W:LINE_W]};
+  assign unused_band = ^{cell_range[RANGE_W-1:LINE_W], eval_line[RANGE_W:LINE_W]};
 
 endmodule

@@ -34,7 +34,7 @@ module prs_cfar_store
     output logic [BANKS-1:0]            ecc_corr,
     output logic [BANKS-1:0]            ecc_uncorr,
     output logic [BANKS-1:0][DOP_W-1:0] ecc_addr,
-    input  logic                        inj_arm,
+    input  logic [BANKS-1:0]            inj_arm,
     input  logic                        inj_double,
     output logic                        inj_done
 );
@@ -194,13 +194,13 @@ module prs_cfar_store
         .ecc_corr  (ecc_corr[b]),
         .ecc_uncorr(ecc_uncorr[b]),
         .ecc_addr  (ecc_addr[b]),
-        .inj_arm   (b == 0 ? inj_arm : 1'b0),
+        .inj_arm   (inj_arm[b]),
         .inj_double(inj_double),
         .inj_done  (bank_inj_done[b])
     );
   end
 
-  assign inj_done = bank_inj_done[0];
+  assign inj_done = |bank_inj_done;
 
   // column of the lines around the one under test; ram data lasts one cycle, so it is held for a stalled step
   logic read_valid_q;
@@ -234,8 +234,5 @@ module prs_cfar_store
 
   assign step_count   = step_count_q;
   assign column       = column_value;
-
-  logic unused_inj;
-  assign unused_inj = ^bank_inj_done[BANKS-1:1];
 
 endmodule

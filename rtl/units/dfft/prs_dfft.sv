@@ -5,14 +5,14 @@ module prs_dfft
     input logic core_rst_n,
 
     // jobs from the sequencer
-    input  logic                          seq_dfft_job_valid,
-    output logic                          dfft_seq_job_ready,
-    input  prs_job_t                      seq_dfft_job,
-    input  prs_prof_t     [NUM_SLOTS-1:0] seq_dfft_prof,
-    input  logic                          seq_dfft_cfg_valid,
-    input  prs_cfg_wr_t                   seq_dfft_cfg,
-    input  prs_regs_cfg_t                 regs_dfft_cfg,
-    input  prs_abort_t                    seq_dfft_abort,
+    input  logic                           seq_dfft_job_valid,
+    output logic                           dfft_seq_job_ready,
+    input  prs_job_t                       seq_dfft_job,
+    input  prs_prof_t     [ NUM_SLOTS-1:0] seq_dfft_prof,
+    input  logic                           seq_dfft_cfg_valid,
+    input  prs_cfg_wr_t                    seq_dfft_cfg,
+    input  prs_regs_cfg_t                  regs_dfft_cfg,
+    input  prs_half_t     [NUM_HALVES-1:0] seq_dfft_half,
 
     // range cube reads
     output logic        dfft_axi_rd_valid,
@@ -62,14 +62,20 @@ module prs_dfft
   logic skip_q;
   prs_fstat_e end_status_q;
   prs_reason_e end_reason_q;
-  logic last_abort_valid_q;
-  logic [FRAME_W-1:0] last_abort_frame_q;
-  prs_reason_e last_abort_reason_q;
+  prs_half_t [NUM_HALVES-1:0] half_q;
+  logic offer_lost_q;
+  prs_reason_e offer_reason_q;
+  logic job_lost_q;
+  prs_reason_e job_lost_reason_q;
 
   logic job_fire;
   logic job_start;
-  logic abort_hit;
-  logic job_aborted_before;
+  logic offer_watch;
+  logic offer_hit;
+  logic job_watch;
+  logic job_hit;
+  logic job_owner;
+  logic offer_owner;
   logic reader_idle;
   logic feed_done;
   logic sched_done;
@@ -83,21 +89,49 @@ module prs_dfft
   assign job_prof = seq_dfft_prof[seq_dfft_job.tag.slot];
   assign dfft_seq_job_ready = state_q == ST_IDLE;
   assign job_fire = seq_dfft_job_valid && dfft_seq_job_ready;
-  assign job_start = state_q == ST_START;
-  assign abort_hit = seq_dfft_abort.valid && seq_dfft_abort.frame == job_q.tag.frame &&
-      state_q != ST_IDLE && state_q != ST_EOF;
-  assign job_aborted_before = last_abort_valid_q && last_abort_frame_q == seq_dfft_job.tag.frame;
+  assign job_start = state_q == ST_START && !job_lost_q;
 
-  // an abort may name a frame whose job is still queued
+  // half state of the sequencer, one register stage from its table
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      last_abort_valid_q  <= 1'b0;
-      last_abort_frame_q  <= '0;
-      last_abort_reason_q <= RSN_NONE;
-    end else if (seq_dfft_abort.valid) begin
-      last_abort_valid_q  <= 1'b1;
-      last_abort_frame_q  <= seq_dfft_abort.frame;
-      last_abort_reason_q <= seq_dfft_abort.reason;
+      half_q <= '0;
+    end else begin
+      half_q <= seq_dfft_half;
+    end
+  end
+
+  // a good job is lost once its half is aborted or owned by another frame. The offered job is
+  // watched as well as the taken one, because any number of aborts can pass while a job waits.
+  assign offer_owner = half_q[seq_dfft_job.half].owned &&
+      half_q[seq_dfft_job.half].frame == seq_dfft_job.tag.frame;
+  assign offer_watch = seq_dfft_job_valid && seq_dfft_job.status == FST_GOOD;
+  assign offer_hit = offer_watch && (!offer_owner || half_q[seq_dfft_job.half].aborted);
+  assign job_owner = half_q[job_q.half].owned && half_q[job_q.half].frame == job_q.tag.frame;
+  assign job_watch = state_q != ST_IDLE && state_q != ST_EOF && job_q.status == FST_GOOD;
+  assign job_hit = job_watch && (!job_owner || half_q[job_q.half].aborted);
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      offer_lost_q      <= 1'b0;
+      offer_reason_q    <= RSN_NONE;
+      job_lost_q        <= 1'b0;
+      job_lost_reason_q <= RSN_NONE;
+    end else begin
+      if (job_fire) begin
+        offer_lost_q <= 1'b0;
+      end else if (offer_hit && !offer_lost_q) begin
+        offer_lost_q   <= 1'b1;
+        offer_reason_q <= offer_owner ? half_q[seq_dfft_job.half].reason : seq_dfft_job.reason;
+      end
+
+      if (job_fire) begin
+        job_lost_q <= offer_lost_q || offer_hit;
+        job_lost_reason_q <= offer_lost_q ? offer_reason_q
+                           : offer_owner ? half_q[seq_dfft_job.half].reason : seq_dfft_job.reason;
+      end else if (job_hit && !job_lost_q) begin
+        job_lost_q        <= 1'b1;
+        job_lost_reason_q <= job_owner ? half_q[job_q.half].reason : job_q.reason;
+      end
     end
   end
 
@@ -123,36 +157,37 @@ module prs_dfft
             base_q       <= seq_dfft_job.half ? regs_dfft_cfg.cube_base1 : regs_dfft_cfg.cube_base0;
             run_q        <= 1'b0;
             stop_q       <= 1'b0;
-            skip_q       <= seq_dfft_job.status != FST_GOOD || job_aborted_before;
-            end_status_q <= job_aborted_before ? FST_ABORTED : seq_dfft_job.status;
-            end_reason_q <= job_aborted_before ? last_abort_reason_q : seq_dfft_job.reason;
+            skip_q       <= seq_dfft_job.status != FST_GOOD;
+            end_status_q <= seq_dfft_job.status;
+            end_reason_q <= seq_dfft_job.reason;
           end
         end
         ST_SOF: begin
-          if (abort_hit) begin
+          if (job_lost_q) begin
             skip_q       <= 1'b1;
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
+            end_reason_q <= job_lost_reason_q;
           end
           if (marker_ready) begin
-            state_q <= (skip_q || abort_hit) ? ST_EOF : ST_START;
+            state_q <= (skip_q || job_lost_q) ? ST_EOF : ST_START;
           end
         end
+        // nothing has been issued yet, so a job lost here ends without a drain
         ST_START: begin
-          run_q   <= 1'b1;
-          state_q <= ST_RUN;
-          if (abort_hit) begin
-            stop_q       <= 1'b1;
+          if (job_lost_q) begin
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
-            state_q      <= ST_DRAIN;
+            end_reason_q <= job_lost_reason_q;
+            state_q      <= ST_EOF;
+          end else begin
+            run_q   <= 1'b1;
+            state_q <= ST_RUN;
           end
         end
         ST_RUN: begin
-          if (abort_hit) begin
+          if (job_lost_q) begin
             stop_q       <= 1'b1;
             end_status_q <= FST_ABORTED;
-            end_reason_q <= seq_dfft_abort.reason;
+            end_reason_q <= job_lost_reason_q;
             state_q      <= ST_DRAIN;
           end else if (reader_idle && feed_done && sched_done && writer_done) begin
             state_q <= ST_EOF;
@@ -229,38 +264,59 @@ module prs_dfft
   logic [15:0] ct_ecc_uncorr;
   logic [15:0][11:0] ct_ecc_addr;
   logic ct_inj_done;
+  logic [15:0] ct_inj_arm;
+  logic [35:0] fft_inj_arm;
+  logic [7:0] tr_inj_arm;
+
+  // corner-turn bank side x 8 + bank, transpose bank side x 4 + bank, and delay line
+  // pipeline x 8 + stage x 2 + line for the four stages whose lines are rams
+  always_comb begin
+    for (int bank = 0; bank < 16; bank++) begin
+      ct_inj_arm[bank] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_CT &&
+          regs_dfft_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int bank = 0; bank < 8; bank++) begin
+      tr_inj_arm[bank] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_TR &&
+          regs_dfft_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int line = 0; line < 36; line++) begin
+      fft_inj_arm[line] = regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_DLY &&
+          (line % 18) < 8 && regs_dfft_ecc_inj.inst == ECC_INST_W'((line / 18) * 8 + line % 18);
+    end
+  end
 
   prs_dfft_reader u_reader (
-      .clk           (core_clk),
-      .rst_n         (core_rst_n),
-      .job_start     (job_start),
-      .job_stop      (stop_q),
-      .job_tag       (job_q.tag),
-      .job_base      (base_q),
-      .range_log2    (prof_q.range_log2),
-      .n_tx          (cube_tx),
-      .chirps        (prof_q.chirps),
-      .dop_log2      (prof_q.dop_log2),
-      .max_exp       (job_q.max_exp),
-      .idle          (reader_idle),
-      .cfg_valid     (seq_dfft_cfg_valid),
-      .cfg           (seq_dfft_cfg),
-      .rd_valid      (dfft_axi_rd_valid),
-      .rd_ready      (axi_dfft_rd_ready),
-      .rd            (dfft_axi_rd),
-      .rdat_valid    (axi_dfft_rdat_valid),
-      .rdat          (axi_dfft_rdat),
-      .side_full     (side_full),
-      .side_release  (side_release),
-      .ct_we         (ct_we),
-      .ct_addr       (ct_waddr),
-      .ct_wdata      (ct_wdata),
-      .win_ecc_corr  (win_ecc_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .job_start(job_start),
+      .job_stop(stop_q),
+      .job_tag(job_q.tag),
+      .job_base(base_q),
+      .range_log2(prof_q.range_log2),
+      .n_tx(cube_tx),
+      .chirps(prof_q.chirps),
+      .dop_log2(prof_q.dop_log2),
+      .max_exp(job_q.max_exp),
+      .idle(reader_idle),
+      .cfg_valid(seq_dfft_cfg_valid),
+      .cfg(seq_dfft_cfg),
+      .rd_valid(dfft_axi_rd_valid),
+      .rd_ready(axi_dfft_rd_ready),
+      .rd(dfft_axi_rd),
+      .rdat_valid(axi_dfft_rdat_valid),
+      .rdat(axi_dfft_rdat),
+      .side_full(side_full),
+      .side_release(side_release),
+      .ct_we(ct_we),
+      .ct_addr(ct_waddr),
+      .ct_wdata(ct_wdata),
+      .win_ecc_corr(win_ecc_corr),
       .win_ecc_uncorr(win_ecc_uncorr),
-      .win_ecc_addr  (win_ecc_addr),
-      .win_inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DWIN),
+      .win_ecc_addr(win_ecc_addr),
+      .win_inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DWIN &&
+                      regs_dfft_ecc_inj.inst == '0),
       .win_inj_double(regs_dfft_ecc_inj.double_bit),
-      .win_inj_done  (win_inj_done)
+      .win_inj_done(win_inj_done)
   );
 
   prs_dfft_ct u_ct (
@@ -276,7 +332,7 @@ module prs_dfft
       .ecc_corr  (ct_ecc_corr),
       .ecc_uncorr(ct_ecc_uncorr),
       .ecc_addr  (ct_ecc_addr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_CT),
+      .inj_arm   (ct_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (ct_inj_done)
   );
@@ -309,7 +365,7 @@ module prs_dfft
   logic wbuf_ecc_uncorr;
   logic [4:0] wbuf_ecc_addr;
   logic [7:0] unused_fft_k;
-  logic unused_wbuf_inj;
+  logic wbuf_inj_done;
 
   prs_dfft_feed u_feed (
       .clk         (core_clk),
@@ -367,7 +423,7 @@ module prs_dfft
       .out_k     (unused_fft_k),
       .ecc_corr  (fft_ecc_corr),
       .ecc_uncorr(fft_ecc_uncorr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_DLY),
+      .inj_arm   (fft_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (fft_inj_done)
   );
@@ -385,53 +441,54 @@ module prs_dfft
       .ecc_corr  (tr_ecc_corr),
       .ecc_uncorr(tr_ecc_uncorr),
       .ecc_addr  (tr_ecc_addr),
-      .inj_arm   (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_TR),
+      .inj_arm   (tr_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (tr_inj_done)
   );
 
   prs_dfft_writer u_writer (
-      .clk         (core_clk),
-      .rst_n       (core_rst_n),
-      .job_start   (job_start),
-      .job_stop    (stop_q),
-      .job_tag     (job_q.tag),
-      .job_half    (job_q.half),
-      .job_max_exp (job_q.max_exp),
-      .job_stats   (job_q.stats),
-      .job_rd_base (rd_base_q),
-      .range_log2  (prof_q.range_log2),
-      .n_tx        (cube_tx),
-      .dop_log2    (prof_q.dop_log2),
-      .done        (writer_done),
-      .idle        (writer_idle),
-      .side_filled (tr_side_filled),
-      .side_free   (tr_side_free),
-      .tr_read_en  (tr_read_en),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .job_start(job_start),
+      .job_stop(stop_q),
+      .job_tag(job_q.tag),
+      .job_half(job_q.half),
+      .job_max_exp(job_q.max_exp),
+      .job_stats(job_q.stats),
+      .job_rd_base(rd_base_q),
+      .range_log2(prof_q.range_log2),
+      .n_tx(cube_tx),
+      .dop_log2(prof_q.dop_log2),
+      .done(writer_done),
+      .idle(writer_idle),
+      .side_filled(tr_side_filled),
+      .side_free(tr_side_free),
+      .tr_read_en(tr_read_en),
       .tr_read_side(tr_read_side),
       .tr_read_addr(tr_read_addr),
       .tr_read_data(tr_read_data),
       .marker_valid(marker_valid),
-      .marker      (marker),
+      .marker(marker),
       .marker_ready(marker_ready),
-      .cfar_valid  (dfft_cfar_valid),
-      .cfar_ready  (cfar_dfft_ready),
-      .cfar_data   (dfft_cfar_data),
-      .wr_valid    (dfft_axi_wr_valid),
-      .wr_ready    (axi_dfft_wr_ready),
-      .wr          (dfft_axi_wr),
-      .wdat_valid  (dfft_axi_wdat_valid),
-      .wdat_ready  (axi_dfft_wdat_ready),
-      .wdat        (dfft_axi_wdat),
-      .wrsp_valid  (axi_dfft_wrsp_valid),
-      .wrsp        (axi_dfft_wrsp),
-      .mark        (dfft_angle_mark),
-      .ecc_corr    (wbuf_ecc_corr),
-      .ecc_uncorr  (wbuf_ecc_uncorr),
-      .ecc_addr    (wbuf_ecc_addr),
-      .inj_arm     (1'b0),
-      .inj_double  (1'b0),
-      .inj_done    (unused_wbuf_inj)
+      .cfar_valid(dfft_cfar_valid),
+      .cfar_ready(cfar_dfft_ready),
+      .cfar_data(dfft_cfar_data),
+      .wr_valid(dfft_axi_wr_valid),
+      .wr_ready(axi_dfft_wr_ready),
+      .wr(dfft_axi_wr),
+      .wdat_valid(dfft_axi_wdat_valid),
+      .wdat_ready(axi_dfft_wdat_ready),
+      .wdat(dfft_axi_wdat),
+      .wrsp_valid(axi_dfft_wrsp_valid),
+      .wrsp(axi_dfft_wrsp),
+      .mark(dfft_angle_mark),
+      .ecc_corr(wbuf_ecc_corr),
+      .ecc_uncorr(wbuf_ecc_uncorr),
+      .ecc_addr(wbuf_ecc_addr),
+      .inj_arm     (regs_dfft_ecc_inj.arm && regs_dfft_ecc_inj.ram == RAM_DFFT_WBUF &&
+                    regs_dfft_ecc_inj.inst == '0),
+      .inj_double(regs_dfft_ecc_inj.double_bit),
+      .inj_done(wbuf_inj_done)
   );
 
   // ecc events, one per cycle, uncorrectable first
@@ -440,6 +497,7 @@ module prs_dfft
   logic [ECC_SOURCES-1:0] source_corr;
   logic [ECC_SOURCES-1:0] source_uncorr;
   prs_ram_id_e [ECC_SOURCES-1:0] source_ram;
+  logic [ECC_SOURCES-1:0][ECC_INST_W-1:0] source_inst;
   logic [ECC_SOURCES-1:0][15:0] source_addr;
 
   always_comb begin
@@ -447,65 +505,83 @@ module prs_dfft
       source_corr[i]   = ct_ecc_corr[i];
       source_uncorr[i] = ct_ecc_uncorr[i];
       source_ram[i]    = RAM_DFFT_CT;
+      source_inst[i]   = ECC_INST_W'(i);
       source_addr[i]   = 16'(ct_ecc_addr[i]);
     end
     source_corr[16]   = win_ecc_corr;
     source_uncorr[16] = win_ecc_uncorr;
     source_ram[16]    = RAM_DWIN;
-    source_addr[16]   = 16'(win_ecc_addr);
+    source_inst[16]   = '0;
+    source_addr[16]   = {5'd0, win_ecc_addr[9:8], 1'b0, win_ecc_addr[7:0]};
     for (int i = 0; i < 36; i++) begin
       source_corr[17+i]   = fft_ecc_corr[i];
       source_uncorr[17+i] = fft_ecc_uncorr[i];
       source_ram[17+i]    = RAM_DFFT_DLY;
+      source_inst[17+i]   = ECC_INST_W'((i / 18) * 8 + i % 18);
       source_addr[17+i]   = '0;
     end
     for (int i = 0; i < 8; i++) begin
       source_corr[53+i]   = tr_ecc_corr[i];
       source_uncorr[53+i] = tr_ecc_uncorr[i];
       source_ram[53+i]    = RAM_DFFT_TR;
+      source_inst[53+i]   = ECC_INST_W'(i);
       source_addr[53+i]   = 16'(tr_ecc_addr[i]);
     end
     source_corr[61]   = wbuf_ecc_corr;
     source_uncorr[61] = wbuf_ecc_uncorr;
-    source_ram[61]    = RAM_DFFT_TR;
+    source_ram[61]    = RAM_DFFT_WBUF;
+    source_inst[61]   = '0;
     source_addr[61]   = 16'(wbuf_ecc_addr);
   end
 
-  prs_ecc_evt_t event_next;
+  prs_ecc_info_t [ECC_SOURCES-1:0] source_info;
+  prs_ecc_info_t evt_info;
 
   always_comb begin
-    event_next = '0;
-    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
-      if (source_corr[i]) begin
-        event_next.corr   = 1'b1;
-        event_next.uncorr = 1'b0;
-        event_next.ram    = source_ram[i];
-        event_next.addr   = source_addr[i];
-      end
+    for (int i = 0; i < ECC_SOURCES; i++) begin
+      source_info[i] = '{
+          ram: source_ram[i],
+          inst: source_inst[i],
+          addr: source_addr[i],
+          tag_valid: state_q != ST_IDLE,
+          tag: job_q.tag
+      };
     end
-    for (int i = ECC_SOURCES - 1; i >= 0; i--) begin
-      if (source_uncorr[i]) begin
-        event_next.corr   = 1'b0;
-        event_next.uncorr = 1'b1;
-        event_next.ram    = source_ram[i];
-        event_next.addr   = source_addr[i];
-      end
-    end
-    event_next.tag_valid = state_q != ST_IDLE;
-    event_next.tag       = job_q.tag;
   end
+
+  prs_ecc_merge #(
+      .RAMS   (ECC_SOURCES),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (source_corr),
+      .ram_uncorr      (source_uncorr),
+      .ram_info        (source_info),
+      .evt_corr        (dfft_regs_ecc_evt.corr),
+      .evt_uncorr      (dfft_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (dfft_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(dfft_regs_ecc_evt.uncorr_count)
+  );
+
+  assign dfft_regs_ecc_evt.ram       = evt_info.ram;
+  assign dfft_regs_ecc_evt.inst      = evt_info.inst;
+  assign dfft_regs_ecc_evt.addr      = evt_info.addr;
+  assign dfft_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign dfft_regs_ecc_evt.tag       = evt_info.tag;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      dfft_regs_ecc_evt      <= '0;
       dfft_regs_ecc_inj_done <= 1'b0;
     end else begin
-      dfft_regs_ecc_evt      <= event_next;
-      dfft_regs_ecc_inj_done <= win_inj_done || ct_inj_done || fft_inj_done || tr_inj_done;
+      dfft_regs_ecc_inj_done <= win_inj_done || ct_inj_done || fft_inj_done || tr_inj_done ||
+          wbuf_inj_done;
     end
   end
 
   logic unused_regs;
-  assign unused_regs = ^{run_q, regs_dfft_cfg, prof_q, unused_fft_k, unused_wbuf_inj, pair_k};
+  assign unused_regs = ^{run_q, regs_dfft_cfg, prof_q, unused_fft_k, pair_k};
 
 endmodule

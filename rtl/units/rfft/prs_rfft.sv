@@ -125,9 +125,12 @@ module prs_rfft
   logic                     window_corr;
   logic                     window_uncorr;
   logic [WINDOW_ADDR_W-1:0] window_ecc_addr;
+  logic                     window_inj_arm;
   logic                     window_inj_done;
 
-  assign window_we    = seq_rfft_cfg_valid && seq_rfft_cfg.table_id == TBL_RWIN;
+  assign window_inj_arm = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RWIN &&
+      regs_rfft_ecc_inj.inst == '0;
+  assign window_we = seq_rfft_cfg_valid && seq_rfft_cfg.table_id == TBL_RWIN;
   assign window_waddr = {seq_rfft_cfg.slot, seq_rfft_cfg.addr};
   assign window_raddr = {in_data_q.tag.slot, pos[POS_W-1:3]};
 
@@ -146,7 +149,7 @@ module prs_rfft
       .ecc_corr  (window_corr),
       .ecc_uncorr(window_uncorr),
       .ecc_addr  (window_ecc_addr),
-      .inj_arm   (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RWIN),
+      .inj_arm   (window_inj_arm),
       .inj_double(regs_rfft_ecc_inj.double_bit),
       .inj_done  (window_inj_done)
   );
@@ -256,6 +259,17 @@ module prs_rfft
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
+
+  // delay line instance lane x 5 + line
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        delay_inj_arm[lane][line] = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_DLY &&
+            regs_rfft_ecc_inj.inst == ECC_INST_W'(lane * DELAY_RAMS + line);
+      end
+    end
+  end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     prs_rfft_sdf u_sdf (
@@ -276,7 +290,7 @@ module prs_rfft
         .ecc_corr   (delay_corr[lane]),
         .ecc_uncorr (delay_uncorr[lane]),
         .ecc_addr   (delay_addr[lane]),
-        .inj_arm    (lane == 0 && regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_DLY),
+        .inj_arm    (delay_inj_arm[lane]),
         .inj_double (regs_rfft_ecc_inj.double_bit),
         .inj_done   (delay_inj_done[lane])
     );
@@ -289,7 +303,11 @@ module prs_rfft
   logic            reorder_uncorr;
   logic     [15:0] reorder_ecc_addr;
   prs_tag_t        reorder_ecc_tag;
+  logic            reorder_inj_arm;
   logic            reorder_inj_done;
+
+  assign reorder_inj_arm = regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_REO &&
+      regs_rfft_ecc_inj.inst == '0;
 
   prs_rfft_reorder #(
       .WIDE_W (WIDE_W),
@@ -314,14 +332,19 @@ module prs_rfft
       .ecc_uncorr  (reorder_uncorr),
       .ecc_addr    (reorder_ecc_addr),
       .ecc_tag     (reorder_ecc_tag),
-      .inj_arm     (regs_rfft_ecc_inj.arm && regs_rfft_ecc_inj.ram == RAM_RFFT_REO),
+      .inj_arm     (reorder_inj_arm),
       .inj_double  (regs_rfft_ecc_inj.double_bit),
       .inj_done    (reorder_inj_done)
   );
 
-  // one ecc event per cycle, uncorrectable first
+  // ecc events of the window, the delay lines and the reorder buffer
+  localparam int ECC_RAMS = 2 + NUM_LANES * DELAY_RAMS;
+
   prs_tag_t window_tag_q;
-  prs_ecc_evt_t event_next;
+  logic [ECC_RAMS-1:0] ram_corr;
+  logic [ECC_RAMS-1:0] ram_uncorr;
+  prs_ecc_info_t [ECC_RAMS-1:0] ram_info;
+  prs_ecc_info_t evt_info;
 
   always_ff @(posedge core_clk) begin
     if (stage_a.sample) begin
@@ -329,205 +352,92 @@ module prs_rfft
     end
   end
 
-  // reports registered ahead of the selection, because they arrive late from the decoders
-  logic                                       window_corr_q;
-  logic                                       window_uncorr_q;
-  logic [WINDOW_ADDR_W-1:0]                   window_ecc_addr_q;
-  prs_tag_t                                   window_ecc_tag_q;
-  logic                                       reorder_corr_q;
-  logic                                       reorder_uncorr_q;
-  logic [15:0]                                reorder_ecc_addr_q;
-  prs_tag_t                                   reorder_ecc_tag_q;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0]       delay_corr_q;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0]       delay_uncorr_q;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr_q;
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      window_corr_q    <= 1'b0;
-      window_uncorr_q  <= 1'b0;
-      reorder_corr_q   <= 1'b0;
-      reorder_uncorr_q <= 1'b0;
-      delay_corr_q     <= '0;
-      delay_uncorr_q   <= '0;
-    end else begin
-      window_corr_q    <= window_corr;
-      window_uncorr_q  <= window_uncorr;
-      reorder_corr_q   <= reorder_corr;
-      reorder_uncorr_q <= reorder_uncorr;
-      delay_corr_q     <= delay_corr;
-      delay_uncorr_q   <= delay_uncorr;
-    end
-  end
-
-  always_ff @(posedge core_clk) begin
-    if (window_corr || window_uncorr) begin
-      window_ecc_addr_q <= window_ecc_addr;
-      window_ecc_tag_q  <= window_tag_q;
-    end
-    if (reorder_corr || reorder_uncorr) begin
-      reorder_ecc_addr_q <= reorder_ecc_addr;
-      reorder_ecc_tag_q  <= reorder_ecc_tag;
-    end
+  always_comb begin
+    ram_corr[0] = window_corr;
+    ram_uncorr[0] = window_uncorr;
+    ram_info[0] = '{
+        ram: RAM_RWIN,
+        inst: '0,
+        addr: 16'(window_ecc_addr),
+        tag_valid: 1'b1,
+        tag: window_tag_q
+    };
+    ram_corr[1] = reorder_corr;
+    ram_uncorr[1] = reorder_uncorr;
+    ram_info[1] = '{
+        ram: RAM_RFFT_REO,
+        inst: '0,
+        addr: reorder_ecc_addr,
+        tag_valid: 1'b1,
+        tag: reorder_ecc_tag
+    };
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < DELAY_RAMS; line++) begin
-        if (delay_corr[lane][line] || delay_uncorr[lane][line]) begin
-          delay_addr_q[lane][line] <= delay_addr[lane][line];
-        end
-      end
-    end
-  end
-
-  // per-lane pick, in the order of the final selection
-  logic [NUM_LANES-1:0][15:0] lane_corr_addr;
-  logic [NUM_LANES-1:0][15:0] lane_uncorr_addr;
-  logic                       report_seen;
-  logic [NUM_LANES-1:0]       pick_lane_corr_q;
-  logic [NUM_LANES-1:0]       pick_lane_uncorr_q;
-  logic [NUM_LANES-1:0][15:0] pick_lane_corr_addr_q;
-  logic [NUM_LANES-1:0][15:0] pick_lane_uncorr_addr_q;
-  logic                       pick_window_corr_q;
-  logic                       pick_window_uncorr_q;
-  logic [WINDOW_ADDR_W-1:0]   pick_window_addr_q;
-  prs_tag_t                   pick_window_tag_q;
-  logic                       pick_reorder_corr_q;
-  logic                       pick_reorder_uncorr_q;
-  logic [15:0]                pick_reorder_addr_q;
-  prs_tag_t                   pick_reorder_tag_q;
-
-  always_comb begin
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
-      lane_corr_addr[lane]   = '0;
-      lane_uncorr_addr[lane] = '0;
-      for (int line = 0; line < DELAY_RAMS; line++) begin
-        if (delay_corr_q[lane][line]) begin
-          lane_corr_addr[lane] = delay_addr_q[lane][line];
-        end
-      end
-      for (int line = DELAY_RAMS - 1; line >= 0; line--) begin
-        if (delay_uncorr_q[lane][line]) begin
-          lane_uncorr_addr[lane] = delay_addr_q[lane][line];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      pick_lane_corr_q      <= '0;
-      pick_lane_uncorr_q    <= '0;
-      pick_window_corr_q    <= 1'b0;
-      pick_window_uncorr_q  <= 1'b0;
-      pick_reorder_corr_q   <= 1'b0;
-      pick_reorder_uncorr_q <= 1'b0;
-    end else begin
-      for (int lane = 0; lane < NUM_LANES; lane++) begin
-        pick_lane_corr_q[lane]   <= |delay_corr_q[lane];
-        pick_lane_uncorr_q[lane] <= |delay_uncorr_q[lane];
-      end
-      pick_window_corr_q    <= window_corr_q;
-      pick_window_uncorr_q  <= window_uncorr_q;
-      pick_reorder_corr_q   <= reorder_corr_q;
-      pick_reorder_uncorr_q <= reorder_uncorr_q;
-    end
-  end
-
-  assign report_seen = window_corr_q || window_uncorr_q || reorder_corr_q || reorder_uncorr_q
-                       || (|delay_corr_q) || (|delay_uncorr_q);
-
-  always_ff @(posedge core_clk) begin
-    if (report_seen) begin
-      pick_lane_corr_addr_q   <= lane_corr_addr;
-      pick_lane_uncorr_addr_q <= lane_uncorr_addr;
-      pick_window_addr_q      <= window_ecc_addr_q;
-      pick_window_tag_q       <= window_ecc_tag_q;
-      pick_reorder_addr_q     <= reorder_ecc_addr_q;
-      pick_reorder_tag_q      <= reorder_ecc_tag_q;
-    end
-  end
-
-  always_comb begin
-    event_next = '0;
-    if (pick_window_corr_q) begin
-      event_next = '{
-          corr: 1'b1,
-          uncorr: 1'b0,
-          ram: RAM_RWIN,
-          addr: 16'(pick_window_addr_q),
-          tag_valid: 1'b1,
-          tag: pick_window_tag_q
-      };
-    end
-    if (pick_reorder_corr_q) begin
-      event_next = '{
-          corr: 1'b1,
-          uncorr: 1'b0,
-          ram: RAM_RFFT_REO,
-          addr: pick_reorder_addr_q,
-          tag_valid: 1'b1,
-          tag: pick_reorder_tag_q
-      };
-    end
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (pick_lane_corr_q[lane] && !event_next.corr) begin
-        event_next = '{
-            corr: 1'b1,
-            uncorr: 1'b0,
+        ram_corr[2+lane*DELAY_RAMS+line] = delay_corr[lane][line];
+        ram_uncorr[2+lane*DELAY_RAMS+line] = delay_uncorr[lane][line];
+        ram_info[2+lane*DELAY_RAMS+line] = '{
             ram: RAM_RFFT_DLY,
-            addr: pick_lane_corr_addr_q[lane],
+            inst: ECC_INST_W'(lane * DELAY_RAMS + line),
+            addr: delay_addr[lane][line],
             tag_valid: 1'b0,
             tag: '0
         };
       end
     end
-    for (int lane = NUM_LANES - 1; lane >= 0; lane--) begin
-      if (pick_lane_uncorr_q[lane]) begin
-        event_next = '{
-            corr: 1'b0,
-            uncorr: 1'b1,
-            ram: RAM_RFFT_DLY,
-            addr: pick_lane_uncorr_addr_q[lane],
-            tag_valid: 1'b0,
-            tag: '0
-        };
-      end
-    end
-    if (pick_reorder_uncorr_q) begin
-      event_next = '{
-          corr: 1'b0,
-          uncorr: 1'b1,
-          ram: RAM_RFFT_REO,
-          addr: pick_reorder_addr_q,
-          tag_valid: 1'b1,
-          tag: pick_reorder_tag_q
-      };
-    end
-    if (pick_window_uncorr_q) begin
-      event_next = '{
-          corr: 1'b0,
-          uncorr: 1'b1,
-          ram: RAM_RWIN,
-          addr: 16'(pick_window_addr_q),
-          tag_valid: 1'b1,
-          tag: pick_window_tag_q
-      };
-    end
   end
+
+  // reports registered ahead of the merge, because they arrive late from the decoders
+  logic          [ECC_RAMS-1:0] ram_corr_q;
+  logic          [ECC_RAMS-1:0] ram_uncorr_q;
+  prs_ecc_info_t [ECC_RAMS-1:0] ram_info_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      rfft_regs_ecc_evt <= '0;
+      ram_corr_q   <= '0;
+      ram_uncorr_q <= '0;
     end else begin
-      rfft_regs_ecc_evt <= event_next;
+      ram_corr_q   <= ram_corr;
+      ram_uncorr_q <= ram_uncorr;
     end
   end
 
-  assign rfft_regs_ecc_inj_done = window_inj_done || delay_inj_done[0] || reorder_inj_done;
+  always_ff @(posedge core_clk) begin
+    for (int index = 0; index < ECC_RAMS; index++) begin
+      if (ram_corr[index] || ram_uncorr[index]) begin
+        ram_info_q[index] <= ram_info[index];
+      end
+    end
+  end
+
+  prs_ecc_merge #(
+      .RAMS   (ECC_RAMS),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr_q),
+      .ram_uncorr      (ram_uncorr_q),
+      .ram_info        (ram_info_q),
+      .evt_corr        (rfft_regs_ecc_evt.corr),
+      .evt_uncorr      (rfft_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (rfft_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(rfft_regs_ecc_evt.uncorr_count)
+  );
+
+  assign rfft_regs_ecc_evt.ram       = evt_info.ram;
+  assign rfft_regs_ecc_evt.inst      = evt_info.inst;
+  assign rfft_regs_ecc_evt.addr      = evt_info.addr;
+  assign rfft_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign rfft_regs_ecc_evt.tag       = evt_info.tag;
+
+  assign rfft_regs_ecc_inj_done      = window_inj_done || (|delay_inj_done) || reorder_inj_done;
 
   // the other lanes mirror lane 0 and are checked by the bound checker
   logic unused_lanes;
   assign unused_lanes = ^{lane_valid[NUM_LANES-1:1], lane_start[NUM_LANES-1:1],
-                          lane_size[NUM_LANES-1:1], delay_inj_done[NUM_LANES-1:1],
+                          lane_size[NUM_LANES-1:1],
                           lane_busy, reorder_busy, reorder_overlap, marker_full,
                           stage_d_q.odd, stage_d_q.cap.smp};
 
