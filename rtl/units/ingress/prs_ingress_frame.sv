@@ -109,8 +109,7 @@ module prs_ingress_frame
   logic                           half_q;
   logic         [            3:0] prof_range_log2_q;
   prs_dec_e                       prof_dec_q;
-  logic         [            3:0] prof_n_tx_q;
-  logic         [     LOOP_W-1:0] prof_loops_q;
+  logic         [    CHIRP_W-1:0] prof_chirps_q;
   logic                           prof_loaded_q;
 
   // sequencer handshake and abort
@@ -364,13 +363,11 @@ module prs_ingress_frame
     if (!core_rst_n) begin
       prof_range_log2_q <= '0;
       prof_dec_q        <= DEC_1;
-      prof_n_tx_q       <= '0;
-      prof_loops_q      <= '0;
+      prof_chirps_q     <= '0;
     end else if (resolve && rsp_accept_q) begin
       prof_range_log2_q <= seq_ing_prof[rsp_slot_q].range_log2;
       prof_dec_q        <= seq_ing_prof[rsp_slot_q].dec;
-      prof_n_tx_q       <= seq_ing_prof[rsp_slot_q].n_tx;
-      prof_loops_q      <= seq_ing_prof[rsp_slot_q].loops;
+      prof_chirps_q     <= seq_ing_prof[rsp_slot_q].chirps;
     end
   end
 
@@ -388,7 +385,7 @@ module prs_ingress_frame
       last_chirp_q   <= '0;
     end else if (prof_loaded_q) begin
       last_instant_q <= (INSTANT_W'(1) << (prof_range_log2_q + 4'(prof_dec_q))) - INSTANT_W'(1);
-      last_chirp_q   <= CHIRPS_W'(prof_n_tx_q) * CHIRPS_W'(prof_loops_q) - CHIRPS_W'(1);
+      last_chirp_q   <= CHIRPS_W'(prof_chirps_q) - CHIRPS_W'(1);
     end
   end
 
