@@ -3,9 +3,11 @@ E2E_OBJ := $(E2E_BUILD)/obj
 E2E_BIN := $(E2E_BUILD)/prs_e2e_tests
 E2E_SEED ?= 1
 E2E_CASES := ring_basic ring_empty ring_lastbins ring_sizes ring_overlap ring_single ring_full axi_error steer_crc \
-  accuracy_sqnr accuracy_detect
+  accuracy_sqnr accuracy_detect mimo_tdm12_fast mimo_tdm4_padded mimo_tdm8_padded mimo_ddm12_k16 mimo_ddm4_k8 \
+  mimo_ddm_arm_limit mimo_ddm_to_tdm accuracy_mimo
 
-E2E_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp dv/tests/e2e/e2e_cases.cpp
+E2E_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp dv/tests/e2e/e2e_cases.cpp \
+  dv/tests/e2e/e2e_mimo.cpp
 E2E_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) include/prs_regs.h dv/tests/e2e/e2e_bench.h
 E2E_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(E2E_CPP))
 E2E_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/e2e
@@ -37,9 +39,18 @@ test-e2e-accuracy_sqnr:
 	timeout 600 $(E2E_BIN) accuracy_sqnr $(E2E_SEED) $(E2E_BUILD)/sqnr
 	$(PYTHON) dv/tests/e2e/accuracy.py $(E2E_BUILD)/sqnr
 
-# the requirements' frame-latency case takes longer than the test budget, so it runs outside make test
+# the requirements' frame-latency and detection-accuracy runs take longer than the test budget, so they run outside
+# make test; each closes with its figure
+.PHONY: accuracy
 latency:
 	$(E2E_BUILD_ONCE)
-	timeout 3600 $(E2E_BIN) latency $(E2E_SEED)
+	set -o pipefail; timeout 3600 $(E2E_BIN) latency $(E2E_SEED) | tee $(E2E_BUILD)/latency.log; rc=$$?; \
+	  grep '^latency:' $(E2E_BUILD)/latency.log || echo "latency: no figure"; exit $$rc
+
+accuracy:
+	$(E2E_BUILD_ONCE)
+	set -o pipefail; E2E_ACCURACY_FRAMES=24 E2E_ACCURACY_TARGETS=500 timeout 7200 $(E2E_BIN) accuracy_mimo $(E2E_SEED) \
+	  | tee $(E2E_BUILD)/accuracy.log; rc=$$?; \
+	  grep '^accuracy:' $(E2E_BUILD)/accuracy.log || echo "accuracy: no figure"; exit $$rc
 
 TEST_TARGETS += $(addprefix test-e2e-,$(E2E_CASES))

@@ -28,7 +28,7 @@ std::string hex(uint64_t value) {
 // beams sit one null-to-null half width of the virtual array apart, so a target between two beams is never in a null
 double beam_sine(const prs::Profile &p, unsigned beam) {
   const unsigned beams = p.n_az * p.n_el;
-  const unsigned channels = p.mimo ? 16 : 16 * p.n_tx;
+  const unsigned channels = 16 * p.n_tx;
   return (beam - 0.5 * (beams - 1)) * 2.0 / channels;
 }
 
@@ -41,7 +41,7 @@ unsigned nearest_beam(const prs::Profile &p, double sine) {
 }
 
 std::vector<uint32_t> sine_grid_matrix(const prs::Profile &p) {
-  const unsigned channels = p.mimo ? 16 : 16 * p.n_tx;
+  const unsigned channels = 16 * p.n_tx;
   const unsigned beams = p.n_az * p.n_el;
   std::vector<uint32_t> steer(size_t(beams) * channels);
   for (unsigned b = 0; b < beams; ++b)
@@ -82,11 +82,33 @@ prs::Profile main_profile(unsigned range_log2) {
 uint64_t frame_time_bound(const prs::Profile &p, unsigned detections, bool capture_running) {
   const double bw = capture_running ? 6.0 * 16.0 / (173.0 + 16.0) : 0.5;
   const double samples = double(p.R) * p.C * p.N_d;
-  const double drain = 2.0 * p.R * 4 + 2000;
+  const double drain = 4.0 * p.R + 6200;
   const double dop = std::max(samples / 4 + 200.0 * p.R / 4, samples / 8 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
-  const double beam = std::ceil(detections / 32.0 + 1.0) * (double(p.beams) * p.C + 300);
+  const double beam = std::ceil(detections / 32.0 + 1.0) * (double(p.beams) * p.V + 300);
   return uint64_t(std::ceil(drain + dop + cfar + beam));
+}
+
+SlotSetup make_grid_slot(const prs::Profile &profile, uint64_t steer_base, const prs_tb::ArrayGeometry &geometry,
+                         const prs_tb::BeamGrid &grid) {
+  SlotSetup s;
+  prs::Profile p = profile;
+  p.steer_base = steer_base;
+  s.steer = prs_tb::steering_matrix(p, geometry, grid);
+  p.steer_crc = prs::crc32_words(s.steer);
+  s.image = prs_tb::encode_image(p);
+  s.profile = prs::decode_profile(s.image);
+  s.seal = prs::crc32_words(s.image);
+  return s;
+}
+
+void busy_memory(Env &env) {
+  env.axi.cfg.min_latency = 4;
+  env.axi.cfg.max_latency = 60;
+  env.axi.cfg.ready_stall = 0.2;
+  env.axi.cfg.valid_stall = 0.2;
+  env.axi.cfg.reorder = true;
+  env.axi.cfg.interleave = true;
 }
 
 // bench
@@ -342,7 +364,10 @@ void Bench::compare_frame(FrameJob &j, const prs::Ring::Outcome &outcome, uint64
     if (!answered) unanswered++;
     if ((ring_user_[index] & 0xFFFF) != j.frame) mistagged++;
     j.last_response_cycle = std::max(j.last_response_cycle, ring_response_[index]);
-    if (index != outcome.frame_index) last_detection_write = std::max(last_detection_write, ring_written_[index]);
+    if (index != outcome.frame_index) {
+      last_detection_write = std::max(last_detection_write, ring_written_[index]);
+      j.last_detection_response_cycle = std::max(j.last_detection_response_cycle, ring_response_[index]);
+    }
   }
   const prs::Record &frame_record = outcome.writes.back().second;
   const unsigned status = (frame_record[0] >> 8) & 3;

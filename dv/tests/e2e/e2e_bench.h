@@ -29,6 +29,13 @@ unsigned nearest_beam(const prs::Profile &profile, double sine);
 std::vector<uint32_t> sine_grid_matrix(const prs::Profile &profile);
 SlotSetup make_slot(const prs::Profile &profile, uint64_t steer_base);
 
+// steering matrix of an array geometry over a beam grid
+SlotSetup make_grid_slot(const prs::Profile &profile, uint64_t steer_base, const prs_tb::ArrayGeometry &geometry,
+                         const prs_tb::BeamGrid &grid);
+
+// memory with random latency, backpressure and reordered, interleaved responses
+void busy_memory(Env &env);
+
 // 128 range bins, one transmitter, 32 loops of 32 Doppler points, CA-CFAR, STALL, 4 x 2 beams
 prs::Profile main_profile(unsigned range_log2 = 7);
 
@@ -69,6 +76,7 @@ struct FrameJob {
   uint64_t last_beat_cycle = 0;
   uint64_t publish_cycle = 0;     // poll that saw the head move past its record
   uint64_t last_response_cycle = 0;
+  uint64_t last_detection_response_cycle = 0;
   int half = -1;
 };
 

@@ -17,16 +17,6 @@ namespace {
 using prs_tb::Interference;
 using prs_tb::reason_name;
 
-// memory with random latency, backpressure and reordered, interleaved responses
-void busy_memory(Env &env) {
-  env.axi.cfg.min_latency = 4;
-  env.axi.cfg.max_latency = 60;
-  env.axi.cfg.ready_stall = 0.2;
-  env.axi.cfg.valid_stall = 0.2;
-  env.axi.cfg.reorder = true;
-  env.axi.cfg.interleave = true;
-}
-
 Scene scene_of(const std::vector<Target> &targets, uint64_t seed, double noise = 4.0) {
   Scene s;
   s.targets = targets;
@@ -499,94 +489,6 @@ void accuracy_detect(Env &env) {
   check_no_loss(b, frames, 0);
 }
 
-// latency
-
-// 64 range positions by 8 Doppler positions, one target each, built by phase recurrence for speed
-std::shared_ptr<FrameSamples> grid_frame(const prs::Profile &p, std::mt19937_64 &rng) {
-  const double pi = std::acos(-1.0);
-  std::uniform_real_distribution<double> unit(0.0, 1.0);
-  std::normal_distribution<double> noise(0.0, 4.0);
-  struct Tone {
-    double range, doppler, sine, amplitude;
-  };
-  std::vector<Tone> tones;
-  for (unsigned k = 0; k < 64; ++k)
-    for (unsigned m = 0; m < 8; ++m)
-      tones.push_back(Tone{4.0 + 8.0 * k, -16.0 + 4.0 * m, -0.9 + 1.8 * unit(rng), 0.005 + 0.002 * unit(rng)});
-  auto frame = std::make_shared<FrameSamples>();
-  frame->resize(p.Nc, p.R);
-  std::vector<double> re(p.R), im(p.R);
-  for (unsigned c = 0; c < p.Nc; ++c) {
-    const unsigned tx = c % p.n_tx, loop = c / p.n_tx;
-    for (unsigned rx = 0; rx < 16; ++rx) {
-      std::fill(re.begin(), re.end(), 0.0);
-      std::fill(im.begin(), im.end(), 0.0);
-      const unsigned v = 16 * tx + rx;
-      for (const Tone &t : tones) {
-        const double start = 2.0 * pi * (t.doppler * loop / p.N_d + 0.5 * t.sine * v);
-        const double step = 2.0 * pi * t.range / p.R;
-        double pr = t.amplitude * 32767.0 * std::cos(start), pi_ = t.amplitude * 32767.0 * std::sin(start);
-        const double cr = std::cos(step), ci = std::sin(step);
-        for (unsigned n = 0; n < p.R; ++n) {
-          re[n] += pr;
-          im[n] += pi_;
-          const double nr = pr * cr - pi_ * ci;
-          pi_ = pr * ci + pi_ * cr;
-          pr = nr;
-        }
-      }
-      for (unsigned n = 0; n < p.R; ++n) {
-        frame->si(c, rx, n) = int16_t(std::lround(std::min(32767.0, std::max(-32768.0, re[n] + noise(rng)))));
-        frame->sq(c, rx, n) = int16_t(std::lround(std::min(32767.0, std::max(-32768.0, im[n] + noise(rng)))));
-      }
-    }
-  }
-  return frame;
-}
-
-void latency(Env &env) {
-  env.axi.cfg = prs_tb::MemConfig::reference_system();
-  Layout layout;
-  layout.half_size = 0x02000000ull;
-  layout.ring_size = 1024;
-  Bench b(env, layout);
-  b.poll_interval = 64;
-  prs::Profile profile = prs_tb::base_profile(9, 0, 12, 22, 5);
-  profile.cfar_comb = 3;
-  profile.rg_guard = 2;
-  profile.rg_train_log2 = 1;
-  profile.int_shift = 8;
-  profile.max_dets = 512;
-  profile.n_az = 16;
-  profile.n_el = 8;
-  profile.beam_shift = 4;
-  const SlotSetup s0 = make_slot(profile, layout.steer(0));
-  const prs::Profile &p = s0.profile;
-  std::printf("  profile: %u range bins, %u chirps (%u transmitters x %u loops), %u Doppler points, %u channels, %u beams\n",
-              p.R, p.Nc, p.n_tx, p.L, p.N_d, p.C, p.beams);
-  if (!b.bring_up(0, s0, 1024, 1000000)) return;
-  std::mt19937_64 rng(env.rng());
-  const uint16_t f = b.add_samples(0, s0, grid_frame(p, rng), "latency");
-  const unsigned detections = model_detections(b, f);
-  unsigned late = 0;
-  for (const prs::Record &r : b.model(b.job(f)).detection_records) late += (r[1] & 0x3FF) >= p.R / 2;
-  std::printf("  model: %u detection records, %u of them in the upper half of the range bins\n", detections, late);
-  env.check(detections == 512, "frame gives 512 detections in the model (" + std::to_string(detections) + ")");
-
-  b.run_to_idle(4000000);
-  FrameJob &j = b.job(f);
-  const uint64_t limit = 1437500;
-  const uint64_t taken = j.last_response_cycle > j.last_beat_cycle ? j.last_response_cycle - j.last_beat_cycle : 0;
-  std::printf("  last sample accepted at core cycle %llu, last record answered at %llu, head seen at %llu\n",
-              (unsigned long long)j.last_beat_cycle, (unsigned long long)j.last_response_cycle,
-              (unsigned long long)j.publish_cycle);
-  std::printf("  frame latency %llu core cycles (%.3f ms at 575 MHz), limit %llu\n", (unsigned long long)taken,
-              taken / 575e3, (unsigned long long)limit);
-  env.check(j.recorded && j.last_response_cycle > j.last_beat_cycle && taken <= limit,
-            "frame latency " + std::to_string(taken) + " core cycles within 1,437,500 (2.5 ms)");
-  check_no_loss(b, 1, 0);
-}
-
 std::string data_dir;
 
 CaseRegistration reg_basic("ring_basic", ring_basic, 2000000);
@@ -600,7 +502,6 @@ CaseRegistration reg_axi("axi_error", axi_error, 2000000);
 CaseRegistration reg_steer("steer_crc", steer_crc, 2000000);
 CaseRegistration reg_sqnr("accuracy_sqnr", [](Env &env) { accuracy_sqnr(env, data_dir); }, 1000000);
 CaseRegistration reg_detect("accuracy_detect", accuracy_detect, 4000000);
-CaseRegistration reg_latency("latency", latency, 5000000);
 
 }  // namespace
 
@@ -611,6 +512,7 @@ int main(int argc, char **argv) {
     std::printf("usage: %s <case> [seed] [data folder]\n", argv[0]);
     return 2;
   }
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const std::string name = argv[1];
   const uint64_t seed = argc > 2 ? std::strtoull(argv[2], nullptr, 10) : 1;
   if (argc > 3) e2e::data_dir = argv[3];
