@@ -50,8 +50,11 @@ MimoSlot mimo_slot(const prs::Profile &profile, uint64_t steer_base) {
 prs::Profile tdm_profile(unsigned range_log2, unsigned n_tx, unsigned loops, unsigned dop_log2) {
   prs::Profile p = prs_tb::base_profile(range_log2, 0, n_tx, loops, dop_log2);
   p.max_dets = 256;
+  std::vector<double> rows;
+  for (unsigned v = 0; v < 16 * n_tx; ++v)
+    if (std::find(rows.begin(), rows.end(), geometry().el(v)) == rows.end()) rows.push_back(geometry().el(v));
   p.n_az = 8;
-  p.n_el = 3;
+  p.n_el = unsigned(rows.size());
   p.beam_shift = n_tx > 4 ? 4 : 2;
   return p;
 }
@@ -62,7 +65,7 @@ prs::Profile ddm_profile(unsigned range_log2, unsigned loops, unsigned dop_log2,
   prs::Profile p = tdm_profile(range_log2, unsigned(bands.size()), loops, dop_log2);
   p.mimo = 1;
   p.bands_log2 = bands_log2;
-  p.dp_guard = 0;
+  p.dp_guard = 1;
   p.dp_train_log2 = 1;
   const unsigned width = (1u << dop_log2) >> bands_log2;
   for (size_t t = 0; t < bands.size(); ++t) p.band_shift[t] = bands[t] * width;
@@ -255,7 +258,7 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
   const prs::Profile &p = m.slot.profile;
   show_profile(p);
   env.check(prs::ranges_legal(p), "profile legal in the model");
-  if (!b.bring_up(0, m.slot)) return;
+  const bool armed = b.bring_up(0, m.slot);
   run_frames(env, b, m, name, 2, 0.45 * p.N_d, 5, 5000);
 
   // band shifts other than 0 must occur, or the band search is not exercised
@@ -266,6 +269,7 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
   for (const auto &s : shifts) std::printf(" q %u x %u", s.first, s.second);
   std::printf("\n");
   env.check(shifts.size() >= 3, "model detections with at least 3 different band shifts");
+  if (!armed) return;
 
   b.run_to_idle(1500000);
   check_no_loss(b, 2, 0);
@@ -335,7 +339,7 @@ void mimo_ddm_to_tdm(Env &env) {
   const MimoSlot tdm = mimo_slot(tdm_profile(7, 4, 24, 5), layout.steer(1));
   show_profile(ddm.slot.profile);
   show_profile(tdm.slot.profile);
-  if (!b.bring_up(0, ddm.slot)) return;
+  const bool armed = b.bring_up(0, ddm.slot);
   b.host.place_steer(tdm.slot);
   env.check(b.host.write_image(1, tdm.slot.image) == 0, "slot 1 image written while idle");
 
@@ -347,12 +351,13 @@ void mimo_ddm_to_tdm(Env &env) {
   env.check(model_detections(b, first) >= 2 && model_detections(b, second) >= 2,
             "model detections in both frames (" + std::to_string(model_detections(b, first)) + ", " +
                 std::to_string(model_detections(b, second)) + ")");
+  if (!armed) return;
 
   env.check(env.run_until([&]() { return env.apb.read(PRS_FRAME_COUNT) >= 1; }, 200000), "DDM frame started");
   env.check(!b.host.commit(1, tdm.slot.seal, true, second), "commit of slot 1 at frame 1 written");
-  const uint32_t armed = b.host.wait_commit();
-  env.check((armed & PRS_CS_RESULT_MASK) == PRS_CS_ARMED || (armed & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE,
-            "slot 1 armed for frame 1, COMMIT_STATUS " + hex(armed));
+  const uint32_t pending = b.host.wait_commit();
+  env.check((pending & PRS_CS_RESULT_MASK) == PRS_CS_ARMED || (pending & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE,
+            "slot 1 armed for frame 1, COMMIT_STATUS " + hex(pending));
   b.run_to_idle(1000000);
   const uint32_t status = env.apb.read(PRS_COMMIT_STATUS);
   env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE && ((status & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == 1 &&
@@ -392,11 +397,16 @@ void accuracy_mimo(Env &env) {
     MimoSlot m;
     double amplitude_lo, amplitude_hi;
   };
+  auto weak = [](prs::Profile p) {
+    p.beam_shift = p.n_tx > 4 ? 1 : 0;
+    return p;
+  };
   const std::vector<Setup> setups = {
-      {mimo_slot(tdm_profile(7, 4, 32, 5), layout.steer(0)), 2e-5, 4e-4},
-      {mimo_slot(tdm_profile(7, 12, 20, 5), layout.steer(1)), 1.5e-5, 3e-4},
-      {mimo_slot(ddm_profile(7, 64, 6, 3, {0, 3, 5, 6}), layout.steer(2)), 2e-5, 4e-4},
-      {mimo_slot(ddm_profile(7, 128, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7}), layout.steer(3)), 1.5e-5, 3e-4}};
+      {mimo_slot(weak(tdm_profile(7, 4, 32, 5)), layout.steer(0)), 2e-5, 4e-4},
+      {mimo_slot(weak(tdm_profile(7, 12, 20, 5)), layout.steer(1)), 4e-5, 8e-4},
+      {mimo_slot(weak(ddm_profile(7, 64, 6, 3, {0, 3, 5, 6})), layout.steer(2)), 7e-6, 2e-4},
+      {mimo_slot(weak(ddm_profile(7, 128, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7})), layout.steer(3)), 4e-6,
+       1e-4}};
   for (const Setup &s : setups) show_profile(s.m.slot.profile);
   if (!b.bring_up(0, setups[0].m.slot)) return;
 
@@ -404,6 +414,7 @@ void accuracy_mimo(Env &env) {
   std::vector<Truth> truths;
   std::map<uint16_t, std::vector<Target>> frame_targets;
   unsigned below = 0;
+  std::vector<unsigned> per_profile_below(setups.size());
   for (unsigned k = 0; k < setups.size(); ++k) {
     const MimoSlot &m = setups[k].m;
     const prs::Profile &p = m.slot.profile;
@@ -430,6 +441,7 @@ void accuracy_mimo(Env &env) {
         const double margin = 10.0 * std::log10(double(cell) * 256.0 / std::max(1.0, double(p.alpha) * z));
         if (cell * 256 < 2 * uint64_t(p.alpha) * z) {
           below++;
+          per_profile_below[k]++;
           continue;
         }
         const unsigned beam = beam_of(m, t);
@@ -471,7 +483,8 @@ void accuracy_mimo(Env &env) {
                       rec[1] & 0x3FF, (rec[1] >> 16) & 0x1FF, rec[3] & 0xFF, (rec[3] >> 8) & 0xFF, (rec[3] >> 16) & 0xF);
   }
   for (unsigned k = 0; k < setups.size(); ++k)
-    std::printf("  profile %u: %u of %u matched\n", k, per_profile_matched[k], per_profile[k]);
+    std::printf("  profile %u: %u of %u matched, %u below left out\n", k, per_profile_matched[k], per_profile[k],
+                per_profile_below[k]);
   const double rate = truths.empty() ? 0.0 : 100.0 * matched / truths.size();
   env.check(truths.size() >= required, "at least " + std::to_string(required) +
                                            " targets 3 dB or more above threshold (" + std::to_string(truths.size()) +
@@ -489,17 +502,19 @@ void accuracy_mimo(Env &env) {
 // latency
 
 // rows of 16 targets on alternate Doppler bins every third range bin, so the range arm sees only the -6 dB
-// window leakage of one neighbouring row and every target is a detection
-std::vector<Target> latency_targets(const MimoSlot &m, std::mt19937_64 &rng, unsigned late) {
+// window leakage of one neighbouring row and every target is a detection; one row near the start, the rest at the end
+std::vector<Target> latency_targets(const MimoSlot &m, std::mt19937_64 &rng, unsigned late_rows) {
   const prs::Profile &p = m.slot.profile;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const double az_edge = std::sin(m.grid.azimuth.back()), el_edge = std::sin(m.grid.elevation.back());
-  auto at = [&](double r, double d) {
-    return echo(r, d, az_edge * (2.0 * unit(rng) - 1.0), el_edge * (2.0 * unit(rng) - 1.0), 0.002);
+  std::vector<Target> targets;
+  auto row = [&](double r) {
+    for (unsigned k = 0; k < 16; ++k)
+      targets.push_back(echo(r, -16.0 + 2.0 * k, az_edge * (2.0 * unit(rng) - 1.0), el_edge * (2.0 * unit(rng) - 1.0),
+                             0.002));
   };
-  std::vector<Target> targets = {at(6.0, 3.0)};
-  for (unsigned k = 0; targets.size() < late + 1; ++k)
-    targets.push_back(at(p.R - 2 - 3.0 * (k / 16), -16.0 + 2.0 * (k % 16)));
+  row(8.0);
+  for (unsigned k = 0; k < late_rows; ++k) row(p.R - 2 - 3.0 * k);
   return targets;
 }
 
@@ -528,7 +543,7 @@ void latency(Env &env) {
 
   // this frame, then the next one captured while its Doppler work runs
   std::mt19937_64 rng(env.rng());
-  const uint16_t f = add_echoes(b, 0, m.slot, latency_targets(m, rng, 511), rng(), "latency");
+  const uint16_t f = add_echoes(b, 0, m.slot, latency_targets(m, rng, 31), rng(), "latency");
   const uint16_t next = add_echoes(b, 0, m.slot, random_echoes(rng, m, 8, 12.0, 0.004, 0.01), rng(), "latency next");
   const prs::FrameOutput &out = b.model(b.job(f));
   unsigned late = 0;
@@ -536,8 +551,18 @@ void latency(Env &env) {
   const unsigned detections = unsigned(out.detection_records.size());
   std::printf("  model: %u detection records, %u of them in the last 96 range bins, status %u\n", detections, late,
               out.summary.status);
-  env.check(detections == 512 && late == 511 && out.summary.status == prs::kGood,
-            "frame gives 512 detections in the model, 511 of them in the last 96 range bins");
+  env.check(detections == 512 && late == 496 && out.summary.status == prs::kGood,
+            "frame gives 512 detections in the model, 496 of them in the last 96 range bins");
+
+  // breakdown from the AXI port: last cube write of the frame and the steering-matrix passes of its batches
+  uint64_t last_cube_write = 0;
+  std::vector<uint64_t> batch_starts;
+  b.hooks.push_back([&]() {
+    Vprs_top *t = env.top;
+    if (t->m_axi_awvalid && t->m_axi_awready && (t->m_axi_awuser & 0xFFFF) == f) last_cube_write = env.core_cycle;
+    if (t->m_axi_arvalid && t->m_axi_arready && t->m_axi_araddr == p.steer_base && (t->m_axi_aruser & 0xFFFF) == f)
+      batch_starts.push_back(env.core_cycle);
+  });
 
   b.run_to_idle(6000000);
   FrameJob &j = b.job(f);
@@ -553,6 +578,13 @@ void latency(Env &env) {
               (unsigned long long)b.job(next).last_beat_cycle);
   std::printf("  processing %llu core cycles against the frame timing rule's %llu\n", (unsigned long long)processing,
               (unsigned long long)bound);
+  std::printf("  last cube write %llu core cycles after the last sample; %zu steering-matrix passes",
+              (unsigned long long)(last_cube_write - j.last_beat_cycle), batch_starts.size());
+  if (!batch_starts.empty())
+    std::printf(", the first %llu and the last %llu core cycles after the last sample",
+                (unsigned long long)(batch_starts.front() - std::min(batch_starts.front(), j.last_beat_cycle)),
+                (unsigned long long)(batch_starts.back() - std::min(batch_starts.back(), j.last_beat_cycle)));
+  std::printf("\n");
   env.check(b.job(next).first_beat_cycle > j.last_beat_cycle && b.job(next).first_beat_cycle < j.last_response_cycle,
             "next frame captured while this frame was processed");
   env.check(j.recorded && processing > 0 && processing <= bound,
