@@ -559,7 +559,10 @@ void latency(Env &env) {
   std::vector<uint64_t> batch_starts;
   b.hooks.push_back([&]() {
     Vprs_top *t = env.top;
-    if (t->m_axi_awvalid && t->m_axi_awready && (t->m_axi_awuser & 0xFFFF) == f) last_cube_write = env.core_cycle;
+    const uint64_t addr = t->m_axi_awaddr;
+    const bool cube = (addr >= layout.half[0] && addr < layout.half[0] + layout.half_size) ||
+                      (addr >= layout.half[1] && addr < layout.half[1] + layout.half_size);
+    if (t->m_axi_awvalid && t->m_axi_awready && cube && (t->m_axi_awuser & 0xFFFF) == f) last_cube_write = env.core_cycle;
     if (t->m_axi_arvalid && t->m_axi_arready && t->m_axi_araddr == p.steer_base && (t->m_axi_aruser & 0xFFFF) == f)
       batch_starts.push_back(env.core_cycle);
   });
