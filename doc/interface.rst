@@ -272,7 +272,12 @@ checks its CRC against word ``STEER_CRC``. The commit is rejected on the
 first failed check, in this order: ``COMMIT_ECC`` (a double-bit error in the
 image), ``COMMIT_CRC``, ``COMMIT_RANGE``, ``COMMIT_FOOT``, ``COMMIT_STEER``.
 A passed commit moves the slot to LOADING, copies its tables into the units'
-working RAMs over the configuration bus, and moves it to ARMED.
+working RAMs over the configuration bus, and moves it to ARMED. The image scan
+reads one word per cycle and the table load copies 992 words. The steering
+matrix is read with up to eight 16-beat bursts in flight, returned beats may
+arrive in any order, and the CRC takes one beat (eight words) per cycle in
+address order, so the matrix check takes about one cycle per beat plus the
+memory latency.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is
@@ -333,8 +338,8 @@ Slot image
        half, *b* in the high half
    * - 1,040 to 1,055
      - DDM band table, the Doppler shift of transmitter *t* in bins in
-       word 1,040 + *t*, bits 8:0, for *t* < ``n_tx`` (words for *t* >=
-       ``n_tx`` and all words in TDM are not checked)
+       word 1,040 + *t*, bits 8:0, for *t* < ``n_tx`` (bits 31:9, words
+       for *t* >= ``n_tx`` and all words in TDM are not checked)
    * - 1,056 to 2,047
      - reserved, write 0, not checked
 
@@ -558,7 +563,16 @@ that got no record. ``prs_post`` never waits for ring space.
 
 A frame aborted after some of its detection records were written gets a
 frame record with status aborted and a detection count of zero, and the head
-moves to just past that frame record.
+moves to just past that frame record. Detection records already written stay
+in memory beyond the head and are overwritten by later frames. An abort that
+arrives after the frame record was written, but before the head is published,
+makes ``prs_post`` write the frame record again with status aborted. The
+second write is issued only after the first one has its response, because
+AXI does not order writes with different IDs, and the head is published after
+the second response. An uncorrectable error in the record buffer of
+``prs_post`` aborts the frame being written with ``ECC_DATA``, and an error
+response to a ring write aborts it with ``AXI_RESP``. An abort that arrives
+after ``prs_post`` has closed the frame changes nothing in the ring.
 
 .. list-table:: Frame record
    :header-rows: 1
@@ -845,8 +859,10 @@ DDM band fold and band search
    equal no (*q* + *b*\ :sub:`t`) mod *K*, as an exact sum. The band shift
    is the *q* with the least *E*\ (*q*), the lowest such *q* on a tie. The
    detection reports the Doppler bin *d* = *u* + *q* *W* and the band shift
-   *q*. *M* here is the unfolded map cell of the formula above. DDM
-   detections are reported in order of increasing *r*, then increasing *u*.
+   *q*. *M* here is the unfolded map cell of the formula above. The cell
+   power, noise estimate and neighbour cells that a DDM detection carries
+   (and its detection record reports) are those of *F*. DDM detections are
+   reported in order of increasing *r*, then increasing *u*.
 
 Only the first ``max_dets`` detections of a frame are kept; later ones are
 dropped, counted and flagged (word 2 bit 18), and the frame status becomes
@@ -873,8 +889,8 @@ TDM phase compensation
    becomes *y*.I = sat16(rnd(*x*.I *c* + *x*.Q *s*, 15)), *y*.Q =
    sat16(rnd(*x*.Q *c* - *x*.I *s*, 15)), with *c* and *s* the twiddle
    values of *i* as defined under FFT arithmetic, here for every *i* from 0
-   to 1,023. With *i* = 0, for transmitter 0 and in DDM the sample passes
-unchanged (*y* = *x*).
+   to 1,023. The sample passes unchanged (*y* = *x*) when *i* = 0, for
+   transmitter 0 and in DDM.
 
 Each *y*\ :sub:`v` is then calibrated with the gain *g*\ :sub:`v` (signed
 2.14): *x'* = sat16(rnd(*y* *g*, 14)) as a complex product, I part *y*.I
@@ -920,6 +936,17 @@ steering-matrix CRC mismatch, or the frame watchdog. An aborted frame stops
 issuing, its outstanding bursts complete and their data is discarded, its
 frame record has status aborted, the reason and no detections, and the next
 frame is processed normally.
+
+Abort broadcast
+   ``prs_seq`` takes the first abort of a frame, records its reason and
+   broadcasts the frame number and reason once on ``prs_abort_t``. Every
+   unit that holds the frame drains it, and a unit that has not yet seen the
+   start marker of the frame keeps the abort for it. A job already offered
+   to ``prs_dfft`` is held unchanged, and ``prs_dfft`` applies the broadcast
+   to it. A capture overrun is reported with the end of capture, so it marks
+   the job aborted without a broadcast. An abort of a frame that ``prs_post``
+   has closed, or of a frame that holds no cube half, is logged and changes
+   no frame.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame that has not been closed that many
