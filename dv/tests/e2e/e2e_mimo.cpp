@@ -449,6 +449,7 @@ void accuracy_mimo(Env &env) {
       }
     }
     b.run_to_idle(uint64_t(frames) * 300000 + 200000);
+    if (b.frames_closed() != b.jobs.size()) break;
   }
 
   // match against the design's records as they reached the ring
