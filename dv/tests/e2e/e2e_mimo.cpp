@@ -177,7 +177,6 @@ void show_profile(const prs::Profile &p) {
   std::printf(", %u cube and %u virtual channels, %u x %u beams\n", p.C, p.V, p.n_az, p.n_el);
 }
 
-
 // mimo_tdm12_fast
 
 void mimo_tdm12_fast(Env &env) {
@@ -397,6 +396,7 @@ void accuracy_mimo(Env &env) {
     MimoSlot m;
     double amplitude_lo, amplitude_hi;
   };
+  // smaller beam shifts keep the beams of weak targets well above the rounding step
   auto weak = [](prs::Profile p) {
     p.beam_shift = p.n_tx > 4 ? 1 : 0;
     return p;
