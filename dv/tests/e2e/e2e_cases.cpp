@@ -388,7 +388,7 @@ void accuracy_detect(Env &env) {
   std::mt19937_64 rng(env.rng());
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const char *frames_env = std::getenv("E2E_DETECT_FRAMES");
-  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 14;
+  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 16;
 
   std::vector<Truth> truths;
   std::map<uint16_t, std::vector<Target>> frame_targets;
