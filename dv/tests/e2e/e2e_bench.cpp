@@ -85,7 +85,10 @@ uint64_t frame_time_bound(const prs::Profile &p, unsigned detections, bool captu
   const double drain = 4.0 * p.R + 6200;
   const double dop = std::max(samples / 4 + 200.0 * p.R / 4, samples / 8 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
-  const double beam = std::ceil(detections / 32.0 + 1.0) * (double(p.beams) * p.V + 300);
+  // gather time of a batch with all 16 read IDs, counting a 4 KB crossing in every TDM cell
+  const double bursts = p.mimo ? p.n_tx : std::ceil(p.n_tx / 8.0) + 1;
+  const double gather = std::max(64.0 * p.n_tx, 32.0 * bursts * 175 / 16);
+  const double beam = std::ceil(detections / 32.0 + 1.0) * (std::max(double(p.beams) * p.V, gather) + 300);
   return uint64_t(std::ceil(drain + dop + cfar + beam));
 }
 
