@@ -49,7 +49,7 @@ latency:
 
 accuracy:
 	$(E2E_BUILD_ONCE)
-	set -o pipefail; E2E_ACCURACY_FRAMES=24 E2E_ACCURACY_TARGETS=500 timeout 7200 $(E2E_BIN) accuracy_mimo $(E2E_SEED) \
+	set -o pipefail; E2E_ACCURACY_FRAMES=25 E2E_ACCURACY_TARGETS=500 timeout 7200 $(E2E_BIN) accuracy_mimo $(E2E_SEED) \
 	  | tee $(E2E_BUILD)/accuracy.log; rc=$$?; \
 	  grep '^accuracy:' $(E2E_BUILD)/accuracy.log || echo "accuracy: no figure"; exit $$rc
 

@@ -157,9 +157,8 @@ void note_uncompensated(Bench &b, const SlotSetup &setup) {
 }
 
 // a profile's frames with a few targets each, checked bit-exact in the ring
-void run_frames(Env &env, Bench &b, const MimoSlot &m, const std::string &name, unsigned frames, double doppler_span,
-                unsigned count, uint64_t gap) {
-  std::mt19937_64 rng(env.rng());
+void run_frames(Env &env, Bench &b, std::mt19937_64 &rng, const MimoSlot &m, const std::string &name, unsigned frames,
+                double doppler_span, unsigned count, uint64_t gap) {
   std::vector<uint16_t> numbers;
   for (unsigned f = 0; f < frames; ++f)
     numbers.push_back(add_echoes(b, 0, m.slot, random_echoes(rng, m, count, doppler_span, 0.004, 0.02), rng(),
@@ -187,11 +186,11 @@ void mimo_tdm12_fast(Env &env) {
   const MimoSlot m = mimo_slot(tdm_profile(7, 12, 20, 5), layout.steer(0));
   const prs::Profile &p = m.slot.profile;
   show_profile(p);
+  std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, m.slot)) return;
 
   // targets near the Doppler edge, where the slot phase of transmitter 11 reaches 2.5 rad, each placed between two
   // beams on the side towards which the uncompensated phase slope pulls it
-  std::mt19937_64 rng(env.rng());
   auto fast = [&](double range_bin, double doppler_bin, unsigned az, unsigned el, double amplitude) {
     const double u = std::sin(m.grid.azimuth[az]) + (doppler_bin > 0 ? 0.3 : -0.3) * m.az_step;
     return echo(range_bin, doppler_bin, u, std::sin(m.grid.elevation[el]), amplitude);
@@ -236,8 +235,9 @@ void tdm_padded(Env &env, const std::string &name, unsigned n_tx, unsigned loops
   const MimoSlot m = mimo_slot(tdm_profile(7, n_tx, loops, dop_log2), layout.steer(0));
   show_profile(m.slot.profile);
   env.check(m.slot.profile.L < m.slot.profile.N_d, "loops below the Doppler size, so the Doppler input is zero-padded");
+  std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, m.slot)) return;
-  run_frames(env, b, m, name, 2, 0.4 * m.slot.profile.N_d, 5, 5000);
+  run_frames(env, b, rng, m, name, 2, 0.4 * m.slot.profile.N_d, 5, 5000);
   b.run_to_idle(1500000);
   note_uncompensated(b, m.slot);
   check_no_loss(b, 2, 0);
@@ -257,8 +257,9 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
   const prs::Profile &p = m.slot.profile;
   show_profile(p);
   env.check(prs::ranges_legal(p), "profile legal in the model");
+  std::mt19937_64 rng(env.rng());
   const bool armed = b.bring_up(0, m.slot);
-  run_frames(env, b, m, name, 2, 0.45 * p.N_d, 5, 5000);
+  run_frames(env, b, rng, m, name, 2, 0.45 * p.N_d, 5, 5000);
 
   // band shifts other than 0 must occur, or the band search is not exercised
   std::map<unsigned, unsigned> shifts;
@@ -299,9 +300,9 @@ void mimo_ddm_arm_limit(Env &env) {
   over.dp_guard = 4;
   const MimoSlot m1 = mimo_slot(over, layout.steer(1));
   env.check(!prs::ranges_legal(m1.slot.profile), "one more guard cell is illegal in the model");
+  std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, m.slot)) return;
 
-  std::mt19937_64 rng(env.rng());
   const uint16_t first =
       add_echoes(b, 0, m.slot, random_echoes(rng, m, 5, 0.45 * p.N_d, 0.004, 0.02), rng(), "mimo_ddm_arm_limit a");
   b.run_until_recorded(first, 600000);
@@ -338,12 +339,12 @@ void mimo_ddm_to_tdm(Env &env) {
   const MimoSlot tdm = mimo_slot(tdm_profile(7, 4, 24, 5), layout.steer(1));
   show_profile(ddm.slot.profile);
   show_profile(tdm.slot.profile);
+  std::mt19937_64 rng(env.rng());
   const bool armed = b.bring_up(0, ddm.slot);
   b.host.place_steer(tdm.slot);
   env.check(b.host.write_image(1, tdm.slot.image) == 0, "slot 1 image written while idle");
 
   // the same targets in both modes, back to back
-  std::mt19937_64 rng(env.rng());
   const std::vector<Target> targets = random_echoes(rng, tdm, 5, 12.0, 0.006, 0.02);
   const uint16_t first = add_echoes(b, 0, ddm.slot, targets, rng(), "mimo_ddm_to_tdm DDM");
   const uint16_t second = add_echoes(b, 1, tdm.slot, targets, rng(), "mimo_ddm_to_tdm TDM");
@@ -408,9 +409,9 @@ void accuracy_mimo(Env &env) {
       {mimo_slot(weak(ddm_profile(7, 128, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7})), layout.steer(3)), 4e-6,
        1e-4}};
   for (const Setup &s : setups) show_profile(s.m.slot.profile);
+  std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, setups[0].m.slot)) return;
 
-  std::mt19937_64 rng(env.rng());
   std::vector<Truth> truths;
   std::map<uint16_t, std::vector<Target>> frame_targets;
   unsigned below = 0;
@@ -540,10 +541,10 @@ void latency(Env &env) {
   const MimoSlot m = mimo_slot(profile, layout.steer(0));
   const prs::Profile &p = m.slot.profile;
   show_profile(p);
+  std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, m.slot, layout.ring_size, 1000000)) return;
 
   // this frame, then the next one captured while its Doppler work runs
-  std::mt19937_64 rng(env.rng());
   const uint16_t f = add_echoes(b, 0, m.slot, latency_targets(m, rng, 31), rng(), "latency");
   const uint16_t next = add_echoes(b, 0, m.slot, random_echoes(rng, m, 8, 12.0, 0.004, 0.01), rng(), "latency next");
   const prs::FrameOutput &out = b.model(b.job(f));
