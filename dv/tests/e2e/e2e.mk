@@ -45,12 +45,12 @@ test-e2e-accuracy_sqnr:
 latency:
 	$(E2E_BUILD_ONCE)
 	set -o pipefail; timeout 3600 $(E2E_BIN) latency $(E2E_SEED) | tee $(E2E_BUILD)/latency.log; rc=$$?; \
-	  grep '^latency:' $(E2E_BUILD)/latency.log || echo "latency: no figure"; exit $$rc
+	  grep '^frame latency:' $(E2E_BUILD)/latency.log || echo "frame latency: no figure"; exit $$rc
 
 accuracy:
 	$(E2E_BUILD_ONCE)
 	set -o pipefail; E2E_ACCURACY_FRAMES=25 E2E_ACCURACY_TARGETS=500 timeout 7200 $(E2E_BIN) accuracy_mimo $(E2E_SEED) \
 	  | tee $(E2E_BUILD)/accuracy.log; rc=$$?; \
-	  grep '^accuracy:' $(E2E_BUILD)/accuracy.log || echo "accuracy: no figure"; exit $$rc
+	  grep '^detection accuracy:' $(E2E_BUILD)/accuracy.log || echo "detection accuracy: no figure"; exit $$rc
 
 TEST_TARGETS += $(addprefix test-e2e-,$(E2E_CASES))

@@ -498,7 +498,8 @@ void accuracy_mimo(Env &env) {
                 rate);
   env.check(rate >= 99.0, text);
   check_no_loss(b, unsigned(b.jobs.size()), 0);
-  std::printf("accuracy: %u of %zu targets matched, %.2f %% (model %u)\n", matched, truths.size(), rate, model_matched);
+  std::printf("detection accuracy: %u of %zu targets matched, %.2f %% (model %u)\n", matched, truths.size(), rate,
+              model_matched);
 }
 
 // latency
@@ -597,7 +598,7 @@ void latency(Env &env) {
   env.check(j.recorded && taken > 0 && taken <= limit,
             "frame latency " + std::to_string(taken) + " core cycles within 1437500 (2.5 ms at 575 MHz)");
   check_no_loss(b, 2, 0);
-  std::printf("latency: %llu core cycles, %.3f ms at 575 MHz, limit 1437500\n", (unsigned long long)taken,
+  std::printf("frame latency: %llu core cycles, %.3f ms at 575 MHz, limit 1437500\n", (unsigned long long)taken,
               taken / 575e3);
 }
 
