@@ -43,6 +43,8 @@
 #define PRS_FRAMES_DROPPED      0x00C8u
 #define PRS_DET_DROPPED         0x00CCu
 #define PRS_AXI_ERRORS          0x00D0u
+#define PRS_ERR_FIRST_MINOR     0x00D8u
+#define PRS_ERR_FIRST_MAJOR     0x00DCu
 #define PRS_SHADOW_BASE         0x8000u
 #define PRS_SHADOW(slot, word)  (PRS_SHADOW_BASE + ((slot) << 13) + ((word) << 2))
 
@@ -99,7 +101,7 @@
 #define PRS_IRQ_PROFILE         (1u << 2)
 #define PRS_IRQ_ERROR           (1u << 3)
 
-/* ERR_LAST_MINOR and ERR_LAST_MAJOR */
+/* ERR_LAST_* and ERR_FIRST_* */
 #define PRS_ERR_REASON_MASK     0x1Fu
 #define PRS_ERR_FRAME_SHIFT     16
 
@@ -126,6 +128,9 @@
 #define PRS_ECC_DOUBLE          (1u << 8)
 #define PRS_ECC_ARM             (1u << 31)
 #define PRS_ECC_ADDR_SHIFT      16
+#define PRS_ECC_INJECT_INST(n)  (((n) & 0x3Fu) << 16)
+#define PRS_ECC_LAST_INST_SHIFT 9
+#define PRS_ECC_LAST_INST_MASK  (0x3Fu << 9)
 
 /* read ports and write ports of the memory master */
 #define PRS_RD_PORT_DFFT        0u
@@ -157,6 +162,11 @@
 #define PRS_RAM_AXI_WBUF        17u
 #define PRS_RAM_AXI_TABLE       18u
 #define PRS_RAM_DFE_DLY         19u
+#define PRS_RAM_DFFT_WBUF       20u
+#define PRS_RAM_ANGLE_STR       21u
+#define PRS_RAM_ANGLE_DSC       22u
+#define PRS_RAM_CFAR_FOLD       23u
+#define PRS_RAM_CFAR_BAND       24u
 
 /* reason codes in COMMIT_STATUS, ERR_LAST_* and frame records */
 #define PRS_RSN_NONE            0u

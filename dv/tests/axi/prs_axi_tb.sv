@@ -25,6 +25,7 @@ module prs_axi_tb
     input  logic [       AXI_LEN_W-1:0] wr_len            [        WR_PORTS],
     input  logic [          SLOT_W-1:0] wr_slot           [        WR_PORTS],
     input  logic [         FRAME_W-1:0] wr_frame          [        WR_PORTS],
+    input  logic [      BURST_ID_W-1:0] wr_burst          [        WR_PORTS],
     input  logic [        WR_PORTS-1:0] wdat_valid,
     output logic [        WR_PORTS-1:0] wdat_ready,
     input  logic [      AXI_DATA_W-1:0] wdat_data         [        WR_PORTS],
@@ -34,6 +35,7 @@ module prs_axi_tb
     output logic [          SLOT_W-1:0] wrsp_slot         [        WR_PORTS],
     output logic [         FRAME_W-1:0] wrsp_frame        [        WR_PORTS],
     output logic [        WR_PORTS-1:0] wrsp_err,
+    output logic [      BURST_ID_W-1:0] wrsp_burst        [        WR_PORTS],
     // settings
     input  logic [                 1:0] rd_prio           [        RD_PORTS],
     input  logic [                 4:0] rd_limit          [        RD_PORTS],
@@ -59,11 +61,13 @@ module prs_axi_tb
     input  logic                        inj_arm,
     input  logic                        inj_double,
     input  logic [                 4:0] inj_ram,
+    input  logic [        ECC_INST_W-1:0] inj_inst,
     output logic                        inj_done,
     output logic                        ecc_corr,
     output logic                        ecc_uncorr,
     output logic [                 4:0] ecc_ram,
     output logic [                15:0] ecc_addr,
+    output logic [        ECC_INST_W-1:0] ecc_inst,
     output logic                        ecc_tag_valid,
     output logic [          SLOT_W-1:0] ecc_slot,
     output logic [         FRAME_W-1:0] ecc_frame,
@@ -142,12 +146,14 @@ module prs_axi_tb
       req_axi_wr[port].len             = wr_len[port];
       req_axi_wr[port].tag.slot        = wr_slot[port];
       req_axi_wr[port].tag.frame       = wr_frame[port];
+      req_axi_wr[port].burst           = wr_burst[port];
       req_axi_wdat[port].data          = wdat_data[port];
       req_axi_wdat[port].strb          = wdat_strb[port];
       req_axi_wdat[port].last          = wdat_last[port];
       wrsp_slot[port]                  = axi_req_wrsp[port].tag.slot;
       wrsp_frame[port]                 = axi_req_wrsp[port].tag.frame;
       wrsp_err[port]                   = axi_req_wrsp[port].err;
+      wrsp_burst[port]                 = axi_req_wrsp[port].burst;
       regs_axi_cfg.wr_port[port].prio  = wr_prio[port];
       regs_axi_cfg.wr_port[port].limit = wr_limit[port];
       regs_axi_cfg.wr_port[port].qos   = wr_qos[port];
@@ -162,6 +168,7 @@ module prs_axi_tb
     regs_axi_ecc_inj.arm        = inj_arm;
     regs_axi_ecc_inj.double_bit = inj_double;
     regs_axi_ecc_inj.ram        = prs_ram_id_e'(inj_ram);
+    regs_axi_ecc_inj.inst       = inj_inst;
   end
 
   assign seq_err_slot    = axi_seq_err_tag.slot;
@@ -174,6 +181,7 @@ module prs_axi_tb
   assign ecc_uncorr      = axi_regs_ecc_evt.uncorr;
   assign ecc_ram         = axi_regs_ecc_evt.ram;
   assign ecc_addr        = axi_regs_ecc_evt.addr;
+  assign ecc_inst        = axi_regs_ecc_evt.inst;
   assign ecc_tag_valid   = axi_regs_ecc_evt.tag_valid;
   assign ecc_slot        = axi_regs_ecc_evt.tag.slot;
   assign ecc_frame       = axi_regs_ecc_evt.tag.frame;

@@ -31,7 +31,10 @@ struct Case {
   uint32_t cfar0, cfar1;    // slot image words 5 and 6
   unsigned ecc = 0;         // error injected during the job: 0 none, 1 single bit, 2 double bit
   unsigned ecc_ram = 0;     // RAM of the injection
+  unsigned ecc_inst = 0;    // instance of that RAM
   unsigned ecc_after = 0;   // cycles after the job is taken
+  int ecc_load_word = -1;   // Doppler window word that takes the injection while the table loads
+  bool ecc_unknown = false; // the instance is not in the RAM table and must never take the injection
   unsigned mimo = 0;        // 1 for DDM
   unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
   unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
@@ -56,6 +59,8 @@ struct Memory {
   double ready = 0.8;       // chance of AR, AW and W ready
   double data = 0.85;       // chance of an R beat or B response in a cycle
   double det_ready = 0.9;   // chance that the detection consumer is ready
+  int hold_bin = -1;        // responses of this range bin come hold_cycles late
+  unsigned hold_cycles = 0;
 };
 
 struct Det {
@@ -72,6 +77,9 @@ struct Job {
   unsigned max_exp = 0;
   uint64_t rd_base = 0, bin_bytes = 0;
   std::map<unsigned, unsigned> bin_responses;
+  unsigned answered_bins = 0;    // bins 0 to answered_bins - 1 have every response
+  uint64_t answered_cycle = 0;   // cycle in which the last of them arrived
+  bool mark_early = false;       // the watermark moved while writes of the frame were in flight
   unsigned requests = 0, outstanding_writes = 0;
   size_t stream_pos = 0;
   bool sof = false, eof = false;
@@ -94,7 +102,11 @@ struct Response {
   uint64_t due;
   uint64_t addr;
   unsigned frame;
+  unsigned burst;
 };
+
+// the watermark follows the write responses of its bins within this many cycles
+constexpr uint64_t kMarkLag = 40;
 
 int failures = 0;
 unsigned checks = 0;
@@ -180,6 +192,7 @@ class Bench {
   std::vector<uint8_t> halves_[2];
   std::vector<ReadBurst> reads_;
   std::deque<unsigned> write_requests_;
+  std::deque<unsigned> write_bursts_;
   std::deque<uint64_t> write_addrs_;
   std::deque<std::array<uint32_t, 8>> write_beats_;
   std::vector<Response> responses_;
@@ -319,6 +332,13 @@ void Bench::prepare(Job &job) {
     top_->cfg_slot = c.slot;
     top_->cfg_addr = a;
     top_->cfg_data = image[576 + a];
+    bool inject = c.ecc_load_word == int(a);
+    top_->inj_arm = inject;
+    top_->inj_double = c.ecc == 2;
+    top_->inj_ram = c.ecc_ram;
+    top_->inj_inst = c.ecc_inst;
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
     tick();
   }
   for (unsigned a = 0; a < 16; ++a) {
@@ -330,6 +350,13 @@ void Bench::prepare(Job &job) {
     tick();
   }
   top_->cfg_valid = 0;
+  top_->inj_arm = 0;
+  for (int i = 0; i < 4; ++i) {
+    top_->eval();
+    if (top_->inj_done) job.ecc_injected = true;
+    tick();
+  }
+  if (c.ecc_load_word >= 0) check(job.ecc_injected, "injection into the Doppler window during its load");
 
   // range cube with per-chirp exponents
   prs::RangeCube cube;
@@ -433,9 +460,15 @@ void Bench::drive_memory() {
     size_t i = due[pick(0, unsigned(due.size()) - 1)];
     top_->wrsp_valid = 1;
     top_->wrsp_frame = responses_[i].frame;
+    top_->wrsp_burst = responses_[i].burst;
     if (Job *job = job_of(responses_[i].frame)) {
       ++job->bin_responses[unsigned((responses_[i].addr - job->rd_base) / job->bin_bytes)];
       --job->outstanding_writes;
+      unsigned per_bin = unsigned(job->bin_bytes / 512);
+      unsigned before = job->answered_bins;
+      while (job->bin_responses.count(job->answered_bins) && job->bin_responses[job->answered_bins] == per_bin)
+        ++job->answered_bins;
+      if (job->answered_bins != before) job->answered_cycle = cycle_;
     }
     --outstanding_writes_;
     responses_.erase(responses_.begin() + long(i));
@@ -469,6 +502,7 @@ void Bench::sample_outputs() {
       ++job->outstanding_writes;
     }
     write_requests_.push_back(top_->wr_frame);
+    write_bursts_.push_back(top_->wr_burst);
     write_addrs_.push_back(top_->wr_addr);
     ++outstanding_writes_;
   }
@@ -481,8 +515,10 @@ void Bench::sample_outputs() {
   while (!write_requests_.empty() && write_beats_.size() >= 16) {
     uint64_t addr = write_addrs_.front();
     unsigned frame = write_requests_.front();
+    unsigned burst = write_bursts_.front();
     write_addrs_.pop_front();
     write_requests_.pop_front();
+    write_bursts_.pop_front();
     uint64_t offset;
     std::vector<uint8_t> &h = half(addr, offset);
     for (int beat = 0; beat < 16; ++beat) {
@@ -492,7 +528,11 @@ void Bench::sample_outputs() {
             h[offset + 32 * beat + 4 * w + k] = uint8_t(write_beats_.front()[w] >> (8 * k));
       write_beats_.pop_front();
     }
-    responses_.push_back({cycle_ + pick(memory_.min_latency, memory_.max_latency), addr, frame});
+    uint64_t due = cycle_ + pick(memory_.min_latency, memory_.max_latency);
+    if (Job *job = job_of(frame))
+      if (memory_.hold_bin >= 0 && (addr - job->rd_base) / job->bin_bytes == uint64_t(memory_.hold_bin))
+        due += memory_.hold_cycles;
+    responses_.push_back({due, addr, frame, burst});
   }
 
   // stream between the units
@@ -570,16 +610,35 @@ void Bench::sample_outputs() {
     for (auto &entry : jobs_)
       if (entry.second.ecc_armed && !entry.second.ecc_injected) entry.second.ecc_injected = true;
   }
-  if ((top_->dfft_ecc_corr || top_->dfft_ecc_uncorr) && top_->dfft_ecc_tag_valid) {
-    Job *job = job_of(top_->dfft_ecc_frame);
-    check(job != nullptr, "ecc event tag names a job");
-    if (job) {
-      check(job->c.ecc != 0 && top_->dfft_ecc_ram == job->c.ecc_ram, "ecc event only for the injected RAM");
-      job->corrected += top_->dfft_ecc_corr;
-      job->uncorrectable += top_->dfft_ecc_uncorr;
+  struct EccEvent {
+    bool corr, uncorr, tag_valid;
+    unsigned ram, inst, corr_count, uncorr_count, addr, frame;
+  };
+  const EccEvent events[2] = {
+      {bool(top_->dfft_ecc_corr), bool(top_->dfft_ecc_uncorr), bool(top_->dfft_ecc_tag_valid), top_->dfft_ecc_ram,
+       top_->dfft_ecc_inst, top_->dfft_ecc_corr_count, top_->dfft_ecc_uncorr_count, top_->dfft_ecc_addr,
+       top_->dfft_ecc_frame},
+      {bool(top_->cfar_ecc_corr), bool(top_->cfar_ecc_uncorr), bool(top_->cfar_ecc_tag_valid), top_->cfar_ecc_ram,
+       top_->cfar_ecc_inst, top_->cfar_ecc_corr_count, top_->cfar_ecc_uncorr_count, top_->cfar_ecc_addr,
+       top_->cfar_ecc_frame}};
+  for (const EccEvent &e : events) {
+    if ((e.corr || e.uncorr) && e.tag_valid) {
+      Job *job = job_of(e.frame);
+      check(job != nullptr, "ecc event tag names a job");
+      if (job) {
+        check(job->c.ecc != 0 && e.ram == job->c.ecc_ram && e.inst == job->c.ecc_inst,
+              "ecc event only for the injected RAM instance");
+        check(e.corr_count == e.corr && e.uncorr_count == e.uncorr, "ecc event counts one failing read");
+        job->corrected += e.corr;
+        job->uncorrectable += e.uncorr;
+        // a table ram reports the table address: slot in bits 10:9, word index below
+        if (job->c.ecc_load_word >= 0)
+          check(e.addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
+                "Doppler window event names the slot and word of the table");
+      }
+    } else {
+      check(!e.corr && !e.uncorr, "ecc event carries a tag");
     }
-  } else {
-    check(!top_->dfft_ecc_corr && !top_->dfft_ecc_uncorr, "ecc event carries a tag");
   }
 
   // watermark never ahead of the write responses, and a new frame only with every older write answered
@@ -605,10 +664,24 @@ void Bench::sample_outputs() {
       std::snprintf(text, sizeof text, "mark %u, bin %u has %u of %u responses", b, first_bad,
                     job->bin_responses[first_bad], per_bin);
       check(ok, "watermark behind write responses", text);
+      if (job->outstanding_writes != 0 && (!mark_seen_ || f != mark_frame_ || b != mark_bin_))
+        job->mark_early = true;
     }
     mark_seen_ = true;
     mark_frame_ = f;
     mark_bin_ = b;
+  }
+
+  // and reaches every bin soon after its last response, without waiting for later bins
+  for (auto &entry : jobs_) {
+    Job &job = entry.second;
+    if (!job.taken || job.answered_bins == 0 || cycle_ < job.answered_cycle + kMarkLag) continue;
+    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2) continue;
+    bool reached = top_->mark_valid && top_->mark_frame == job.c.frame && top_->mark_bin + 1 >= job.answered_bins;
+    char text[96];
+    std::snprintf(text, sizeof text, "frame %u, bins 0 to %u answered %llu cycles ago", job.c.frame,
+                  job.answered_bins - 1, (unsigned long long)(cycle_ - job.answered_cycle));
+    check(reached, "watermark follows its answered bins", text);
   }
 }
 
@@ -687,10 +760,16 @@ void Bench::finish(Job &job) {
     if (memory_.det_ready >= 0.9) check(drain <= t_cfar, "CFAR drain within T_cfar");
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
-    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? 11u : c.abort_reason), "detection end marker reason");
+    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? (c.ecc_ram == 2 ? 12u : 11u) : c.abort_reason),
+          "detection end marker reason");
   }
 
-  if (c.ecc) {
+  if (c.ecc && c.ecc_unknown) {
+    std::printf("  injection armed for RAM %u instance %u: %u corrected, %u uncorrectable events\n", c.ecc_ram,
+                c.ecc_inst, job.corrected, job.uncorrectable);
+    check(!job.ecc_injected && job.corrected == 0 && job.uncorrectable == 0,
+          "no instance outside the RAM table takes an injection");
+  } else if (c.ecc) {
     std::printf("  %s-bit error injected into RAM %u: %u corrected, %u uncorrectable events\n",
                 c.ecc == 2 ? "two" : "one", c.ecc_ram, job.corrected, job.uncorrectable);
     check(job.ecc_injected, "error injection taken");
@@ -698,7 +777,8 @@ void Bench::finish(Job &job) {
     if (c.ecc == 2) check(job.uncorrectable >= 1 && job.corrected == 0, "double-bit error reported");
   }
   if (c.ecc == 2) {
-    check(job.eof_status == 1 && job.eof_reason == 11, "end marker of the frame with an uncorrectable error");
+    check(job.eof_status == 1 && job.eof_reason == (c.ecc_ram == 2 ? 12u : 11u),
+          "end marker of the frame with an uncorrectable error");
     check(job.outstanding_writes == 0, "aborted job drained its writes");
   } else if (c.status != 0) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
@@ -771,6 +851,7 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
       reads_.clear();
       responses_.clear();
       write_requests_.clear();
+      write_bursts_.clear();
       write_addrs_.clear();
       write_beats_.clear();
       outstanding_writes_ = 0;
@@ -798,14 +879,16 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
     top_->inj_arm = 0;
     for (auto &entry : jobs_) {
       Job &job = entry.second;
-      if (job.taken && job.c.ecc && !job.ecc_injected && cycle_ >= job.taken_cycle + job.c.ecc_after) {
+      if (job.taken && job.c.ecc && !job.ecc_injected && job.c.ecc_load_word < 0 &&
+          cycle_ >= job.taken_cycle + job.c.ecc_after) {
         top_->inj_arm = 1;
         top_->inj_double = job.c.ecc == 2;
         top_->inj_ram = job.c.ecc_ram;
+        top_->inj_inst = job.c.ecc_inst;
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
-        abort_frame(job.c.frame, 11);
+        abort_frame(job.c.frame, job.c.ecc_ram == 2 ? 12 : 11);
         job.ecc_aborted = true;
       }
     }
@@ -850,6 +933,9 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
   check(reads_.empty() && responses_.empty() && write_requests_.empty() && write_beats_.empty(),
         "memory side idle after the group");
   for (unsigned frame : order) finish(jobs_[frame]);
+  if (memory.hold_bin >= 0)
+    for (unsigned frame : order)
+      check(jobs_[frame].mark_early, "watermark moves while later writes of the frame are in flight");
   std::printf("  stream to cfar held back in %llu cycles\n", (unsigned long long)stream_stalls_);
   if (expect_stall) check(stream_stalls_ > 10000, "a slow detection consumer holds back the stream");
 }
@@ -963,7 +1049,8 @@ int main(int argc, char **argv) {
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
                     cfar0(3, 2, 0, 1, 1, 1, 0, 4, 1), cfar1(280, 5, 1024)}},
                   random_memory);
-  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose
+  // ram ids: 9 corner turn, 10 pipeline delay lines, 11 transpose, 20 write buffer. Delay line
+  // instance 6 is pipeline 0, stage 3, the first stage that a 64-point FFT uses.
   Case single = {"nd64_tx1_ct_single_bit", 0, 14, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                  cfar1(400, 4, 1024)};
   single.ecc = 1;
@@ -973,6 +1060,7 @@ int main(int argc, char **argv) {
                 cfar1(400, 4, 1024)};
   twice.ecc = 2;
   twice.ecc_ram = 10;
+  twice.ecc_inst = 6;
   twice.ecc_after = 5000;
   Case transpose = {"nd32_tx2_tr_double_bit", 2, 16, 0, 7, 2, 30, 5, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
@@ -981,6 +1069,36 @@ int main(int argc, char **argv) {
   transpose.ecc_after = 3000;
   bench.run_group({single, twice}, random_memory);
   bench.run_group({transpose}, random_memory);
+  Case corner_bank = {"nd64_tx1_ct_bank11_single_bit", 0, 21, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                      cfar1(400, 4, 1024)};
+  corner_bank.ecc = 1;
+  corner_bank.ecc_ram = 9;
+  corner_bank.ecc_inst = 11;
+  corner_bank.ecc_after = 500;
+  Case second_pipe = {"nd128_tx1_dly_pipe1_single_bit", 1, 22, 1, 7, 1, 100, 7, 4, 0, -1, 3000,
+                      cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+  second_pipe.ecc = 1;
+  second_pipe.ecc_ram = 10;
+  second_pipe.ecc_inst = 13;
+  second_pipe.ecc_after = 3000;
+  Case write_buffer = {"nd32_tx1_wbuf_double_bit", 2, 23, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                       cfar1(400, 4, 1024)};
+  write_buffer.ecc = 2;
+  write_buffer.ecc_ram = 20;
+  write_buffer.ecc_after = 3000;
+  bench.run_group({corner_bank, second_pipe}, random_memory);
+  bench.run_group({write_buffer}, random_memory);
+  // a double-bit error in the Doppler window of slot 3: the event names slot 3 and the word, and
+  // the frame is aborted with ECC_TABLE; the same slot then runs exact after the word is reloaded
+  Case window = {"nd64_tx1_dwin_slot3_double_bit", 3, 24, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                 cfar1(400, 4, 1024)};
+  window.ecc = 2;
+  window.ecc_ram = 2;
+  window.ecc_load_word = 13;
+  bench.run_group({window}, random_memory);
+  bench.run_group({{"nd64_tx1_dwin_slot3_reloaded", 3, 25, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  random_memory);
   bench.run_group({{"reset_midway", 2, 12, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(300, 6, 1024)},
                    {"nd32_tx1_after_reset", 3, 13, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
@@ -1000,6 +1118,15 @@ int main(int argc, char **argv) {
                     cfar1(300, 4, 1024)}},
                   slow_consumer, true);
 
+  // responses of one range bin held back: gathers of earlier bins may start, later ones wait for it
+  Memory held_bin = random_memory;
+  held_bin.hold_bin = 5;
+  held_bin.hold_cycles = 4000;
+  bench.run_group({{"nd64_tx2_held_bin", 0, 32, 0, 7, 2, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)},
+                   {"nd32_tx1_after_held_bin", 1, 33, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)}},
+                  held_bin);
 
   // DDM: fold of K bands, CFAR on the folded line, band search on the unfolded cells
   auto ddm = [](Case c, unsigned bands_log2, unsigned scene) {
@@ -1049,6 +1176,39 @@ int main(int argc, char **argv) {
                         cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer);
+
+  // CFAR RAMs: 12 line banks, 23 band sums of the fold, 24 unfolded-line banks. Every cell of the flat
+  // map is a candidate, so every word of the unfolded lines is read back.
+  Case line_bank = {"nd64_tx1_cfar_line5_single_bit", 1, 34, 1, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
+                    cfar1(400, 4, 1024)};
+  line_bank.ecc = 1;
+  line_bank.ecc_ram = 12;
+  line_bank.ecc_inst = 5;
+  line_bank.ecc_after = 500;
+  Case fold_sum = ddm({"ddm_tx4_k8_cfar_fold_single_bit", 2, 35, 0, 7, 4, 100, 7, 3, 0, -1, 1000,
+                       cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                      3, 1);
+  fold_sum.ecc = 1;
+  fold_sum.ecc_ram = 23;
+  fold_sum.ecc_after = 2000;
+  Case band_bank = ddm({"ddm_tx12_k16_cfar_band13_single_bit", 3, 36, 1, 8, 12, 128, 7, 0, 0, -1, 4000,
+                        cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                       4, 3);
+  band_bank.ecc = 1;
+  band_bank.ecc_ram = 24;
+  band_bank.ecc_inst = 13;
+  band_bank.ecc_after = 20000;
+  Case band_outside = ddm({"ddm_tx4_k8_cfar_band16_not_taken", 0, 37, 1, 7, 4, 100, 7, 3, 0, -1, 1000,
+                           cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                          3, 1);
+  band_outside.ecc = 1;
+  band_outside.ecc_ram = 24;
+  band_outside.ecc_inst = 16;
+  band_outside.ecc_unknown = true;
+  bench.run_group({line_bank}, random_memory);
+  bench.run_group({fold_sum}, random_memory);
+  bench.run_group({band_bank}, random_memory);
+  bench.run_group({band_outside}, random_memory);
 
   // an abort while candidates wait in the band search; it runs last because a job that follows an
   // abort at this point stops in prs_dfft (see the known issues)

@@ -53,12 +53,14 @@ module prs_dfft_tb
     output logic [AXI_ADDR_W-1:0] wr_addr,
     output logic [ AXI_LEN_W-1:0] wr_len,
     output logic [   FRAME_W-1:0] wr_frame,
+    output logic [BURST_ID_W-1:0] wr_burst,
     output logic                  wdat_valid,
     input  logic                  wdat_ready,
     output logic [AXI_DATA_W-1:0] wdat_data,
     output logic                  wdat_last,
     input  logic                  wrsp_valid,
     input  logic [   FRAME_W-1:0] wrsp_frame,
+    input  logic [BURST_ID_W-1:0] wrsp_burst,
 
     // stream between the units
     output logic               rd_stream_valid,
@@ -107,12 +109,26 @@ module prs_dfft_tb
     input  logic               inj_arm,
     input  logic               inj_double,
     input  logic [        4:0] inj_ram,
+    input  logic [ECC_INST_W-1:0] inj_inst,
     output logic               inj_done,
     output logic               dfft_ecc_corr,
     output logic               dfft_ecc_uncorr,
     output logic [        4:0] dfft_ecc_ram,
+    output logic [ECC_INST_W-1:0] dfft_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_uncorr_count,
     output logic               dfft_ecc_tag_valid,
+    output logic [       15:0] dfft_ecc_addr,
     output logic [FRAME_W-1:0] dfft_ecc_frame,
+    output logic               cfar_ecc_corr,
+    output logic               cfar_ecc_uncorr,
+    output logic [        4:0] cfar_ecc_ram,
+    output logic [ECC_INST_W-1:0] cfar_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_uncorr_count,
+    output logic               cfar_ecc_tag_valid,
+    output logic [       15:0] cfar_ecc_addr,
+    output logic [FRAME_W-1:0] cfar_ecc_frame,
     output logic               ecc_corr,
     output logic               ecc_uncorr
 );
@@ -200,10 +216,12 @@ module prs_dfft_tb
     rdat.last = rdat_last;
     wrsp = '0;
     wrsp.tag.frame = wrsp_frame;
+    wrsp.burst = wrsp_burst;
     ecc_inj = '0;
     ecc_inj.arm = inj_arm;
     ecc_inj.double_bit = inj_double;
     ecc_inj.ram = prs_ram_id_e'(inj_ram);
+    ecc_inj.inst = inj_inst;
   end
 
   prs_dfft u_dfft (
@@ -290,6 +308,7 @@ module prs_dfft_tb
   assign wr_addr = wr.addr;
   assign wr_len = wr.len;
   assign wr_frame = wr.tag.frame;
+  assign wr_burst = wr.burst;
   assign wdat_data = wdat.data;
   assign wdat_last = wdat.last;
   assign rd_stream_kind = stream.kind;
@@ -310,8 +329,21 @@ module prs_dfft_tb
   assign dfft_ecc_corr = ecc_evt.corr;
   assign dfft_ecc_uncorr = ecc_evt.uncorr;
   assign dfft_ecc_ram = ecc_evt.ram;
+  assign dfft_ecc_inst = ecc_evt.inst;
+  assign dfft_ecc_corr_count = ecc_evt.corr_count;
+  assign dfft_ecc_uncorr_count = ecc_evt.uncorr_count;
   assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
+  assign dfft_ecc_addr = ecc_evt.addr;
   assign dfft_ecc_frame = ecc_evt.tag.frame;
+  assign cfar_ecc_corr = cfar_ecc_evt.corr;
+  assign cfar_ecc_uncorr = cfar_ecc_evt.uncorr;
+  assign cfar_ecc_ram = cfar_ecc_evt.ram;
+  assign cfar_ecc_inst = cfar_ecc_evt.inst;
+  assign cfar_ecc_corr_count = cfar_ecc_evt.corr_count;
+  assign cfar_ecc_uncorr_count = cfar_ecc_evt.uncorr_count;
+  assign cfar_ecc_tag_valid = cfar_ecc_evt.tag_valid;
+  assign cfar_ecc_addr = cfar_ecc_evt.addr;
+  assign cfar_ecc_frame = cfar_ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
 

@@ -41,12 +41,12 @@ module prs_angle_land
     output prs_cplx_t [                 7:0] land_lane_wdata,
 
     // ecc of the calibration banks
-    input  logic                       angle_land_inj_arm,
-    input  logic                       angle_land_inj_double,
-    output logic                       land_angle_inj_done,
-    output logic [7:0]                 land_angle_ecc_corr,
-    output logic [7:0]                 land_angle_ecc_uncorr,
-    output logic [7:0][CAL_ADDR_W-1:0] land_angle_ecc_addr
+    input  logic [7:0]       angle_land_inj_arm,
+    input  logic             angle_land_inj_double,
+    output logic             land_angle_inj_done,
+    output logic [7:0]       land_angle_ecc_corr,
+    output logic [7:0]       land_angle_ecc_uncorr,
+    output logic [7:0][15:0] land_angle_ecc_addr
 );
 
   typedef struct packed {
@@ -357,12 +357,16 @@ module prs_angle_land
   end
 
   // calibration banks, bank k holds the gains of channels 8 j + k
-  logic      [CAL_ADDR_W-1:0]       cfg_addr;
-  logic                             cfg_cal;
-  logic      [CAL_ADDR_W-1:0]       cal_raddr;
-  logic      [           7:0][31:0] cal_rdata;
-  logic      [           7:0]       cal_inj_done;
-  prs_cplx_t [           7:0]       gain;
+  logic      [CAL_ADDR_W-1:0]                 cfg_addr;
+  logic                                       cfg_cal;
+  logic      [CAL_ADDR_W-1:0]                 cal_raddr;
+  logic      [           7:0][          31:0] cal_rdata;
+  logic      [           7:0]                 cal_inj_done;
+  // the table address below replaces the ram address
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic      [           7:0][CAL_ADDR_W-1:0] cal_ram_ecc_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  prs_cplx_t [           7:0]                 gain;
 
   function automatic logic [CAL_ADDR_W-1:0] cal_index(input logic [SLOT_W-1:0] slot,
                                                       input logic [ANGLE_WORD_W-1:0] word);
@@ -389,14 +393,32 @@ module prs_angle_land
         .rdata     (cal_rdata[bank]),
         .ecc_corr  (land_angle_ecc_corr[bank]),
         .ecc_uncorr(land_angle_ecc_uncorr[bank]),
-        .ecc_addr  (land_angle_ecc_addr[bank]),
-        .inj_arm   ((bank == 0) && angle_land_inj_arm),
+        .ecc_addr  (cal_ram_ecc_addr[bank]),
+        .inj_arm   (angle_land_inj_arm[bank]),
         .inj_double(angle_land_inj_double),
         .inj_done  (cal_inj_done[bank])
     );
   end
 
   assign land_angle_inj_done = |cal_inj_done;
+
+  // reported as the table address, slot in bits 10:9 and channel 8 j + k below, for the repair
+  logic [      SLOT_W-1:0] cal_read_slot_q;
+  logic [ANGLE_WORD_W-1:0] cal_read_word_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cal_read_slot_q <= '0;
+      cal_read_word_q <= '0;
+    end else if (valid_l9) begin
+      cal_read_slot_q <= angle_land_slot;
+      cal_read_word_q <= pos_l9.waddr[ANGLE_WORD_W-1:0];
+    end
+  end
+
+  for (genvar bank = 0; bank < 8; bank++) begin : g_cal_addr
+    assign land_angle_ecc_addr[bank] = 16'({cal_read_slot_q, 1'b0, cal_read_word_q, 3'(bank)});
+  end
 
   // calibration products
   logic                    valid_l11;
