@@ -248,8 +248,9 @@ running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
 captured at the 300 ns memory latency of the reference system. The host keeps
 the start of frame *N* + 2 later than the release of frame *N*, which is the
 end of capture of frame *N* plus *T* when frame *N* + 1 is captured during
-the whole of *T*. Frames that break the rule are dropped with ``NO_HALF``,
-never silently.
+the whole of *T*. A frame whose capture ends before the frame ahead of it has
+released its half waits for that release, so its *T* counts from there.
+Frames that break the rule are dropped with ``NO_HALF``, never silently.
 
 Commit
 ------

@@ -144,6 +144,7 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     if (b.addr & 31) protocol_error("unaligned read address");
     if (read_ids_.count(b.id)) protocol_error("read ID reused while outstanding");
     read_ids_[b.id] = true;
+    if (on_read) on_read(b.addr, b.len + 1, b.user);
     stats.max_reads_out = std::max(stats.max_reads_out, unsigned(read_ids_.size()));
     std::uniform_int_distribution<unsigned> lat(cfg.min_latency, cfg.max_latency);
     b.due = cycle + lat(rng_);
@@ -352,6 +353,7 @@ uint32_t ApbHost::read(uint32_t addr) {
 
 Env::Env(uint64_t seed, int argc, char** argv)
     : ctx(new VerilatedContext), rng(seed), axi(mem, rng), apb(*this) {
+  failure_note = "seed " + std::to_string(seed);
   std::vector<const char*> args;
   args.push_back("prs_tb");
   std::string reset_arg = "+verilator+rand+reset+2";
@@ -477,8 +479,8 @@ void Env::half_step() {
     }
   }
   if (ctx->gotFinish()) {
-    std::printf("FAIL simulation stopped by $finish or an assertion at core cycle %llu\n",
-                (unsigned long long)core_cycle);
+    std::printf("FAIL simulation stopped by $finish or an assertion at core cycle %llu %s\n",
+                (unsigned long long)core_cycle, failure_note.c_str());
     failures++;
     std::printf("%u passed, %u failed\n", checks - (failures - 1), failures);
     std::exit(1);
@@ -489,7 +491,7 @@ void Env::step_core() {
   uint64_t start = core_cycle;
   while (core_cycle == start) half_step();
   if (core_cycle > watchdog_cycles) {
-    std::printf("FAIL cycle watchdog: %llu core cycles\n", (unsigned long long)core_cycle);
+    std::printf("FAIL cycle watchdog: %llu core cycles %s\n", (unsigned long long)core_cycle, failure_note.c_str());
     failures++;
     std::printf("%u passed, %u failed\n", checks - (failures - 1), failures);
     std::exit(1);
@@ -515,7 +517,8 @@ void Env::check(bool ok, const std::string& what) {
     failed = true;
   }
   if (ok ? checks_printed < 2000 : failures <= 200) {
-    std::printf("%s @%llu: %s\n", ok ? "ok  " : "FAIL", (unsigned long long)core_cycle, what.c_str());
+    const std::string note = ok || failure_note.empty() ? "" : " [" + failure_note + "]";
+    std::printf("%s @%llu%s: %s\n", ok ? "ok  " : "FAIL", (unsigned long long)core_cycle, note.c_str(), what.c_str());
     if (ok) checks_printed++;
   }
 }

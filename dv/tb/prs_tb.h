@@ -85,6 +85,8 @@ class AxiMemory {
   AxiStats stats;
   // called with write bursts as they complete (address, beats), for scoreboards
   std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_write;
+  // called with read bursts as their address is accepted
+  std::function<void(uint64_t addr, unsigned beats, uint32_t user)> on_read;
 
   void reset();
   // sample the DUT outputs before the rising edge
@@ -186,6 +188,8 @@ class Env {
   uint64_t ing_cycle = 0;
   uint64_t watchdog_cycles = 20000000;
   bool failed = false;
+  // added to every failure line, for example the seed that reruns the case
+  std::string failure_note;
   // called once per core cycle after the rising edge
   std::vector<std::function<void()>> core_hooks;
 

@@ -1,0 +1,39 @@
+SWITCH_BUILD := $(BUILD)/switch
+SWITCH_BIN := $(SWITCH_BUILD)/prs_switch
+SWITCH_SEEDS ?= 1 2 3 4
+SWITCH_FRAMES ?= 250
+
+SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp \
+  $(wildcard dv/tests/switch/*.cpp)
+SWITCH_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) include/prs_regs.h dv/tests/e2e/e2e_bench.h
+SWITCH_OBJS := $(patsubst %.cpp,$(SWITCH_BUILD)/o/%.o,$(SWITCH_CPP))
+SWITCH_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/e2e
+
+$(SWITCH_BUILD)/o/%.o: %.cpp $(SWITCH_HEADERS) $(VTOP_STAMP)
+	mkdir -p $(dir $@)
+	$(CXX) $(VTOP_CXXFLAGS) $(SWITCH_INCLUDES) -c -o $@ $<
+
+$(SWITCH_BIN): $(SWITCH_OBJS) $(VTOP_STAMP)
+	$(CXX) -o $@ $(SWITCH_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
+
+.PHONY: build-switch test-switch-short switching
+
+build-switch:
+	$(MAKE) --no-print-directory vtop
+	mkdir -p $(SWITCH_BUILD)
+	flock $(SWITCH_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
+
+test-switch-short: build-switch
+	timeout 900 $(SWITCH_BIN) --seed 1 --frames 40
+
+# the requirements' 1,000 frames, split over seeds that run in parallel; each log ends with its figure line
+switching: build-switch
+	mkdir -p $(SWITCH_BUILD)/logs
+	for seed in $(SWITCH_SEEDS); do \
+	  ( timeout 10800 $(SWITCH_BIN) --seed $$seed --frames $(SWITCH_FRAMES) > $(SWITCH_BUILD)/logs/seed$$seed.log 2>&1; \
+	    echo "seed $$seed exit $$?" >> $(SWITCH_BUILD)/logs/seed$$seed.log ) & \
+	done; wait
+	grep -h -E '^FAIL|^switching:|exit' $(SWITCH_BUILD)/logs/seed*.log
+	! grep -q -E 'exit [^0]' $(SWITCH_BUILD)/logs/seed*.log
+
+TEST_TARGETS += test-switch-short
