@@ -100,7 +100,10 @@ std::deque<Entry> make_profiles(const prs_tb::Layout &layout) {
   prs::Profile m = prs_tb::base_profile(7, 0, 2, 17, 5);
   m.mimo = 1;
   m.bands_log2 = 2;
-  add("128 points DDM", m, true, 0.8);
+  m.band_shift[0] = 0;
+  m.band_shift[1] = 16;
+  m.dp_train_log2 = 1;
+  add("128 points DDM", m, false, 0.8);
   return list;
 }
 
