@@ -2,6 +2,7 @@ SWITCH_BUILD := $(BUILD)/switch
 SWITCH_BIN := $(SWITCH_BUILD)/prs_switch
 SWITCH_SEEDS ?= 1 2 3 4
 SWITCH_FRAMES ?= 250
+SWITCH_OPTS ?=
 
 SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp \
   $(wildcard dv/tests/switch/*.cpp)
@@ -30,7 +31,7 @@ test-switch-short: build-switch
 switching: build-switch
 	mkdir -p $(SWITCH_BUILD)/logs
 	for seed in $(SWITCH_SEEDS); do \
-	  ( timeout 10800 $(SWITCH_BIN) --seed $$seed --frames $(SWITCH_FRAMES) > $(SWITCH_BUILD)/logs/seed$$seed.log 2>&1; \
+	  ( timeout 10800 $(SWITCH_BIN) --seed $$seed --frames $(SWITCH_FRAMES) $(SWITCH_OPTS) > $(SWITCH_BUILD)/logs/seed$$seed.log 2>&1; \
 	    echo "seed $$seed exit $$?" >> $(SWITCH_BUILD)/logs/seed$$seed.log ) & \
 	done; wait
 	grep -h -E '^FAIL|^switching:|exit' $(SWITCH_BUILD)/logs/seed*.log

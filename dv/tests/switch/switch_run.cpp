@@ -139,7 +139,7 @@ struct JobPlan {
 
 class Run {
  public:
-  Run(Env &env, uint64_t seed, unsigned frames, double margin);
+  Run(Env &env, uint64_t seed, unsigned frames, double margin, const std::vector<std::string> &skip);
   void run();
 
  private:
@@ -163,10 +163,13 @@ class Run {
   uint64_t next_action = 0;
   uint64_t hold_cycles = 0;
   uint64_t hold_since = 0;
+  size_t accounted = 0;
+  double margin = 0.0;
 
-  unsigned accepted = 0, switches = 0, rejections = 0, aborts = 0, ecc_aborts = 0, ambiguous = 0;
+  unsigned accepted = 0, switches = 0, rejections = 0, aborts = 0, ecc_aborts = 0, dropped = 0, ambiguous = 0;
   unsigned requests_near_start = 0;
   std::array<unsigned, 32> rejected_by{};
+  double worst_processing = 0.0;
 
   double unit() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
   unsigned pick(unsigned n) { return unsigned(rng() % n); }
@@ -178,7 +181,6 @@ class Run {
     return name_of(profile) + (plan.ecc ? ", double-bit error in the cube writer buffer" : "") +
            (plan.framing ? ", chirp end missing" : "");
   }
-  uint64_t frame_cycles(const prs::Profile &p) const { return uint64_t(p.Nc) * p.R * p.D * 2 * 575 / 160; }
   uint64_t processing_bound(const prs::Profile &p, unsigned detections) const;
   Scene scene_for(const prs::Profile &p);
 
@@ -190,25 +192,28 @@ class Run {
   void release_memory();
   bool ensure_bound(size_t k);
   void account_processing();
-  size_t accounted = 0;
-  unsigned dropped = 0;
-  double margin = 0.0;
-  double worst_processing = 0.0;
 
   uint32_t read(uint32_t addr) { return env.apb.read(addr); }
   void poll_commit();
   void resolve(int id, bool active, uint16_t first);
   void action();
+  int pick_profile(int other_than);
   void request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, int profile, const char *kind,
                bool near_start);
   std::vector<unsigned> idle_slots();
   unsigned write_slot(unsigned slot, const prs::Image &image);
 };
 
-Run::Run(Env &e, uint64_t seed, unsigned n, double slack)
+Run::Run(Env &e, uint64_t seed, unsigned n, double slack, const std::vector<std::string> &skip)
     : env(e), bench(e, prs_tb::Layout()), rng(seed * 7919 + 17), frames(n) {
   margin = slack;
   profiles = make_profiles(bench.host.layout);
+  for (Entry &entry : profiles)
+    for (const std::string &word : skip)
+      if (entry.name.find(word) != std::string::npos) {
+        std::printf("  profile %s left out of the switches\n", entry.name.c_str());
+        entry.weight = 0.0;
+      }
   prs::Profile wrong = profiles[0].setup.profile;
   wrong.rg_guard = 5;
   bad_range = Entry{"rg_guard 5", prs_tb::prepare_slot(wrong, bench.host.layout.steer(12)), 0.0};
@@ -627,6 +632,20 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
   if (c.want == 0) switches++;
 }
 
+int Run::pick_profile(int other_than) {
+  double total = 0.0;
+  for (size_t k = 0; k < profiles.size(); ++k)
+    if (int(k) != other_than) total += profiles[k].weight;
+  double x = unit() * total;
+  int chosen = -1;
+  for (size_t k = 0; k < profiles.size(); ++k) {
+    if (int(k) == other_than || profiles[k].weight <= 0.0) continue;
+    chosen = int(k);
+    if ((x -= profiles[k].weight) < 0.0) break;
+  }
+  return chosen;
+}
+
 void Run::action() {
   const uint64_t period = 20000;
   next_action = env.core_cycle + pick(unsigned(2 * period));
@@ -644,7 +663,7 @@ void Run::action() {
     std::vector<unsigned> idle = idle_slots();
     if (idle.empty()) return;
     const unsigned slot = idle[pick(unsigned(idle.size()))];
-    const int profile = int(pick(unsigned(profiles.size())));
+    const int profile = pick_profile(-1);
     write_slot(slot, profiles[profile].setup.image);
     bench.host.place_steer(profiles[profile].setup);
     request(slot, profiles[profile].setup.seal, false, 0, profile, "pending", near_start);
@@ -673,17 +692,8 @@ void Run::action() {
     return;
   }
 
-  // a switch to another profile, by weight
-  double total = 0.0;
-  for (size_t k = 0; k < profiles.size(); ++k)
-    if (int(k) != running_profile) total += profiles[k].weight;
-  double x = unit() * total;
-  int profile = 0;
-  for (size_t k = 0; k < profiles.size(); ++k) {
-    if (int(k) == running_profile) continue;
-    profile = int(k);
-    if ((x -= profiles[k].weight) < 0.0) break;
-  }
+  // a switch to another profile
+  const int profile = pick_profile(running_profile);
   const SlotSetup &s = profiles[profile].setup;
   write_slot(slot, s.image);
   bench.host.place_steer(s);
@@ -782,11 +792,14 @@ int main(int argc, char **argv) {
   uint64_t seed = 1;
   unsigned frames = 1000;
   double margin_pct = 0.0;
+  std::vector<std::string> skip;
   for (int k = 1; k < argc; ++k) {
     if (!std::strcmp(argv[k], "--seed") && k + 1 < argc)
       seed = std::strtoull(argv[++k], nullptr, 0);
     else if (!std::strcmp(argv[k], "--frames") && k + 1 < argc)
       frames = unsigned(std::strtoul(argv[++k], nullptr, 0));
+    else if (!std::strcmp(argv[k], "--skip") && k + 1 < argc)
+      skip.push_back(argv[++k]);
     else if (!std::strcmp(argv[k], "--margin") && k + 1 < argc)
       margin_pct = std::strtod(argv[++k], nullptr);
   }
@@ -804,7 +817,7 @@ int main(int argc, char **argv) {
   env.top->core_rst_n = 0;
   env.top->ing_rst_n = 0;
   env.top->eval();
-  Run run(env, seed, frames, margin_pct / 100.0);
+  Run run(env, seed, frames, margin_pct / 100.0, skip);
   run.run();
   const std::string final_text = env.finalize();
   env.check(final_text.find("FAIL") == std::string::npos && final_text.find("%Error") == std::string::npos,
