@@ -34,7 +34,9 @@ switching: build-switch
 	  ( timeout 10800 $(SWITCH_BIN) --seed $$seed --frames $(SWITCH_FRAMES) $(SWITCH_OPTS) > $(SWITCH_BUILD)/logs/seed$$seed.log 2>&1; \
 	    echo "seed $$seed exit $$?" >> $(SWITCH_BUILD)/logs/seed$$seed.log ) & \
 	done; wait
-	grep -h -E '^FAIL|^switching:|exit' $(SWITCH_BUILD)/logs/seed*.log
+	grep -h -E '^FAIL|^switching: frames|exit' $(SWITCH_BUILD)/logs/seed*.log
+	grep -h '^switching: frames' $(SWITCH_BUILD)/logs/seed*.log | tr -d ',()' | awk '{ f += $$3; c += $$5; s += $$7; r += $$9; a += $$11; m += $$13 } \
+	  END { printf "switching, all seeds: frames %d, commits %d (switches %d), rejections %d, aborts %d, mismatches %d\n", f, c, s, r, a, m }'
 	! grep -q -E 'exit [^0]' $(SWITCH_BUILD)/logs/seed*.log
 
 TEST_TARGETS += test-switch-short
