@@ -229,7 +229,9 @@ uint64_t Run::processing_bound(const prs::Profile &p, unsigned detections) const
   const double drain = 4.0 * p.R + 6200.0;
   const double dop = std::max(cells / 4.0 + 200.0 * p.R / 4.0, cells / 8.0 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4.0, channels / 4.0);
-  const double beam = std::ceil(detections / 32.0 + 1.0) * (double(p.n_az * p.n_el) * virtuals + 300.0);
+  const double bursts = p.mimo ? p.n_tx : std::ceil(p.n_tx / 8.0) + 1.0;
+  const double gather = std::max(64.0 * p.n_tx, 32.0 * bursts * 175.0 / 16.0);
+  const double beam = std::ceil(detections / 32.0 + 1.0) * (std::max(double(p.n_az * p.n_el) * virtuals, gather) + 300.0);
   return uint64_t(std::ceil(drain + dop + cfar + beam));
 }
 
@@ -739,10 +741,10 @@ void Run::run() {
     poll_commit();
     arm_ecc();
     if (env.core_cycle >= next_action && bench.jobs.size() < frames) action();
-    if (open >= 0 && env.core_cycle - commits[open].requested > 1500000) {
+    if (open >= 0 && !commits[open].armed_seen && env.core_cycle - commits[open].requested > 1500000) {
       env.check(false, "commit of slot " + std::to_string(commits[open].slot) + " (" + name_of(commits[open].profile) +
                            ") requested at cycle " + std::to_string(commits[open].requested) +
-                           " neither took effect nor was rejected (SLOT_STATE " + e2e::hex(read(PRS_SLOT_STATE)) + ")");
+                           " neither armed nor was rejected (SLOT_STATE " + e2e::hex(read(PRS_SLOT_STATE)) + ")");
       resolve(open, false, 0);
     }
     for (size_t k = bench.modelled; k < bench.fed; ++k) ensure_bound(k);

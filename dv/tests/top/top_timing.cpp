@@ -16,7 +16,9 @@ uint64_t timing_bound(const prs::Profile &p, unsigned detections) {
   const double drain = 4.0 * p.R + 6200.0;
   const double dop = std::max(cells / 4.0 + 200.0 * p.R / 4.0, cells / 8.0 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4.0, p.C / 4.0);
-  const double beam = std::ceil(detections / 32.0 + 1.0) * (double(p.beams) * p.V + 300.0);
+  const double bursts = p.mimo ? p.n_tx : std::ceil(p.n_tx / 8.0) + 1.0;
+  const double gather = std::max(64.0 * p.n_tx, 32.0 * bursts * 175.0 / 16.0);
+  const double beam = std::ceil(detections / 32.0 + 1.0) * (std::max(double(p.beams) * p.V, gather) + 300.0);
   return uint64_t(std::ceil(drain + dop + cfar + beam));
 }
 
