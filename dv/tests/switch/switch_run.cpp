@@ -501,6 +501,9 @@ void Run::poll_commit() {
                   ", frames queued " + std::to_string(bench.fed));
     rejections++;
     rejected_by[reason & 31]++;
+    const unsigned state = PRS_SLOT_STATE_OF(read(PRS_SLOT_STATE), c.slot);
+    env.check(state == PRS_SLOT_IDLE, "slot " + std::to_string(c.slot) + " back to IDLE after its commit was rejected with " +
+                                          reason_name(reason) + " (state " + std::to_string(state) + ")");
     resolve(open, false, 0);
   }
 }

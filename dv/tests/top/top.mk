@@ -3,7 +3,7 @@ TOP_SEED ?= 1
 TOP_BIN := $(TOP_BUILD)/prs_top_tests
 TOP_CASES := apb commit capture_128 capture_512 capture_1024 capture_dec2 capture_dec4 capture_blank \
   sizes drain framing resets fullrate pipeline ecc ecc_double overrun \
-  chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule ecc_rfft ecc_cube ecc_dfft ecc_cfar ecc_angle ecc_post
+  chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed ecc_rfft ecc_cube ecc_dfft ecc_cfar ecc_angle ecc_post
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
