@@ -133,6 +133,7 @@ struct JobPlan {
   bool ecc = false;
   bool ecc_armed = false;
   bool framing = false;
+  unsigned range = 0;           // R of the frame's shape
   uint64_t release = 0;         // frame timing rule: the half is free from this cycle
   uint64_t bound = 0;
 };
@@ -333,6 +334,7 @@ Run::Added Run::add_job() {
   const int initial = plan.must_take ? commits[open].profile : plan.base_profile;
   const unsigned slot = plan.must_take ? commits[open].slot : plan.base_slot;
   if (!plan.may_take || plan.must_take) plan.taken = initial;
+  plan.range = gen.profile.R;
   plans.push_back(plan);
   bench.add_samples(slot, setup_of(initial), samples, label_of(initial, plan));
   if (plan.ecc) bench.expect_closed(uint16_t(n), prs::kAborted, PRS_RSN_ECC_DATA);
@@ -342,13 +344,15 @@ Run::Added Run::add_job() {
   return kAdded;
 }
 
-// the cube writer buffer holds data of the frame being captured once more than the pipeline delay has entered
+// the cube writer buffer holds data of the frame being captured once the frame before has left the
+// capture pipeline, which takes up to 4,200 + 4 R cycles after its last sample
 void Run::arm_ecc() {
   for (size_t k = bench.modelled; k < bench.fed && k < plans.size(); ++k) {
     JobPlan &p = plans[k];
     e2e::FrameJob &j = bench.jobs[k];
     if (!p.ecc || p.ecc_armed || j.first_beat_cycle == 0) continue;
-    if (env.core_cycle < j.first_beat_cycle + j.beats * 575 * 45 / 160 / 100) continue;
+    const uint64_t ahead = k > 0 ? 4200 + 4 * plans[k - 1].range + 2000 : 0;
+    if (env.core_cycle < j.first_beat_cycle + std::max<uint64_t>(j.beats * 575 * 45 / 160 / 100, ahead)) continue;
     if (j.last_beat_cycle) {
       // the host was busy past the frame's capture, so the frame runs without the error
       std::printf("  %s: ECC injection left out, the frame was captured before it could be armed\n", frame_text(k).c_str());
