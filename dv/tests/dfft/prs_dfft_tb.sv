@@ -30,6 +30,10 @@ module prs_dfft_tb
     input logic                  abort_valid,
     input logic [   FRAME_W-1:0] abort_frame,
     input logic [           4:0] abort_reason,
+    input logic [NUM_HALVES-1:0] half_owned,
+    input logic [NUM_HALVES-1:0] half_aborted,
+    input logic [   FRAME_W-1:0] half_frame [NUM_HALVES],
+    input logic [           4:0] half_reason[NUM_HALVES],
 
     // read port
     output logic                    rd_valid,
@@ -49,12 +53,14 @@ module prs_dfft_tb
     output logic [AXI_ADDR_W-1:0] wr_addr,
     output logic [ AXI_LEN_W-1:0] wr_len,
     output logic [   FRAME_W-1:0] wr_frame,
+    output logic [BURST_ID_W-1:0] wr_burst,
     output logic                  wdat_valid,
     input  logic                  wdat_ready,
     output logic [AXI_DATA_W-1:0] wdat_data,
     output logic                  wdat_last,
     input  logic                  wrsp_valid,
     input  logic [   FRAME_W-1:0] wrsp_frame,
+    input  logic [BURST_ID_W-1:0] wrsp_burst,
 
     // stream between the units
     output logic               rd_stream_valid,
@@ -80,6 +86,7 @@ module prs_dfft_tb
     output logic [        4:0] det_reason,
     output logic [RANGE_W-1:0] det_range,
     output logic [  DOP_W-1:0] det_dop,
+    output logic [        3:0] det_band_shift,
     output logic [       31:0] det_power,
     output logic [       31:0] det_noise,
     output logic [       31:0] det_range_lo,
@@ -102,12 +109,26 @@ module prs_dfft_tb
     input  logic               inj_arm,
     input  logic               inj_double,
     input  logic [        4:0] inj_ram,
+    input  logic [ECC_INST_W-1:0] inj_inst,
     output logic               inj_done,
     output logic               dfft_ecc_corr,
     output logic               dfft_ecc_uncorr,
     output logic [        4:0] dfft_ecc_ram,
+    output logic [ECC_INST_W-1:0] dfft_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] dfft_ecc_uncorr_count,
     output logic               dfft_ecc_tag_valid,
+    output logic [       15:0] dfft_ecc_addr,
     output logic [FRAME_W-1:0] dfft_ecc_frame,
+    output logic               cfar_ecc_corr,
+    output logic               cfar_ecc_uncorr,
+    output logic [        4:0] cfar_ecc_ram,
+    output logic [ECC_INST_W-1:0] cfar_ecc_inst,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_corr_count,
+    output logic [ECC_COUNT_W-1:0] cfar_ecc_uncorr_count,
+    output logic               cfar_ecc_tag_valid,
+    output logic [       15:0] cfar_ecc_addr,
+    output logic [FRAME_W-1:0] cfar_ecc_frame,
     output logic               ecc_corr,
     output logic               ecc_uncorr
 );
@@ -117,6 +138,7 @@ module prs_dfft_tb
   prs_cfg_wr_t cfg;
   prs_regs_cfg_t regs;
   prs_abort_t abort_in;
+  prs_half_t [NUM_HALVES-1:0] half_in;
   prs_rd_req_t rd;
   prs_rd_dat_t rdat;
   prs_wr_req_t wr;
@@ -145,11 +167,14 @@ module prs_dfft_tb
     for (int s = 0; s < NUM_SLOTS; s++) begin
       prof[s] = '0;
       prof[s].range_log2 = prof_word[s][0][3:0];
+      prof[s].mimo = prs_mimo_e'(prof_word[s][0][8]);
       prof[s].n_tx = prof_word[s][0][15:12];
       prof[s].loops = prof_word[s][0][25:16];
-      prof[s].chirps = CHIRP_W'(prof_word[s][0][15:12] * prof_word[s][0][25:16]);
+      prof[s].chirps = prof_word[s][0][8] ? CHIRP_W'(prof_word[s][0][25:16]) :
+          CHIRP_W'(prof_word[s][0][15:12] * prof_word[s][0][25:16]);
       prof[s].dop_log2 = prof_word[s][4][3:0];
       prof[s].dop_shift = prof_word[s][4][7:4];
+      prof[s].bands_log2 = prof_word[s][4][10:8];
       prof[s].vch = 9'(16 * prof_word[s][0][15:12]);
       prof[s].cfar_mode = prs_cfar_mode_e'(prof_word[s][5][1:0]);
       prof[s].cfar_comb = prs_comb_e'(prof_word[s][5][3:2]);
@@ -179,16 +204,24 @@ module prs_dfft_tb
     abort_in.valid = abort_valid;
     abort_in.frame = abort_frame;
     abort_in.reason = prs_reason_e'(abort_reason);
+    for (int h = 0; h < NUM_HALVES; h++) begin
+      half_in[h].owned = half_owned[h];
+      half_in[h].frame = half_frame[h];
+      half_in[h].aborted = half_aborted[h];
+      half_in[h].reason = prs_reason_e'(half_reason[h]);
+    end
     rdat = '0;
     rdat.data = rdat_data;
     rdat.offset = rdat_offset;
     rdat.last = rdat_last;
     wrsp = '0;
     wrsp.tag.frame = wrsp_frame;
+    wrsp.burst = wrsp_burst;
     ecc_inj = '0;
     ecc_inj.arm = inj_arm;
     ecc_inj.double_bit = inj_double;
     ecc_inj.ram = prs_ram_id_e'(inj_ram);
+    ecc_inj.inst = inj_inst;
   end
 
   prs_dfft u_dfft (
@@ -201,7 +234,7 @@ module prs_dfft_tb
       .seq_dfft_cfg_valid    (cfg_valid),
       .seq_dfft_cfg          (cfg),
       .regs_dfft_cfg         (regs),
-      .seq_dfft_abort        (abort_in),
+      .seq_dfft_half         (half_in),
       .dfft_axi_rd_valid     (rd_valid),
       .axi_dfft_rd_ready     (rd_ready),
       .dfft_axi_rd           (rd),
@@ -254,6 +287,7 @@ module prs_dfft_tb
   assign det_reason = det.reason;
   assign det_range = det.range_bin;
   assign det_dop = det.dop_bin;
+  assign det_band_shift = det.band_shift;
   assign det_power = det.power;
   assign det_noise = det.noise;
   assign det_range_lo = det.range_lo;
@@ -274,6 +308,7 @@ module prs_dfft_tb
   assign wr_addr = wr.addr;
   assign wr_len = wr.len;
   assign wr_frame = wr.tag.frame;
+  assign wr_burst = wr.burst;
   assign wdat_data = wdat.data;
   assign wdat_last = wdat.last;
   assign rd_stream_kind = stream.kind;
@@ -294,8 +329,21 @@ module prs_dfft_tb
   assign dfft_ecc_corr = ecc_evt.corr;
   assign dfft_ecc_uncorr = ecc_evt.uncorr;
   assign dfft_ecc_ram = ecc_evt.ram;
+  assign dfft_ecc_inst = ecc_evt.inst;
+  assign dfft_ecc_corr_count = ecc_evt.corr_count;
+  assign dfft_ecc_uncorr_count = ecc_evt.uncorr_count;
   assign dfft_ecc_tag_valid = ecc_evt.tag_valid;
+  assign dfft_ecc_addr = ecc_evt.addr;
   assign dfft_ecc_frame = ecc_evt.tag.frame;
+  assign cfar_ecc_corr = cfar_ecc_evt.corr;
+  assign cfar_ecc_uncorr = cfar_ecc_evt.uncorr;
+  assign cfar_ecc_ram = cfar_ecc_evt.ram;
+  assign cfar_ecc_inst = cfar_ecc_evt.inst;
+  assign cfar_ecc_corr_count = cfar_ecc_evt.corr_count;
+  assign cfar_ecc_uncorr_count = cfar_ecc_evt.uncorr_count;
+  assign cfar_ecc_tag_valid = cfar_ecc_evt.tag_valid;
+  assign cfar_ecc_addr = cfar_ecc_evt.addr;
+  assign cfar_ecc_frame = cfar_ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
 

@@ -9,15 +9,15 @@ module prs_angle
     output logic     angle_cfar_ready,
     input  prs_det_t cfar_angle_data,
 
-    input prs_prof_t     [NUM_SLOTS-1:0] seq_angle_prof,
-    input logic                          seq_angle_cfg_valid,
-    input prs_cfg_wr_t                   seq_angle_cfg,
+    input prs_prof_t     [ NUM_SLOTS-1:0] seq_angle_prof,
+    input logic                           seq_angle_cfg_valid,
+    input prs_cfg_wr_t                    seq_angle_cfg,
     // only the cube half bases are used here
     /* verilator lint_off UNUSEDSIGNAL */
-    input prs_regs_cfg_t                 regs_angle_cfg,
+    input prs_regs_cfg_t                  regs_angle_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input prs_abort_t                    seq_angle_abort,
-    input prs_mark_t                     dfft_angle_mark,
+    input prs_half_t     [NUM_HALVES-1:0] seq_angle_half,
+    input prs_mark_t                      dfft_angle_mark,
 
     output logic        gather_axi_rd_valid,
     input  logic        axi_gather_rd_ready,
@@ -44,10 +44,19 @@ module prs_angle
     output prs_ecc_evt_t angle_regs_ecc_evt
 );
 
-  localparam int CAL_ADDR_W = 7;
   localparam int BEAM_IDX_W = 8;
 
-  prs_abort_t                        local_abort_q;
+  prs_abort_t                  local_abort_q;
+  prs_half_t  [NUM_HALVES-1:0] half_q;
+
+  // half state of the sequencer, one register stage from its table
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      half_q <= '0;
+    end else begin
+      half_q <= seq_angle_half;
+    end
+  end
 
   // batches of detections
   logic                              token_full;
@@ -75,7 +84,7 @@ module prs_angle
       .seq_angle_prof         (seq_angle_prof),
       .regs_angle_cube_page0  (regs_angle_cfg.cube_base0[AXI_ADDR_W-1:12]),
       .regs_angle_cube_page1  (regs_angle_cfg.cube_base1[AXI_ADDR_W-1:12]),
-      .seq_angle_abort        (seq_angle_abort),
+      .angle_batch_half       (half_q),
       .angle_batch_local_abort(local_abort_q),
       .engine_batch_idle      (engine_idle),
       .gather_batch_idle      (gather_idle),
@@ -120,30 +129,45 @@ module prs_angle
       .DEPTH (2 * ANGLE_LANES),
       .DATA_W($bits(prs_angle_desc_t))
   ) u_desc_ram (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .we        (accept_det),
-      .waddr     ({batch_buf, batch_count[ANGLE_LANE_W-1:0]}),
-      .wdata     (desc_in),
-      .re        (desc_re),
-      .raddr     (desc_raddr),
-      .rdata     (desc_out),
-      .ecc_corr  (desc_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .we(accept_det),
+      .waddr({batch_buf, batch_count[ANGLE_LANE_W-1:0]}),
+      .wdata(desc_in),
+      .re(desc_re),
+      .raddr(desc_raddr),
+      .rdata(desc_out),
+      .ecc_corr(desc_corr),
       .ecc_uncorr(desc_uncorr),
-      .ecc_addr  (desc_ecc_addr),
-      .inj_arm   (1'b0),
-      .inj_double(1'b0),
-      .inj_done  (desc_inj_done)
+      .ecc_addr(desc_ecc_addr),
+      .inj_arm   (regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_DSC &&
+                  regs_angle_ecc_inj.inst == '0),
+      .inj_double(regs_angle_ecc_inj.double_bit),
+      .inj_done(desc_inj_done)
   );
 
   // gather reads
-  logic inj_cal;
-  logic inj_vec;
-  logic inj_acc;
+  logic [            7:0] inj_cal;
+  logic [ANGLE_LANES-1:0] inj_vec;
+  logic [ANGLE_LANES-1:0] inj_acc;
+  logic                   inj_steer;
 
-  assign inj_cal = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_CAL);
-  assign inj_vec = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_VEC);
-  assign inj_acc = regs_angle_ecc_inj.arm && (regs_angle_ecc_inj.ram == RAM_ANGLE_ACC);
+  // calibration bank, lane vector and lane accumulator instances by their index
+  always_comb begin
+    for (int bank = 0; bank < 8; bank++) begin
+      inj_cal[bank] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_CAL &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(bank);
+    end
+    for (int lane = 0; lane < ANGLE_LANES; lane++) begin
+      inj_vec[lane] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_VEC &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(lane);
+      inj_acc[lane] = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_ACC &&
+          regs_angle_ecc_inj.inst == ECC_INST_W'(lane);
+    end
+  end
+
+  assign inj_steer = regs_angle_ecc_inj.arm && regs_angle_ecc_inj.ram == RAM_ANGLE_STR &&
+      regs_angle_ecc_inj.inst == '0;
 
   logic                             lane_we;
   logic      [    ANGLE_LANE_W-1:0] lane_sel;
@@ -177,10 +201,10 @@ module prs_angle
   );
 
   // tdm phase compensation and calibration of the landed beats
-  logic                       cal_inj_done;
-  logic [7:0]                 cal_corr;
-  logic [7:0]                 cal_uncorr;
-  logic [7:0][CAL_ADDR_W-1:0] cal_ecc_addr;
+  logic             cal_inj_done;
+  logic [7:0]       cal_corr;
+  logic [7:0]       cal_uncorr;
+  logic [7:0][15:0] cal_ecc_addr;
 
   prs_angle_land u_land (
       .core_clk             (core_clk),
@@ -234,7 +258,7 @@ module prs_angle
   logic                                               steer_uncorr;
   logic      [             5:0]                       steer_ecc_addr;
 
-  assign engine_abort = abort_hit(seq_angle_abort, local_abort_q, engine_tag.frame);
+  assign engine_abort = abort_hit(half_q, local_abort_q, engine_tag.frame);
 
   prs_angle_engine u_engine (
       .core_clk                  (core_clk),
@@ -271,7 +295,7 @@ module prs_angle
       .axi_steer_rdat            (axi_steer_rdat),
       .angle_engine_vec_inj_arm  (inj_vec),
       .angle_engine_acc_inj_arm  (inj_acc),
-      .angle_engine_steer_inj_arm(1'b0),
+      .angle_engine_steer_inj_arm(inj_steer),
       .angle_engine_inj_double   (regs_angle_ecc_inj.double_bit),
       .engine_angle_inj_done     (engine_inj_done),
       .engine_angle_vec_corr     (vec_corr),
@@ -296,7 +320,7 @@ module prs_angle
       .batch_emit_token_push (token_push),
       .batch_emit_token      (token_in),
       .emit_batch_token_full (token_full),
-      .seq_angle_abort       (seq_angle_abort),
+      .angle_emit_half       (half_q),
       .angle_emit_local_abort(local_abort_q),
       .engine_emit_done      (engine_done),
       .engine_emit_aborted   (engine_aborted),
@@ -342,82 +366,87 @@ module prs_angle
     end
   end
 
-  // ecc events, uncorrectable first, then the lowest source
+  // ecc events of every ram of the unit
   localparam int ECC_SOURCES = 8 + 2 * ANGLE_LANES + 2;
 
-  logic         [ECC_SOURCES-1:0]       src_corr;
-  logic         [ECC_SOURCES-1:0]       src_uncorr;
-  prs_ram_id_e  [ECC_SOURCES-1:0]       src_ram;
-  logic         [ECC_SOURCES-1:0][15:0] src_addr;
-  prs_tag_t     [ECC_SOURCES-1:0]       src_tag;
-  prs_ecc_evt_t                         ecc_next;
+  logic          [ECC_SOURCES-1:0] src_corr;
+  logic          [ECC_SOURCES-1:0] src_uncorr;
+  prs_ecc_info_t [ECC_SOURCES-1:0] src_info;
+  prs_ecc_info_t                   evt_info;
 
   always_comb begin
     for (int bank = 0; bank < 8; bank++) begin
-      src_corr[bank]   = cal_corr[bank];
+      src_corr[bank] = cal_corr[bank];
       src_uncorr[bank] = cal_uncorr[bank];
-      src_ram[bank]    = RAM_CAL;
-      src_addr[bank]   = 16'(cal_ecc_addr[bank]);
-      src_tag[bank]    = batch_tag;
+      src_info[bank] = '{
+          ram: RAM_CAL,
+          inst: ECC_INST_W'(bank),
+          addr: cal_ecc_addr[bank],
+          tag_valid: 1'b1,
+          tag: batch_tag
+      };
     end
     for (int lane = 0; lane < ANGLE_LANES; lane++) begin
-      src_corr[8+lane]               = vec_corr[lane];
-      src_uncorr[8+lane]             = vec_uncorr[lane];
-      src_ram[8+lane]                = RAM_ANGLE_VEC;
-      src_addr[8+lane]               = 16'({lane[4:0], vec_ecc_addr[lane]});
-      src_tag[8+lane]                = engine_tag;
-      src_corr[8+ANGLE_LANES+lane]   = acc_corr[lane];
+      src_corr[8+lane] = vec_corr[lane];
+      src_uncorr[8+lane] = vec_uncorr[lane];
+      src_info[8+lane] = '{
+          ram: RAM_ANGLE_VEC,
+          inst: ECC_INST_W'(lane),
+          addr: 16'(vec_ecc_addr[lane]),
+          tag_valid: 1'b1,
+          tag: engine_tag
+      };
+      src_corr[8+ANGLE_LANES+lane] = acc_corr[lane];
       src_uncorr[8+ANGLE_LANES+lane] = acc_uncorr[lane];
-      src_ram[8+ANGLE_LANES+lane]    = RAM_ANGLE_ACC;
-      src_addr[8+ANGLE_LANES+lane]   = 16'({lane[4:0], acc_ecc_addr[lane]});
-      src_tag[8+ANGLE_LANES+lane]    = engine_tag;
+      src_info[8+ANGLE_LANES+lane] = '{
+          ram: RAM_ANGLE_ACC,
+          inst: ECC_INST_W'(lane),
+          addr: 16'(acc_ecc_addr[lane]),
+          tag_valid: 1'b1,
+          tag: engine_tag
+      };
     end
-    src_corr[8+2*ANGLE_LANES]   = steer_corr;
+    src_corr[8+2*ANGLE_LANES] = steer_corr;
     src_uncorr[8+2*ANGLE_LANES] = steer_uncorr;
-    src_ram[8+2*ANGLE_LANES]    = RAM_ANGLE_VEC;
-    src_addr[8+2*ANGLE_LANES]   = 16'h0800 | 16'(steer_ecc_addr);
-    src_tag[8+2*ANGLE_LANES]    = engine_tag;
-    src_corr[9+2*ANGLE_LANES]   = desc_corr;
+    src_info[8+2*ANGLE_LANES] = '{
+        ram: RAM_ANGLE_STR,
+        inst: '0,
+        addr: 16'(steer_ecc_addr),
+        tag_valid: 1'b1,
+        tag: engine_tag
+    };
+    src_corr[9+2*ANGLE_LANES] = desc_corr;
     src_uncorr[9+2*ANGLE_LANES] = desc_uncorr;
-    src_ram[9+2*ANGLE_LANES]    = RAM_ANGLE_VEC;
-    src_addr[9+2*ANGLE_LANES]   = 16'h0c00 | 16'(desc_ecc_addr);
-    src_tag[9+2*ANGLE_LANES]    = engine_tag;
+    src_info[9+2*ANGLE_LANES] = '{
+        ram: RAM_ANGLE_DSC,
+        inst: '0,
+        addr: 16'(desc_ecc_addr),
+        tag_valid: 1'b1,
+        tag: engine_tag
+    };
   end
 
-  always_comb begin
-    ecc_next = '0;
-    for (int index = ECC_SOURCES - 1; index >= 0; index--) begin
-      if (src_corr[index]) begin
-        ecc_next = '{
-            corr: 1'b1,
-            uncorr: 1'b0,
-            ram: src_ram[index],
-            addr: src_addr[index],
-            tag_valid: 1'b1,
-            tag: src_tag[index]
-        };
-      end
-    end
-    for (int index = ECC_SOURCES - 1; index >= 0; index--) begin
-      if (src_uncorr[index]) begin
-        ecc_next = '{
-            corr: 1'b0,
-            uncorr: 1'b1,
-            ram: src_ram[index],
-            addr: src_addr[index],
-            tag_valid: 1'b1,
-            tag: src_tag[index]
-        };
-      end
-    end
-  end
+  prs_ecc_merge #(
+      .RAMS   (ECC_SOURCES),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (src_corr),
+      .ram_uncorr      (src_uncorr),
+      .ram_info        (src_info),
+      .evt_corr        (angle_regs_ecc_evt.corr),
+      .evt_uncorr      (angle_regs_ecc_evt.uncorr),
+      .evt_info        (evt_info),
+      .evt_corr_count  (angle_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(angle_regs_ecc_evt.uncorr_count)
+  );
 
-  always_ff @(posedge core_clk or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      angle_regs_ecc_evt <= '0;
-    end else begin
-      angle_regs_ecc_evt <= ecc_next;
-    end
-  end
+  assign angle_regs_ecc_evt.ram       = evt_info.ram;
+  assign angle_regs_ecc_evt.inst      = evt_info.inst;
+  assign angle_regs_ecc_evt.addr      = evt_info.addr;
+  assign angle_regs_ecc_evt.tag_valid = evt_info.tag_valid;
+  assign angle_regs_ecc_evt.tag       = evt_info.tag;
 
 endmodule

@@ -481,7 +481,8 @@ module prs_cube_wr
       .ecc_corr  (buf_corr),
       .ecc_uncorr(buf_uncorr),
       .ecc_addr  (buf_ecc_addr),
-      .inj_arm   (regs_cube_ecc_inj.arm && regs_cube_ecc_inj.ram == RAM_CUBE_BUF),
+      .inj_arm   (regs_cube_ecc_inj.arm && regs_cube_ecc_inj.ram == RAM_CUBE_BUF &&
+                  regs_cube_ecc_inj.inst == '0),
       .inj_double(regs_cube_ecc_inj.double_bit),
       .inj_done  (buf_inj_done)
   );
@@ -498,7 +499,10 @@ module prs_cube_wr
           ram: RAM_CUBE_BUF,
           addr: 16'(buf_ecc_addr),
           tag_valid: 1'b1,
-          tag: frames_q[read_meta_q.frame_idx].tag
+          tag: frames_q[read_meta_q.frame_idx].tag,
+          inst: '0,
+          corr_count: ECC_COUNT_W'(buf_corr && !buf_uncorr),
+          uncorr_count: ECC_COUNT_W'(buf_uncorr)
       };
     end
   end
@@ -615,7 +619,8 @@ module prs_cube_wr
   // fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{rfft_cube_data.chirp_first, rfft_cube_data.tag, rfft_cube_data.chan[1],
-                           regs_cube_cfg, sof_prof, req_head.strb, data_head.addr};
+                           regs_cube_cfg, sof_prof, req_head.strb, data_head.addr,
+                           axi_cube_wrsp.burst};
 
   // capture overrun, logged once per frame
   always_ff @(posedge core_clk or negedge core_rst_n) begin
