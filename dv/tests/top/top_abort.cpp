@@ -262,14 +262,15 @@ void ecc_ram_case(Bench &b, unsigned ram, const char *name) {
   b.wait_frames(600000);
   // the rFFT delay lines are written on idle cycles too, so the capture RAMs are armed in the middle of frame 1
   const bool capture_ram = ram == PRS_RAM_RFFT_DLY || ram == PRS_RAM_CUBE_BUF;
-  if (!capture_ram) env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | ram);
+  const uint32_t inject = PRS_ECC_ARM | PRS_ECC_DOUBLE | ram | (case_option("instance", 0) << 16);
+  if (!capture_ram) env.apb.write(PRS_ECC_INJECT, inject);
   Scene second = simple_scene(342, 3);
   second.noise_rms = 30.0;
   FrameSamples hit = make_frame(setup.profile, second);
   push_frame(env.src, hit);
   if (capture_ram) {
     env.run_until([&] { return env.src.queue.size() < size_t(hit.chirps) * hit.instants; }, 200000);
-    env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | ram);
+    env.apb.write(PRS_ECC_INJECT, inject);
   }
   const uint16_t frame = b.next_frame++;
   b.expect_closed(frame, 0, prs::kAborted, PRS_RSN_ECC_DATA, std::string("frame with a double-bit error in the ") + name);
