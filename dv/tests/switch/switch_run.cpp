@@ -161,6 +161,7 @@ class Run {
   std::array<bool, 4> shadow_known{};
   size_t last_fed = 0;
   bool started = false;
+  bool ready_low = false;
   uint64_t next_action = 0;
   uint64_t hold_cycles = 0;
   uint64_t hold_since = 0;
@@ -255,6 +256,16 @@ Scene Run::scene_for(const prs::Profile &p) {
 // per core cycle: corrupt a frame that was just queued, queue the next frame when the rules allow it
 void Run::hook() {
   if (!started) return;
+  // TREADY may never fall once the block runs; each low episode is reported with the frame being fed
+  if (!env.top->s_axis_tready) {
+    if (!ready_low) {
+      ready_low = true;
+      env.check(false, "s_axis_tready low at core cycle " + std::to_string(env.core_cycle) + " while " +
+                           (bench.fed ? frame_text(bench.fed - 1) : std::string("no frame")) + " is fed");
+    }
+  } else {
+    ready_low = false;
+  }
   if (bench.fed != last_fed) {
     corrupt_fed();
     last_fed = bench.fed;
