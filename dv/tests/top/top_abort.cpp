@@ -15,7 +15,7 @@ struct ReadWatch {
 };
 
 void watch_reads(Bench &b, std::vector<ReadWatch *> watches) {
-  b.env.axi.on_read = [&env = b.env, watches](uint64_t addr, unsigned, uint32_t user) {
+  b.env.axi.on_read_addr = [&env = b.env, watches](uint64_t addr, unsigned, uint32_t user) {
     for (ReadWatch *w : watches) {
       if (addr < w->base || addr >= w->base + w->bytes || uint16_t(user & 0xFFFF) != w->frame) continue;
       if (!w->bursts) w->first_cycle = env.core_cycle;
@@ -160,7 +160,7 @@ void abort_doppler_case(Bench &b) {
   b.check_reg(PRS_FRAMES_DONE, 3, "FRAMES_DONE");
   b.check_reg(PRS_FRAMES_DROPPED, 0, "FRAMES_DROPPED");
   b.check_src_ready("abort during Doppler");
-  env.axi.on_read = nullptr;
+  env.axi.on_read_addr = nullptr;
 }
 
 // frame 1 pauses between chirps until frame 0 streams its steering matrix through the beamformer, and is then
@@ -206,7 +206,7 @@ void abort_beam_case(Bench &b) {
   b.check_reg(PRS_FRAMES_ABORTED, 1, "FRAMES_ABORTED");
   b.check_reg(PRS_FRAMES_DONE, 2, "FRAMES_DONE");
   b.check_src_ready("abort during beamforming");
-  env.axi.on_read = nullptr;
+  env.axi.on_read_addr = nullptr;
 }
 
 // frame 1 pauses in the middle of a chirp; frame 0 must still leave the capture path and be processed
@@ -324,12 +324,12 @@ CaseRegistration doppler_registration("abort_doppler", abort_doppler_case, Layou
 CaseRegistration beam_registration("abort_beam", abort_beam_case, Layout(), 5000000);
 CaseRegistration gap_registration("gap_midchirp", gap_midchirp_case, Layout(), 3000000);
 CaseRegistration pair_registration("abort_pair", abort_pair_case, Layout(), 4000000);
-CaseRegistration ecc_rfft("ecc_rfft", [](Bench &b) { ecc_ram_case(b, PRS_RAM_RFFT_DLY, "rFFT delay lines"); }, Layout(), 4000000);
-CaseRegistration ecc_cube("ecc_cube", [](Bench &b) { ecc_ram_case(b, PRS_RAM_CUBE_BUF, "cube writer buffer"); }, Layout(), 4000000);
-CaseRegistration ecc_dfft("ecc_dfft", [](Bench &b) { ecc_ram_case(b, PRS_RAM_DFFT_CT, "Doppler corner turn"); }, Layout(), 4000000);
-CaseRegistration ecc_cfar("ecc_cfar", [](Bench &b) { ecc_ram_case(b, PRS_RAM_CFAR_LINE, "CFAR line store"); }, Layout(), 4000000);
-CaseRegistration ecc_angle("ecc_angle", [](Bench &b) { ecc_ram_case(b, PRS_RAM_ANGLE_VEC, "angle lane RAMs"); }, Layout(), 4000000);
-CaseRegistration ecc_post("ecc_post", [](Bench &b) { ecc_ram_case(b, PRS_RAM_POST_BUF, "ring record buffer"); }, Layout(), 4000000);
+CaseRegistration ecc_rfft("ecc_data_rfft", [](Bench &b) { ecc_ram_case(b, PRS_RAM_RFFT_DLY, "rFFT delay lines"); }, Layout(), 4000000);
+CaseRegistration ecc_cube("ecc_data_cube", [](Bench &b) { ecc_ram_case(b, PRS_RAM_CUBE_BUF, "cube writer buffer"); }, Layout(), 4000000);
+CaseRegistration ecc_dfft("ecc_data_dfft", [](Bench &b) { ecc_ram_case(b, PRS_RAM_DFFT_CT, "Doppler corner turn"); }, Layout(), 4000000);
+CaseRegistration ecc_cfar("ecc_data_cfar", [](Bench &b) { ecc_ram_case(b, PRS_RAM_CFAR_LINE, "CFAR line store"); }, Layout(), 4000000);
+CaseRegistration ecc_angle("ecc_data_angle", [](Bench &b) { ecc_ram_case(b, PRS_RAM_ANGLE_VEC, "angle lane RAMs"); }, Layout(), 4000000);
+CaseRegistration ecc_post("ecc_data_post", [](Bench &b) { ecc_ram_case(b, PRS_RAM_POST_BUF, "ring record buffer"); }, Layout(), 4000000);
 
 }  // namespace
 

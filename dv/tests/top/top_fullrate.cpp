@@ -32,7 +32,7 @@ void fullrate_overlap_case(Bench &b) {
   uint64_t doppler_during = 0, angle_during = 0, doppler_total = 0, angle_total = 0;
   const uint64_t steer_base = setup.profile.steer_base, steer_bytes = uint64_t(setup.steer.size()) * 4;
   const uint64_t half0 = b.host.layout.half[0], half_bytes = b.host.layout.half_size;
-  env.axi.on_read = [&](uint64_t addr, unsigned, uint32_t user) {
+  env.axi.on_read_addr = [&](uint64_t addr, unsigned, uint32_t user) {
     if (uint16_t(user) != 0) return;
     const bool capturing = accepted > frame_beats && accepted < 2 * frame_beats;
     const bool angle = (addr >= steer_base && addr < steer_base + steer_bytes) ||
@@ -68,7 +68,7 @@ void fullrate_overlap_case(Bench &b) {
   std::printf("  max outstanding: %u writes, %u reads; %llu core cycles from the first beat to the last record\n",
               env.axi.stats.max_writes_out, env.axi.stats.max_reads_out, (unsigned long long)cycles);
   env.src.on_accept = nullptr;
-  env.axi.on_read = nullptr;
+  env.axi.on_read_addr = nullptr;
 
   const std::string text = env.finalize();
   std::smatch m;
