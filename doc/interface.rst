@@ -256,8 +256,10 @@ is about max(64 ``n_tx``, 32 *b* x 175 / *n*\ :sub:`g`) cycles, which is 350
 DDM profiles, and of TDM profiles with one transmitter, that have fewer than
 22 beams. The host keeps the start of frame *N* + 2 later than the release of
 frame *N*, which is the end of capture of frame *N* plus *T* when frame *N* +
-1 is captured during the whole of *T*. Frames that break the rule are dropped
-with ``NO_HALF``, never silently.
+1 is captured during the whole of *T*. A frame whose capture ends before the
+frame ahead of it has released its half waits for that release, so its *T*
+counts from there. Frames that break the rule are dropped with ``NO_HALF``,
+never silently.
 
 Commit
 ------

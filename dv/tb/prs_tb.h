@@ -198,6 +198,8 @@ class Env {
   uint64_t ing_cycle = 0;
   uint64_t watchdog_cycles = 20000000;
   bool failed = false;
+  // added to every failure line, for example the seed that reruns the case
+  std::string failure_note;
   // called once per core cycle after the rising edge
   std::vector<std::function<void()>> core_hooks;
 

@@ -7,6 +7,8 @@ TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler
   ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_long ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_angle \
   ecc_angle_acc ecc_table_iq ecc_table_windows ecc_table_cal ecc_shadow ecc_absent ecc_multi errpair inflight \
   watermark watermark_short reset_edges
+TOP_CASES += chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed \
+  ecc_data_rfft ecc_data_cube ecc_data_dfft ecc_data_cfar ecc_data_angle ecc_data_post
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -32,3 +34,9 @@ $(addprefix test-top-,$(TOP_CASES)): test-top-%:
 	timeout 900 $(TOP_BIN) --case $* --seed $(TOP_SEED)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
+
+# the requirements' full-rate capture (8 transmitters, 32 loops) takes longer than the test budget
+.PHONY: fullrate
+fullrate:
+	$(MAKE) --no-print-directory build-top
+	timeout 7200 $(TOP_BIN) --case fullrate_overlap --seed $(TOP_SEED)
