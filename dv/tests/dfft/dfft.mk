@@ -6,7 +6,7 @@ DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl
   dv/checkers/prs_dfft_chk.sv dv/checkers/prs_dfft_bind.sv \
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/tests/dfft/prs_dfft_tb.sv
 
-.PHONY: test-dfft test-dfft-abort_next
+.PHONY: test-dfft test-dfft-abort_next dfft-build
 
 $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	mkdir -p $(DFFT_BUILD)
@@ -16,10 +16,15 @@ $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MO
 	  $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) \
 	  > $(DFFT_BUILD)/build.log 2>&1 || (tail -40 $(DFFT_BUILD)/build.log; exit 1)
 
-test-dfft: $(DFFT_BUILD)/Vprs_dfft_tb
+# both targets run from one build, so the first to start builds it and the other waits
+dfft-build:
+	mkdir -p $(BUILD)
+	flock $(DFFT_BUILD).lock $(MAKE) --no-print-directory $(DFFT_BUILD)/Vprs_dfft_tb
+
+test-dfft: dfft-build
 	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
 
-test-dfft-abort_next: $(DFFT_BUILD)/Vprs_dfft_tb
+test-dfft-abort_next: dfft-build
 	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
 	  +only=abort_next
 

@@ -9,8 +9,13 @@ $(MODEL_SELFTEST): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) dv/model/selftest/m
 	mkdir -p $(MODEL_BUILD)
 	$(CXX) $(PRS_MODEL_CXXFLAGS) -Wall -Wextra -o $@ $(PRS_MODEL_SOURCES) dv/model/selftest/model_selftest.cpp
 
-.PHONY: test-model
-test-model: $(MODEL_SELFTEST)
+.PHONY: test-model model-build
+# the self-test binary serves two targets, so one builds it and the other waits
+model-build:
+	mkdir -p $(BUILD)
+	flock $(MODEL_BUILD).lock $(MAKE) --no-print-directory $(MODEL_SELFTEST)
+
+test-model: model-build
 	rm -rf $(MODEL_BUILD)/data
 	mkdir -p $(MODEL_BUILD)/data
 	$(MODEL_SELFTEST) $(MODEL_BUILD)/data
@@ -18,7 +23,7 @@ test-model: $(MODEL_SELFTEST)
 
 # a DDM frame of twelve transmitters at dop_shift = dop_log2, which misses the 60 dB figure
 .PHONY: test-model-ddm_headroom
-test-model-ddm_headroom: $(MODEL_SELFTEST)
+test-model-ddm_headroom: model-build
 	rm -rf $(MODEL_BUILD)/headroom
 	mkdir -p $(MODEL_BUILD)/headroom
 	$(MODEL_SELFTEST) $(MODEL_BUILD)/headroom ddm_headroom

@@ -383,7 +383,18 @@ module prs_dfft_writer
   assign send         = wdat_valid && wdat_ready;
 
   // write requests
-  assign wr_valid     = request_allowed;
+  // a request once offered stays up until taken, also across a stop
+  logic request_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_held_q <= 1'b0;
+    end else begin
+      request_held_q <= wr_valid && !wr_ready;
+    end
+  end
+
+  assign wr_valid     = request_allowed || request_held_q;
   assign wr.addr      = job_rd_base + (AXI_ADDR_W'(burst_req_q) << 9);
   assign wr.len       = AXI_LEN_W'(BURST_BEATS - 1);
   assign wr.tag       = job_tag;
