@@ -156,12 +156,15 @@ module prs_rfft
 
   // x w, then sat16(rnd(., 15))
   logic stage_b_valid_q;
+  logic stage_w_valid_q;
   logic stage_c_valid_q;
   logic stage_d_valid_q;
   pipe_t stage_b_q;
+  pipe_t stage_w_q;
   pipe_t stage_c_q;
   pipe_t stage_d_q;
   logic signed [SAMPLE_W-1:0] coefficient;
+  logic signed [SAMPLE_W-1:0] coefficient_q;
   logic signed [31:0] product_i_q[NUM_LANES];
   logic signed [31:0] product_q_q[NUM_LANES];
   prs_cplx_t [NUM_LANES-1:0] windowed_q;
@@ -169,11 +172,13 @@ module prs_rfft
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       stage_b_valid_q <= 1'b0;
+      stage_w_valid_q <= 1'b0;
       stage_c_valid_q <= 1'b0;
       stage_d_valid_q <= 1'b0;
     end else begin
       stage_b_valid_q <= stage_a_valid;
-      stage_c_valid_q <= stage_b_valid_q;
+      stage_w_valid_q <= stage_b_valid_q;
+      stage_c_valid_q <= stage_w_valid_q;
       stage_d_valid_q <= stage_c_valid_q;
     end
   end
@@ -183,20 +188,31 @@ module prs_rfft
       stage_b_q <= stage_a;
     end
     if (stage_b_valid_q) begin
-      stage_c_q <= stage_b_q;
+      stage_w_q <= stage_b_q;
+    end
+    if (stage_w_valid_q) begin
+      stage_c_q <= stage_w_q;
     end
     if (stage_c_valid_q) begin
       stage_d_q <= stage_c_q;
     end
   end
 
+  // the coefficient is registered before the multiply, because the table read and its
+  // error correction take most of a cycle
   assign coefficient = stage_b_q.odd ? window_word[31:16] : window_word[15:0];
 
   always_ff @(posedge core_clk) begin
     if (stage_b_valid_q && stage_b_q.sample) begin
+      coefficient_q <= coefficient;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (stage_w_valid_q && stage_w_q.sample) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
-        product_i_q[lane] <= stage_b_q.cap.smp[lane].i * coefficient;
-        product_q_q[lane] <= stage_b_q.cap.smp[lane].q * coefficient;
+        product_i_q[lane] <= stage_w_q.cap.smp[lane].i * coefficient_q;
+        product_q_q[lane] <= stage_w_q.cap.smp[lane].q * coefficient_q;
       end
     end
   end
@@ -370,6 +386,29 @@ module prs_rfft
     end
   end
 
+  // reports registered ahead of the merge, because they arrive late from the decoders
+  logic          [ECC_RAMS-1:0] ram_corr_q;
+  logic          [ECC_RAMS-1:0] ram_uncorr_q;
+  prs_ecc_info_t [ECC_RAMS-1:0] ram_info_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ram_corr_q   <= '0;
+      ram_uncorr_q <= '0;
+    end else begin
+      ram_corr_q   <= ram_corr;
+      ram_uncorr_q <= ram_uncorr;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    for (int index = 0; index < ECC_RAMS; index++) begin
+      if (ram_corr[index] || ram_uncorr[index]) begin
+        ram_info_q[index] <= ram_info[index];
+      end
+    end
+  end
+
   prs_ecc_merge #(
       .RAMS   (ECC_RAMS),
       .INFO_W ($bits(prs_ecc_info_t)),
@@ -377,9 +416,9 @@ module prs_rfft
   ) u_ecc_merge (
       .clk             (core_clk),
       .rst_n           (core_rst_n),
-      .ram_corr        (ram_corr),
-      .ram_uncorr      (ram_uncorr),
-      .ram_info        (ram_info),
+      .ram_corr        (ram_corr_q),
+      .ram_uncorr      (ram_uncorr_q),
+      .ram_info        (ram_info_q),
       .evt_corr        (rfft_regs_ecc_evt.corr),
       .evt_uncorr      (rfft_regs_ecc_evt.uncorr),
       .evt_info        (evt_info),
