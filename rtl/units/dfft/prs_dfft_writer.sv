@@ -279,10 +279,27 @@ module prs_dfft_writer
 
   assign bursts_ready   = wbuf_pushed_q[COUNT_W-1:4];
 
+  // a stopped job keeps its unrequested bursts out until the next job starts, because the stop is
+  // released with the end marker while they may still sit in the buffer
+  logic stopped_q;
+  logic halted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stopped_q <= 1'b0;
+    end else if (job_start) begin
+      stopped_q <= 1'b0;
+    end else if (job_stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  assign halted = job_stop || stopped_q;
+
   // data of a burst follows its request, so a stop leaves no burst that still needs a request
   always_comb begin
     send_allowed = wbuf_sent_q[COUNT_W-1:4] < burst_req_q || wbuf_sent_q[3:0] != '0;
-    if (job_stop) begin
+    if (halted) begin
       read_allowed    = wbuf_read_q[COUNT_W-1:4] < burst_req_q;
       request_allowed = 1'b0;
     end else begin
