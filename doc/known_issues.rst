@@ -2,9 +2,9 @@ Known issues
 ============
 
 Each line is a failing test, a missed or unmeasured target, a feature not yet
-built or a weakness found by review or by a designer, with its reason. Tests
-listed in ``dv/tests/known_failures.txt`` still run in ``make test`` and are
-reported as known failures.
+built or a weakness found by review, by a designer or by a probe, with its
+reason. Tests listed in ``dv/tests/known_failures.txt`` still run in
+``make test`` and are reported as known failures.
 
 Failing tests
 -------------
@@ -14,63 +14,89 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-ecc_double``
-     - ``prs_post`` has no abort input. An uncorrectable error in its record
-       buffer is counted and raises ``err_major``, but the frame's records
-       are still written with status good instead of aborted.
+   * - ``test-top-ecc_front``, ``test-top-ecc_front_delay``,
+       ``test-top-ecc_data_rfft``
+     - An uncorrectable read in a range FFT delay line (``RFFT_DLY``) is
+       counted and logged as major, but ``prs_rfft`` reports it without the
+       tag of the chirp it corrupts, so no frame is aborted and the frame is
+       published as good. A poison bit carried with the samples through the
+       FFT stages and the reorder buffer would name the frame.
+   * - ``test-top-gap_midchirp``
+     - A frame that stops 60 beats into a chirp (chirp timeout off) keeps the
+       frame before it in the capture path. The cube writer stops at 352 of
+       544 tiles until input resumes, instead of draining within 4,200 + 4
+       *R* cycles. A pause at a chirp boundary drains correctly.
+   * - ``test-top-timing_rule``
+     - With decimation 4 and frames spaced exactly at the frame-timing rule,
+       the frames processed while the next one is captured finish 45,311 and
+       45,334 cycles after capture against a bound of 33,520. Decimation 1
+       and 2 keep the bound.
+   * - ``test-top-inflight``
+     - The case asks for four frames holding bursts and a fifth requesting.
+       From the ports only two frames could be made to hold bursts (ring
+       responses and the write-back held), so the case fails its own set-up
+       check. The eight-entry table and its assertion are covered by
+       ``test-axi`` (held frames).
+   * - ``test-model-ddm_headroom``
+     - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
+       52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
+       full scale. ``dop_shift`` = ``dop_log2`` - 3 gives 66.6 dB. DDM
+       profiles need a ``dop_shift`` about log2(``n_tx``) below ``dop_log2``.
 
-Targets not measured
---------------------
+Runs outside CI
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Status
+   * - ``make latency``
+     - 1,283,296 cycles (2.232 ms), within the 2.5 ms limit, both frames
+       exact. The run exits non-zero because the frame's processing time
+       exceeds the specification's bound *T* of 1,249,316 cycles: the last
+       Doppler write comes 1,091,532 cycles after the last sample, against
+       820,280 for the drain and Doppler terms. The Doppler write-back term
+       for a frame captured alongside is optimistic.
+   * - ``make switching``
+     - 1,000 TDM frames over six profiles with 685 commits, 1,384
+       rejections and 31 aborts, but 2 mismatches. One seed showed an
+       ``AT_FRAME`` commit rejected with ``COMMIT_FRAME`` whose slot stayed
+       in CHECKING, and one seed showed ``s_axis_tready`` low for 10 cycles
+       that was not localised. The DDM profile was left out of that run,
+       because DDM frames were aborted at capture until the ingress chirp
+       count was fixed, and the run has not been repeated since.
+   * - ``make synth``
+     - The flow is set up, but no full-design run has completed on this
+       machine (synthesis needs well over 1.5 hours on one core), so the
+       design-wide slack, total negative slack, cell counts, area and macros
+       are not measured. Unit-level runs outside any make target showed two
+       Doppler paths still failing at the slow corner: the reader's window
+       multiply (-211 ps) and the read address adder driving the AXI request
+       port (-624 ps). The range FFT paths found there (ECC selection, window
+       multiply, delay-line write) were pipelined and not re-timed as a whole.
+   * - ``make fullrate``
+     - Met on the requirements' profile (see README), measured before the
+       last merges of the Doppler writer and the ingress changes and not
+       repeated.
+
+Targets not met or not measured
+-------------------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Target
      - Status
-   * - Frame latency of at most 2.5 ms (512 bins, 12-transmitter TDM, 512
-       detections, 128 beams)
-     - ``make latency`` measured 824,091 cycles with detections spread over
-       range. The worst placement of the budget, with most detections in the
-       last range bins, has not been run. The case runs outside CI because
-       it takes several minutes.
-   * - 575 MHz core clock
-     - No synthesis or timing run yet. Designers flagged stages that may
-       exceed one 32-bit add: the range FFT delay-line read through SECDED
-       into a 27-bit add, twiddle adds up to 44 bits, the CFAR arm estimate
-       (37-bit add and shift), the 32-input count of the OS selection
-       network, 40-bit address adds in the Doppler writer, 33 to 35-bit adds
-       in ``prs_post``, and unbuffered high-fanout nets in ``prs_axi``.
-   * - Full-rate capture with 8 transmitters and 32 loops
-     - ``test-top-fullrate`` runs 2 transmitters and 17 loops to stay within
-       the test time; the full profile runs with
-       ``--opt n_tx=8 --opt loops=32`` and has not been run.
-   * - Accuracy of detection (99 % of targets)
-     - ``test-e2e-accuracy_detect`` matched all 28 targets of its run; the
-       sample is small.
-
-Features not built in this release
-----------------------------------
-
-.. list-table::
-   :header-rows: 1
-
-   * - Item
-     - Reason
-   * - DDM (band fold and band search in ``prs_cfar``, DDM gather in
-       ``prs_angle``)
-     - The first release covers TDM. A DDM commit is rejected with
-       ``COMMIT_RANGE``.
-   * - TDM phase compensation for more than one transmitter in
-       ``prs_angle``
-     - Planned with DDM. Profiles with more than one transmitter are
-       processed without it, so their beams are not phase-corrected.
-   * - Profile switching under traffic over 1,000 frames with commits at
-       random cycles
-     - Not built yet. Commits on the frame-start cycle, ``AT_FRAME`` and
-       back-to-back size changes are covered by ``test-top-commit`` and
-       ``test-top-sizes``.
-   * - Coverage, formal, synthesis and layout targets
-     - Not yet part of the project.
+   * - 575 MHz core clock and 160 MHz ingress clock
+     - Not measured, see ``make synth`` above. Designers flagged the error
+       log's one-stage sum of up to 25 weighted reports and the in-flight
+       table's lookup of 7 requesters against 8 entries. Reads from the RAM
+       wrappers return data after the row select and SECDED decode, about
+       0.85 to 1.35 ns after the clock, so every consumer must register them
+       at once.
+   * - Accuracy of detection (99 % of at least 500 targets over TDM and DDM)
+     - See README for the figure of ``make accuracy``.
 
 Weaknesses
 ----------
@@ -80,29 +106,50 @@ Weaknesses
 
    * - Item
      - Detail
-   * - ECC events
-     - A unit reports one ECC event per cycle, uncorrectable first, so a
-       second event in the same cycle is lost. Injection reaches the first
-       instance of a RAM identifier only. Injection into the table RAMs at
-       the top level, the I/Q table and the rFFT and cube writer RAMs is not
-       tested.
-   * - Doppler watermark
-     - Write responses carry no burst identity, so ``prs_dfft`` advances its
-       watermark only when all its write bursts are answered, and holds new
-       writes at a range-bin boundary after 256 bursts. The watermark can lag
-       by about 4,096 beats.
+   * - Two bad table words at once
+     - When one unit reports two uncorrectable table words in the same
+       cycle, only the first is named and repaired. The second is repaired
+       when it fails again, which can abort one more frame.
+       ``prs_seq_repair`` also drops a different word that arrives while one
+       repair waits.
+   * - Sequencer error queue
+     - ``prs_seq_errq`` keeps one waiting event per sequencer source. It
+       relies on those sources firing far apart, which the ``err_overflow``
+       assertion checks, and is not lossless by construction.
+   * - Steering reorder buffer
+     - The 128-beat buffer of the commit-time steering check has no RAM
+       identifier, so a corrected error is not counted and an uncorrectable
+       one fails the commit with ``COMMIT_STEER``.
+   * - Abort reason in ``prs_angle``
+     - A frame aborted after its end marker has left ``prs_cfar``, whose half
+       is released or taken over before ``prs_angle`` sees its start marker,
+       is closed as aborted with reason 0. The reason is in the error log.
+   * - Late AXI error on a Doppler write
+     - An error response that arrives after ``prs_post`` has closed the frame
+       is logged, and the published record stays good.
+   * - ``prs_post`` pending abort
+     - No test reaches the pending-abort path of ``prs_post``, because
+       ``prs_angle`` marks the end marker itself in every case tried.
+   * - DDM gather rate
+     - A DDM gather reads 2-beat bursts, so it is latency-bound. Below about
+       22 beams the gather time *G* of a batch exceeds *beams* x *V*, and the
+       gather sets the pace of DDM profiles.
+   * - Symmetric band tables
+     - A band table whose occupied bands repeat under a cyclic shift passes
+       the range checks, but the band search cannot tell the shifts apart and
+       reports the lowest.
+   * - CFAR storage
+     - The CFAR RAMs hold about 0.70 Mbit (line store, fold and unfolded
+       lines), against the architecture's estimate of 0.3 Mbit.
    * - OS-CFAR on the Doppler arm
      - A 32-cell rank network (496 comparators) replaces the sorted insertion
        array of the architecture. The result is exact, the area larger.
-   * - AXI in-flight table
-     - A burst of a fifth frame waits while four frames have bursts in
-       flight, and could wait indefinitely if those four stay busy.
-   * - Steering-matrix check at commit
-     - One 16-beat burst is in flight at a time, so a 256-beam, 192-channel
-       matrix takes about 125,000 cycles to check.
-   * - Error logging
-     - Each error source holds one pending event; an assertion checks that a
-       second one never arrives before the first is logged.
+   * - Gather time in the frame-timing rule
+     - The specification gives the gather time *G* of a batch only
+       approximately, so tests of the rule use an estimate.
+   * - Reserved RAM identifiers
+     - ``prs_pkg`` and the register header still define identifiers 18 and
+       19, which the specification lists as reserved.
    * - Mutant waivers
      - M05 and M24 of ``dv/mutants/table.csv`` survive their tests and are
        waived in ``dv/mutants/waivers.csv`` with their reasons.

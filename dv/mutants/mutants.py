@@ -121,7 +121,8 @@ def draw(args):
         keys = ["%s:%d" % (c[2], c[3]) for c in pool if c[1] == kind]
         for key in shuf(keys, count, args.seed + kind):
             picked.append(next(c for c in pool if "%s:%d" % (c[2], c[3]) == key))
-    next_id = len(rows) + 1
+    # identifiers of rows that left the table (up to M30 so far) are never reused
+    next_id = max([int(r["id"][1:]) for r in rows] + [30]) + 1
     for unit, kind, path, number, body in picked:
         rows.append({"id": "M%02d" % next_id, "unit": unit, "kind": kind, "file": path,
                      "line": str(number), "old": body.strip(), "new": fault_for(body).strip(),

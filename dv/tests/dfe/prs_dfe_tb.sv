@@ -87,6 +87,8 @@ module prs_dfe_tb
       prof[slot].dec          = prs_dec_e'(prof_dec[slot*2+:2]);
       prof[slot].n_tx         = prof_n_tx[slot*4+:4];
       prof[slot].loops        = prof_loops[slot*LOOP_W+:LOOP_W];
+      // chirps per frame as the sequencer derives them for TDM
+      prof[slot].chirps       = CHIRP_W'(prof_n_tx[slot*4+:4] * prof_loops[slot*LOOP_W+:LOOP_W]);
       prof[slot].dc_shift     = prof_dc_shift[slot*4+:4];
       prof[slot].blank_len    = prof_blank_len[slot*4+:4];
       prof[slot].blank_thresh = prof_blank_thresh[slot*16+:16];
