@@ -29,7 +29,7 @@ First review
      - serious
      - The watermark is a (frame, bin) pair that moves to a new frame only
        after every write of the previous frame has its response.
-     - ``test-e2e-ring_sizes`` and ``test-e2e-ring_lastbins``; the watermark frame is asserted in the angle checker
+     - ``test-e2e-ring_sizes``, ``test-e2e-ring_lastbins``, ``test-dfft`` (one bin's responses held back), ``test-top-watermark``; the watermark frame is asserted in the angle checker and the per-burst rules in the Doppler checker
    * - 2
      - A commit of a slot that was not idle was accepted, so a running slot
        could be reloaded under a frame that read it, and a rejected retry of
@@ -45,7 +45,7 @@ First review
      - serious
      - Only the failing word is rewritten from the shadow image, within 64
        cycles. This is the one write allowed into a region in use.
-     - ``test-seq`` (repair within 64 cycles); top-level injection into each table RAM is not yet covered
+     - ``test-seq`` (repair within 64 cycles), ``test-top-ecc_table_iq``, ``test-top-ecc_table_windows``, ``test-top-ecc_table_cal``
    * - 4
      - With the ring too full for a frame record the ring writer waited, and
        halves stayed owned, so the whole path hung until the host acted.
@@ -80,14 +80,14 @@ First review
      - The specification states the frame-timing rule and each profile's
        processing time. Drops carry their reason, and tests that claim no drop
        keep the rule.
-     - ``test-seq`` (drops with their reason); a top-level run that breaks the rule is not yet covered
+     - ``test-seq`` (drops with their reason), ``test-switch-short`` and ``make switching`` (no drop at the rule), ``test-top-timing_rule`` (a known failure with decimation 4)
    * - 9
      - 1,024 range bins with 12-transmitter TDM zero-padded from 17 loops to
        32 needs more Doppler cycles than one frame lasts.
      - serious
      - Same rule as 8. The full-rate capture case uses 1,024 bins with
        8-transmitter TDM and 32 loops.
-     - ``test-top-fullrate`` with 2 transmitters and 17 loops; the 8-transmitter, 32-loop profile runs only with options and is not in CI
+     - ``test-top-fullrate`` with 2 transmitters and 17 loops in CI, ``make fullrate`` with 8 transmitters and 32 loops
    * - 10
      - A reset of one clock domain cleared only that side's FIFO pointer, so
        an old frame-start beat could be replayed.
@@ -115,7 +115,7 @@ First review
        refill gaps between range groups.
      - minor
      - Budget corrected.
-     - ``make latency`` (824,091 cycles, detections spread over range)
+     - ``make latency`` (worst placement with the next frame captured)
    * - 14
      - An in-place corner turn needed up to eight accesses per cycle on
        one-port RAMs.
@@ -127,7 +127,7 @@ First review
        that closes every cycle.
      - minor
      - Split accumulators with a registered carry.
-     - synthesis timing, not yet run
+     - ``make synth``, no full-design run completed yet
    * - 16
      - OS-CFAR over a full 2D window cannot select every four cycles.
      - minor
@@ -162,7 +162,7 @@ Second review
      - serious
      - The default limit during capture is six IDs, and the frame-timing rule
        includes the write-back rate during capture.
-     - ``test-axi`` (limit of six measured), ``make latency`` with capture idle; a latency run with the next frame captured is not yet covered
+     - ``test-axi`` (limit of six measured), ``make latency`` with the next frame captured
    * - 19
      - An early frame start aborted the open frame while its bursts were in
        flight, and the new frame found no free half, so two frames were lost.
@@ -188,6 +188,85 @@ Second review
      - In DDM a Doppler arm longer than the folded line reached round to the
        cell under test, and no target could pass a high threshold.
      - serious
-     - The commit check requires the whole Doppler window to fit its line.
-       DDM is rejected in this release, and the same check applies to TDM.
-     - ``test-top-commit``, ``test-seq``
+     - The commit check requires the whole Doppler window to fit its line,
+       the folded line of *N*\ :sub:`d` / *K* cells in DDM.
+     - ``test-top-commit``, ``test-seq`` (DDM checks), ``test-dfft`` (DDM arm on the folded line), ``test-e2e-mimo_ddm_arm_limit``
+
+Faults found during implementation
+----------------------------------
+
+These faults were found by tests or by reading the RTL while the units were
+built. Each was fixed and has its test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 23
+     - A job waited in the Doppler unit while its frame was aborted and then
+       the next frame was aborted too. Only the last abort was kept, so the
+       job ran as good and its write-back could land in a half already
+       reused.
+     - serious
+     - ``prs_seq`` exports the owner and abort state of each cube half, and
+       the Doppler and angle units look up the half of the frame they start
+       and watch it while they work.
+     - ``test-dfft`` (jobs that wait), ``test-angle``, ``test-seq``
+   * - 24
+     - The last read beats of an aborted Doppler job reached the corner turn
+       of the next job, which then stalled.
+     - serious
+     - The reader is idle only with its sample pipeline empty.
+     - ``test-dfft-abort_next``, corner-turn assertion in the Doppler checker
+   * - 25
+     - A stopped Doppler job's buffered write bursts were requested after
+       its end marker, into a half that could already be released.
+     - serious
+     - The data of a burst follows its request, an offered request stays up
+       until taken, and a stopped job's remaining bursts stay out until the
+       next job starts.
+     - ``test-top-watchdog``, ``test-top-ecc_doppler``, ``test-top-ecc_table_cal``, half-ownership assertion in the Doppler checker
+   * - 26
+     - The ingress counted ``n_tx`` x *L* chirps in DDM, so every DDM frame
+       was aborted at capture.
+     - serious
+     - The ingress takes the chirp count of the decoded profile.
+     - ``test-e2e-mimo_ddm4_k8``, ``test-e2e-mimo_ddm12_k16``
+   * - 27
+     - A frame aborted in the middle of a range line left CFAR candidates
+       behind, which the next frame reported in its range line 0.
+     - serious
+     - The threshold stages are cleared at frame start.
+     - ``test-dfft`` (a frame after a frame aborted in mid-line)
+   * - 28
+     - Several RAMs of one unit reporting in one cycle were counted as one
+       ECC event, and injection reached only the first instance of a RAM.
+     - serious
+     - Each unit merges its reports into counts, and every RAM instance has
+       its own identifier for injection.
+     - ``test-prim-merge``, ``test-seq`` (error log), ``test-top-ecc_multi``, ``test-top-ecc_*``
+   * - 29
+     - Table repair named the wrong word for slots 1 to 3 of the Doppler
+       window and the I/Q table and for every calibration gain, so a
+       double-bit error was never repaired or a good word was rewritten.
+     - serious
+     - Table RAM reports carry the slot and table address.
+     - ``test-dfft`` (Doppler window of slot 3), ``test-top-ecc_table_*``
+   * - 30
+     - With four in-flight table entries a burst of a fifth frame could wait
+       without bound.
+     - minor
+     - Eight entries, with an assertion that a new frame finds one.
+     - ``test-axi`` (held frames)
+   * - 31
+     - An AXI, ECC or steering abort of a frame already closed by the ring
+       writer, with bursts still in flight, marked its half aborted.
+     - serious
+     - Such an abort is logged and otherwise ignored.
+     - ``test-seq`` (abort sources in every frame state)
+

@@ -40,7 +40,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("targets", nargs="*")
     parser.add_argument("--build", default="build")
-    parser.add_argument("--parallel", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # simulations run on one thread each, so every core takes a test
+    parser.add_argument("--parallel", type=int, default=max(2, os.cpu_count() or 2))
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
     args = parser.parse_args()
 
@@ -49,7 +50,7 @@ def main():
         return 1
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
     known = load_known(args.known)
-    jobs = max(1, (os.cpu_count() or 2) // args.parallel)
+    jobs = max(1, (os.cpu_count() or 2) // 2)
 
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
