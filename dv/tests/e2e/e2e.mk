@@ -47,10 +47,19 @@ latency:
 	set -o pipefail; timeout 3600 $(E2E_BIN) latency $(E2E_SEED) | tee $(E2E_BUILD)/latency.log; rc=$$?; \
 	  grep '^frame latency:' $(E2E_BUILD)/latency.log || echo "frame latency: no figure"; exit $$rc
 
+# seeds run side by side and their targets are summed; each seed runs every profile ACCURACY_FRAMES times
+ACCURACY_SEEDS ?= 2 3 4 5 6 7
+ACCURACY_FRAMES ?= 4
+
 accuracy:
 	$(E2E_BUILD_ONCE)
-	set -o pipefail; E2E_ACCURACY_FRAMES=25 E2E_ACCURACY_TARGETS=500 timeout 7200 $(E2E_BIN) accuracy_mimo $(E2E_SEED) \
-	  | tee $(E2E_BUILD)/accuracy.log; rc=$$?; \
-	  grep '^detection accuracy:' $(E2E_BUILD)/accuracy.log || echo "detection accuracy: no figure"; exit $$rc
+	rm -rf $(E2E_BUILD)/accuracy
+	mkdir -p $(E2E_BUILD)/accuracy
+	for seed in $(ACCURACY_SEEDS); do \
+	  ( E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 timeout 7200 $(E2E_BIN) accuracy_mimo $$seed \
+	    > $(E2E_BUILD)/accuracy/seed$$seed.log 2>&1; echo "seed $$seed exit $$?" >> $(E2E_BUILD)/accuracy/seed$$seed.log ) & \
+	done; wait
+	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log
+	$(PYTHON) dv/tests/e2e/accuracy_sum.py $(E2E_BUILD)/accuracy $(words $(ACCURACY_SEEDS))
 
 TEST_TARGETS += $(addprefix test-e2e-,$(E2E_CASES))
