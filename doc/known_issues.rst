@@ -95,8 +95,17 @@ Targets not met or not measured
        wrappers return data after the row select and SECDED decode, about
        0.85 to 1.35 ns after the clock, so every consumer must register them
        at once.
-   * - Accuracy of detection (99 % of at least 500 targets over TDM and DDM)
-     - See README for the figure of ``make accuracy``.
+   * - ``s_axis_tready`` never falls
+     - ``make accuracy`` (seed 5, 4 frames of each of four profiles with the
+       busy memory model) and one seed of ``make switching`` saw
+       ``s_axis_tready`` low for 10 cycles. No sample was lost and the
+       frames matched the model, but the requirement is that it never falls.
+       The cause has not been localised. ``make accuracy`` fails on that seed
+       although its accuracy figure is met.
+   * - CI time on a 2-core machine
+     - ``.ci/run`` took 17 minutes on 8 cores with 94 minutes of processor
+       time, so about 50 minutes are expected on 2 cores. This was not run
+       on 2 cores.
 
 Weaknesses
 ----------
@@ -150,6 +159,6 @@ Weaknesses
    * - Reserved RAM identifiers
      - ``prs_pkg`` and the register header still define identifiers 18 and
        19, which the specification lists as reserved.
-   * - Mutant waivers
-     - M05 and M24 of ``dv/mutants/table.csv`` survive their tests and are
-       waived in ``dv/mutants/waivers.csv`` with their reasons.
+   * - Mutant waiver
+     - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
+       ``dv/mutants/waivers.csv`` with its reason.

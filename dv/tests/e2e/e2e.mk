@@ -59,7 +59,7 @@ accuracy:
 	  ( E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 timeout 7200 $(E2E_BIN) accuracy_mimo $$seed \
 	    > $(E2E_BUILD)/accuracy/seed$$seed.log 2>&1; echo "seed $$seed exit $$?" >> $(E2E_BUILD)/accuracy/seed$$seed.log ) & \
 	done; wait
-	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log
+	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log; true
 	$(PYTHON) dv/tests/e2e/accuracy_sum.py $(E2E_BUILD)/accuracy $(words $(ACCURACY_SEEDS))
 
 TEST_TARGETS += $(addprefix test-e2e-,$(E2E_CASES))
