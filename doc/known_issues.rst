@@ -76,6 +76,11 @@ Runs outside CI
        multiply, delay-line write) were pipelined and not re-timed as a whole.
    * - ``make fullrate``
      - Met on the requirements' profile (see README).
+   * - ``make accuracy``
+     - The accuracy figure (549 of 549) was measured on the tree before the
+       last change to the Doppler writer, which affects only stopped jobs,
+       and has not been repeated since. Seed 5 fails on ``s_axis_tready``
+       (see below).
 
 Targets not met or not measured
 -------------------------------
