@@ -78,6 +78,7 @@ module prs_dfft_reader
   logic [8:0] chirp_half;
   logic [5:0] exp_beats;
   logic [AXI_ADDR_W-1:0] exp_addr;
+  logic [AXI_ADDR_W-1:0] exp_addr_q;
   logic [RANGE_W-3:0] group_last;
 
   assign group_beats = (GROUP_BEATS_W + 1)'(chirps) << 3;
@@ -86,75 +87,106 @@ module prs_dfft_reader
   assign exp_addr = job_base + (AXI_ADDR_W'(chirps) << (5'(range_log2) + 5'd6));
   assign group_last = (RANGE_W - 2)'((11'd1 << (range_log2 - 4'd2)) - 11'd1);
 
-  // request sequencing
+  // request sequencing; the next burst is planned from registers and offered from a register, so
+  // no address adder drives the request port
   logic [RANGE_W-3:0] group_q;
   logic [GROUP_BEATS_W:0] beat_q;
-  logic [AXI_ADDR_W-1:0] group_addr_q;
-  logic [AXI_ADDR_W-1:0] addr;
-  logic [GROUP_BEATS_W:0] beats_left;
-  logic [7:0] beats_to_page;
+  logic [GROUP_BEATS_W:0] group_left_q;
+  logic [AXI_ADDR_W-13:0] page_q;
+  logic [AXI_ADDR_W-13:0] page_next_q;
+  logic [6:0] page_beat_q;
+  logic [7:0] page_left_q;
   logic [4:0] burst_beats;
+  logic group_end;
+  logic page_end;
   logic [5:0] exp_seen_q;
   logic [1:0] side_busy_q;
-  logic request_fire;
   logic exp_sent_q;
   logic group_side;
+  logic plan_valid;
+  logic plan_load;
+  logic request_fire;
+  logic req_valid_q;
+  prs_rd_req_t req_q;
   logic [7:0] outstanding_q;
 
   assign group_side = group_q[0];
-  assign addr = group_addr_q + (AXI_ADDR_W'(beat_q) << 5);
-  assign beats_left = group_beats - beat_q;
-  assign beats_to_page = 8'd128 - 8'(addr[11:5]);
 
   always_comb begin
     burst_beats = 5'd16;
-    if (beats_left < 16) begin
-      burst_beats = 5'(beats_left);
+    if (group_left_q < 16) begin
+      burst_beats = 5'(group_left_q);
     end
-    if (8'(burst_beats) > beats_to_page) begin
-      burst_beats = 5'(beats_to_page);
-    end
-  end
-
-  always_comb begin
-    rd_valid = 1'b0;
-    rd = '0;
-    rd.tag = job_tag;
-    if (state_q == ST_EXP && !exp_sent_q) begin
-      rd_valid  = 1'b1;
-      rd.addr   = exp_addr;
-      rd.len    = AXI_LEN_W'(exp_beats - 6'd1);
-      rd.offset = EXP_OFFSET;
-    end else if (state_q == ST_GROUPS && !side_busy_q[group_side]) begin
-      rd_valid  = 1'b1;
-      rd.addr   = addr;
-      rd.len    = AXI_LEN_W'(burst_beats - 5'd1);
-      rd.offset = BUF_OFFSET_W'({group_side, beat_q[GROUP_BEATS_W-1:0]});
+    if (page_left_q < 8'(burst_beats)) begin
+      burst_beats = 5'(page_left_q);
     end
   end
 
-  assign request_fire = rd_valid & rd_ready;
+  assign group_end = group_left_q == (GROUP_BEATS_W + 1)'(burst_beats);
+  assign page_end = page_left_q == 8'(burst_beats);
+
+  assign request_fire = req_valid_q && rd_ready;
+  assign plan_valid = !job_stop &&
+      ((state_q == ST_EXP && !exp_sent_q) || (state_q == ST_GROUPS && !side_busy_q[group_side]));
+  assign plan_load = plan_valid && (!req_valid_q || rd_ready);
+
+  // request register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+      req_q       <= '0;
+    end else if (plan_load) begin
+      req_valid_q <= 1'b1;
+      req_q.tag   <= job_tag;
+      if (state_q == ST_EXP) begin
+        req_q.addr   <= exp_addr_q;
+        req_q.len    <= AXI_LEN_W'(exp_beats - 6'd1);
+        req_q.offset <= EXP_OFFSET;
+      end else begin
+        req_q.addr   <= {page_q, page_beat_q, 5'd0};
+        req_q.len    <= AXI_LEN_W'(burst_beats - 5'd1);
+        req_q.offset <= BUF_OFFSET_W'({group_side, beat_q[GROUP_BEATS_W-1:0]});
+      end
+    end else if (request_fire) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  assign rd_valid = req_valid_q;
+  assign rd       = req_q;
 
   // a stop lets an offered request go out first, so a valid never drops
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= ST_IDLE;
       exp_sent_q   <= 1'b0;
+      exp_addr_q   <= '0;
       group_q      <= '0;
       beat_q       <= '0;
-      group_addr_q <= '0;
+      group_left_q <= '0;
+      page_q       <= '0;
+      page_next_q  <= '0;
+      page_beat_q  <= '0;
+      page_left_q  <= '0;
     end else if (job_start) begin
       state_q      <= ST_EXP;
       exp_sent_q   <= 1'b0;
+      exp_addr_q   <= exp_addr;
       group_q      <= '0;
       beat_q       <= '0;
-      group_addr_q <= job_base;
-    end else if (job_stop && !(rd_valid && !rd_ready)) begin
-      state_q <= ST_DONE;
+      group_left_q <= group_beats;
+      page_q       <= job_base[AXI_ADDR_W-1:12];
+      page_next_q  <= job_base[AXI_ADDR_W-1:12] + 1'b1;
+      page_beat_q  <= job_base[11:5];
+      page_left_q  <= 8'd128 - 8'(job_base[11:5]);
+    end else if (job_stop) begin
+      if (!(req_valid_q && !rd_ready)) begin
+        state_q <= ST_DONE;
+      end
     end else begin
       unique case (state_q)
         ST_EXP: begin
-          if (request_fire) begin
+          if (plan_load) begin
             exp_sent_q <= 1'b1;
           end
           if (exp_sent_q && exp_seen_q == exp_beats) begin
@@ -162,16 +194,26 @@ module prs_dfft_reader
           end
         end
         ST_GROUPS: begin
-          if (request_fire) begin
-            if (beat_q + (GROUP_BEATS_W + 1)'(burst_beats) == group_beats) begin
+          if (plan_load) begin
+            if (group_end) begin
               beat_q       <= '0;
+              group_left_q <= group_beats;
               group_q      <= group_q + 1'b1;
-              group_addr_q <= group_addr_q + (AXI_ADDR_W'(group_beats) << 5);
               if (group_q == group_last) begin
                 state_q <= ST_DONE;
               end
             end else begin
-              beat_q <= beat_q + (GROUP_BEATS_W + 1)'(burst_beats);
+              beat_q       <= beat_q + (GROUP_BEATS_W + 1)'(burst_beats);
+              group_left_q <= group_left_q - (GROUP_BEATS_W + 1)'(burst_beats);
+            end
+            if (page_end) begin
+              page_q      <= page_next_q;
+              page_next_q <= page_next_q + 1'b1;
+              page_beat_q <= '0;
+              page_left_q <= 8'd128;
+            end else begin
+              page_beat_q <= page_beat_q + 7'(burst_beats);
+              page_left_q <= page_left_q - 8'(burst_beats);
             end
           end
         end
@@ -228,8 +270,7 @@ module prs_dfft_reader
       for (int s = 0; s < 2; s++) begin
         if (side_release[s]) begin
           side_busy_q[s] <= 1'b0;
-        end else if (state_q == ST_GROUPS && request_fire && group_side == s[0] &&
-                     beat_q + (GROUP_BEATS_W + 1)'(burst_beats) == group_beats) begin
+        end else if (state_q == ST_GROUPS && plan_load && group_side == s[0] && group_end) begin
           side_busy_q[s] <= 1'b1;
         end
       end
@@ -348,9 +389,10 @@ module prs_dfft_reader
       .inj_done  (win_inj_done)
   );
 
-  // alignment to the largest exponent of the frame
+  // alignment to the largest exponent of the frame; the window word is registered as it leaves the ram
   logic p3_valid_q;
-  logic signed [15:0] p3_window_q;
+  logic [31:0] p3_window_word_q;
+  logic p3_odd_q;
   logic signed [15:0][15:0] p3_aligned_q;
   logic [8:0] p3_chirp_q;
   logic [2:0] p3_beat_q;
@@ -367,7 +409,8 @@ module prs_dfft_reader
 
   always_ff @(posedge clk) begin
     if (p2_valid_q) begin
-      p3_window_q <= p2_odd_q ? window_word[31:16] : window_word[15:0];
+      p3_window_word_q <= window_word;
+      p3_odd_q         <= p2_odd_q;
       for (int j = 0; j < 16; j++) begin
         p3_aligned_q[j] <= align(p2_data_q[16*j+:16], p2_shift_q);
       end
@@ -378,8 +421,14 @@ module prs_dfft_reader
     end
   end
 
+  // window multiply in two halves: signed upper byte and unsigned lower byte of the coefficient
+  logic signed [15:0] p3_window;
+
+  assign p3_window = p3_odd_q ? p3_window_word_q[31:16] : p3_window_word_q[15:0];
+
   logic p4_valid_q;
-  logic signed [15:0][31:0] p4_product_q;
+  logic signed [15:0][23:0] p4_high_q;
+  logic signed [15:0][24:0] p4_low_q;
   logic [8:0] p4_chirp_q;
   logic [2:0] p4_beat_q;
   logic p4_side_q;
@@ -396,7 +445,8 @@ module prs_dfft_reader
   always_ff @(posedge clk) begin
     if (p3_valid_q) begin
       for (int j = 0; j < 16; j++) begin
-        p4_product_q[j] <= 32'($signed(p3_aligned_q[j]) * p3_window_q);
+        p4_high_q[j] <= 24'($signed(p3_aligned_q[j]) * $signed(p3_window[15:8]));
+        p4_low_q[j]  <= 25'($signed(p3_aligned_q[j]) * $signed({1'b0, p3_window[7:0]}));
       end
       p4_chirp_q <= p3_chirp_q;
       p4_beat_q  <= p3_beat_q;
@@ -405,41 +455,69 @@ module prs_dfft_reader
     end
   end
 
-  // window rounding and corner-turn write; the upper half of the loops goes four banks on
+  // sum of the halves
   logic p5_valid_q;
-  logic [BEAT_SAMPLES-1:0][SAMPLE_W*2-1:0] p5_samples_q;
-  logic [11:0] p5_addr_q;
+  logic signed [15:0][31:0] p5_product_q;
+  logic [8:0] p5_chirp_q;
+  logic [2:0] p5_beat_q;
   logic p5_side_q;
   logic p5_upper_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       p5_valid_q <= 1'b0;
-      p5_side_q  <= 1'b0;
     end else begin
       p5_valid_q <= p4_valid_q;
-      if (p4_valid_q) begin
-        p5_side_q <= p4_side_q;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (p4_valid_q) begin
-      for (int k = 0; k < BEAT_SAMPLES; k++) begin
-        p5_samples_q[k] <= {round_window(p4_product_q[2*k+1]), round_window(p4_product_q[2*k])};
+      for (int j = 0; j < 16; j++) begin
+        p5_product_q[j] <= (32'($signed(p4_high_q[j])) <<< 8) + 32'($signed(p4_low_q[j]));
       end
-      p5_addr_q  <= {p4_chirp_q, p4_beat_q};
+      p5_chirp_q <= p4_chirp_q;
+      p5_beat_q  <= p4_beat_q;
+      p5_side_q  <= p4_side_q;
       p5_upper_q <= p4_upper_q;
     end
   end
 
-  assign ct_we   = {p5_valid_q && p5_side_q, p5_valid_q && !p5_side_q};
-  assign ct_addr = p5_addr_q;
+  // window rounding and corner-turn write; the upper half of the loops goes four banks on
+  logic p6_valid_q;
+  logic [BEAT_SAMPLES-1:0][SAMPLE_W*2-1:0] p6_samples_q;
+  logic [11:0] p6_addr_q;
+  logic p6_side_q;
+  logic p6_upper_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      p6_valid_q <= 1'b0;
+      p6_side_q  <= 1'b0;
+    end else begin
+      p6_valid_q <= p5_valid_q;
+      if (p5_valid_q) begin
+        p6_side_q <= p5_side_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (p5_valid_q) begin
+      for (int k = 0; k < BEAT_SAMPLES; k++) begin
+        p6_samples_q[k] <= {round_window(p5_product_q[2*k+1]), round_window(p5_product_q[2*k])};
+      end
+      p6_addr_q  <= {p5_chirp_q, p5_beat_q};
+      p6_upper_q <= p5_upper_q;
+    end
+  end
+
+  assign ct_we   = {p6_valid_q && p6_side_q, p6_valid_q && !p6_side_q};
+  assign ct_addr = p6_addr_q;
 
   always_comb begin
     for (int bank = 0; bank < BEAT_SAMPLES; bank++) begin
-      ct_wdata[bank] = p5_samples_q[3'(bank)-{p5_upper_q, 2'b00}];
+      ct_wdata[bank] = p6_samples_q[3'(bank)-{p6_upper_q, 2'b00}];
     end
   end
 
@@ -468,8 +546,9 @@ module prs_dfft_reader
 
   // idle waits for the sample pipeline too, because beats of an aborted job still in it would be
   // written into the corner turn after the next job has started
-  assign idle = (state_q == ST_IDLE || state_q == ST_DONE) && outstanding_q == '0
-                && !(p0_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q);
+  assign idle = (state_q == ST_IDLE || state_q == ST_DONE) && outstanding_q == '0 && !req_valid_q
+                && !(p0_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q ||
+                  p6_valid_q);
 
   function automatic logic signed [15:0] align(input logic signed [15:0] value, input logic [3:0] shift);
     logic signed [16:0] biased;

@@ -277,7 +277,7 @@ module prs_dfft_writer
   logic request_fire;
   logic window_open;
 
-  assign bursts_ready   = wbuf_pushed_q[COUNT_W-1:4];
+  assign bursts_ready = wbuf_pushed_q[COUNT_W-1:4];
 
   // a stopped job keeps its unrequested bursts out until the next job starts, because the stop is
   // released with the end marker while they may still sit in the buffer
@@ -393,11 +393,11 @@ module prs_dfft_writer
     end
   end
 
-  assign wdat_valid   = out_count_q != '0 && send_allowed;
-  assign wdat.data    = out_q[out_head_q][AXI_DATA_W-1:0];
-  assign wdat.last    = out_q[out_head_q][AXI_DATA_W];
-  assign wdat.strb    = '1;
-  assign send         = wdat_valid && wdat_ready;
+  assign wdat_valid = out_count_q != '0 && send_allowed;
+  assign wdat.data  = out_q[out_head_q][AXI_DATA_W-1:0];
+  assign wdat.last  = out_q[out_head_q][AXI_DATA_W];
+  assign wdat.strb  = '1;
+  assign send       = wdat_valid && wdat_ready;
 
   // write requests
   // a request once offered stays up until taken, also across a stop
@@ -411,8 +411,21 @@ module prs_dfft_writer
     end
   end
 
+  // burst address kept in a register, so no adder drives the request port
+  logic [AXI_ADDR_W-1:0] wr_addr_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_addr_q <= '0;
+    end else if (job_start) begin
+      wr_addr_q <= job_rd_base;
+    end else if (request_fire) begin
+      wr_addr_q <= wr_addr_q + (AXI_ADDR_W'(BURST_BEATS) << 5);
+    end
+  end
+
   assign wr_valid     = request_allowed || request_held_q;
-  assign wr.addr      = job_rd_base + (AXI_ADDR_W'(burst_req_q) << 9);
+  assign wr.addr      = wr_addr_q;
   assign wr.len       = AXI_LEN_W'(BURST_BEATS - 1);
   assign wr.tag       = job_tag;
   assign wr.burst     = BURST_ID_W'(burst_req_q);
@@ -455,7 +468,7 @@ module prs_dfft_writer
   logic [COUNT_W-5:0] bin_bursts;
   logic [COUNT_W-5:0] burst_in_bin_q;
   logic [COUNT_W-5:0] retire_in_bin_q;
-  logic [RANGE_W:0] bins_done_q;
+  logic [  RANGE_W:0] bins_done_q;
 
   assign bin_bursts = (COUNT_W - 4)'(n_tx) << (dop_log2 - 4'd3);
 
