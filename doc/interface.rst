@@ -232,10 +232,11 @@ release, is at most
    * - Term
      - Cycles
    * - *T*\ :sub:`drain`, capture pipeline and last write responses
-     - 4 *R* + 6,200
+     - 4 *R* + 6,200 with no chirp following, 4 *R* + 2,100 + 7,450 *D*'
+       while the next frame is captured
    * - *T*\ :sub:`dop`, Doppler FFTs
      - max(*R* x *C* x *N*\ :sub:`d` / 4 + 200 x *R* / 4,
-       *R* x *C* x *N*\ :sub:`d` / 8 / *B*\ :sub:`w`)
+       *C* x *N*\ :sub:`d` + *R* x *C* x *N*\ :sub:`d` / 8 / *B*\ :sub:`w`)
    * - *T*\ :sub:`cfar`
      - (*g*\ :sub:`r` + *t*\ :sub:`r` + 2) x *N*\ :sub:`d` x max(4, *C* / 4)
    * - *T*\ :sub:`beam`
@@ -243,18 +244,44 @@ release, is at most
 
 *C* is the number of cube channels (16 in DDM), *V* the number of virtual
 channels, *G* the gather time of a batch, *N*\ :sub:`d` the Doppler size (in
-DDM too, although the CFAR window runs on lines of *W* cells) and
-*B*\ :sub:`w` the write-back rate in beats per cycle: 0.5 with no capture
-running, and ``dfft_capture_limit`` x 16 / (173 + 16) while a frame is being
-captured at the 300 ns memory latency of the reference system. A batch of 32
-detections gathers 2 ``n_tx`` beats per detection in *b* bursts, while the
-batch before it computes: *b* = ``n_tx`` bursts of 2 beats in DDM, and *b* =
-ceil(``n_tx`` / 8) in TDM, plus one where the channels of a detection cross a
-4 KB boundary. With *n*\ :sub:`g` gather reads in flight at that latency, *G*
-is about max(64 ``n_tx``, 32 *b* x 175 / *n*\ :sub:`g`) cycles, which is 350
-``n_tx`` in DDM with all 16 read IDs. The gather therefore sets the pace of
-DDM profiles, and of TDM profiles with one transmitter, that have fewer than
-22 beams. The host keeps the start of frame *N* + 2 later than the release of
+DDM too, although the CFAR window runs on lines of *W* cells), *D*' the
+decimation of the frame captured next and *B*\ :sub:`w` the write-back rate
+in beats per cycle.
+
+The range FFT delay lines hold 4,142 samples per pipeline. Between chirps
+they move on every cycle, but within a chirp only with a new sample, which
+arrives every 1.8 *D*' cycles at the full input rate. While the next frame is
+captured, the last chirps of a frame therefore leave the range FFT at the
+pace of the next frame's samples, and *T*\ :sub:`drain` grows with *D*'.
+
+*B*\ :sub:`w` is 0.5 with no capture running. While a frame is being
+captured, the write-back shares the 16 write IDs with the capture tiles. At
+the 300 ns latency and 20 % stall of the reference system, a 16-beat burst
+holds its ID for about 200 cycles (173 cycles of latency after its last beat,
+20 cycles for its data at 0.8 beats per cycle, and a few cycles in the
+queues). The range FFT unloads each chirp at 0.5 beats per cycle, which takes
+0.56 / *D*' of the time at the full input rate. During that unload the 8-beat
+capture tiles hold about 12.5 IDs and leave 3.5 to the write-back. With *L* =
+``dfft_capture_limit``, the write-back therefore holds on average
+
+   *n*\ :sub:`w` = *L* - 0.56 x max(0, *L* - 3.5) / *D*'
+
+IDs, and *B*\ :sub:`w` = *n*\ :sub:`w` x 16 / 200 while a frame is being
+captured. At the reset value *L* = 6 and *D*' = 1 this is 0.37 beats per
+cycle, so the Doppler FFTs of a frame captured alongside are paced by the
+write-back. The write-back starts only after the first range group has been
+transformed, which takes *C* x *N*\ :sub:`d` cycles.
+
+A batch of 32 detections gathers 2 ``n_tx`` beats per detection in *b*
+bursts, while the batch before it computes: *b* = ``n_tx`` bursts of 2 beats
+in DDM, and *b* = ceil(``n_tx`` / 8) in TDM, plus one where the channels of a
+detection cross a 4 KB boundary. With *n*\ :sub:`g` gather reads in flight at
+the reference system's latency, *G* is about max(64 ``n_tx``, 32 *b* x 175 /
+*n*\ :sub:`g`) cycles, which is 350 ``n_tx`` in DDM with all 16 read IDs. The
+gather therefore sets the pace of DDM profiles, and of TDM profiles with one
+transmitter, that have fewer than 22 beams.
+
+The host keeps the start of frame *N* + 2 later than the release of
 frame *N*, which is the end of capture of frame *N* plus *T* when frame *N* +
 1 is captured during the whole of *T*. A frame whose capture ends before the
 frame ahead of it has released its half waits for that release, so its *T*
