@@ -1487,9 +1487,26 @@ error is uncorrectable:
   it rejects the commit with ``COMMIT_ECC``.
 
 When one unit reports uncorrectable reads of a table RAM and of a data RAM in
-the same cycle, all of them take the reason of the RAM the report names. A
-word of the range-FFT delay lines belongs to the chirp whose samples it
-holds, and its frame is the one aborted.
+the same cycle, all of them take the reason of the RAM the report names.
+
+A word of the range-FFT delay lines (``RFFT_DLY``) belongs to the chirp whose
+samples it holds, and its frame is the one aborted. The frame is not known
+where the word is read, because a line can be read long after its chirp
+entered, while the next frame is already entering. An uncorrectable word
+therefore marks the samples computed from it as poisoned, and the mark
+travels with them through the later stages and the reorder buffer. When a
+chirp that holds a poisoned sample is read out of the reorder buffer,
+``prs_rfft`` reports one uncorrectable ``RFFT_DLY`` read with that chirp's
+frame, which aborts the frame with ``ECC_DATA``. The report is presented in
+the cycle in which the chirp's first vector leaves ``prs_rfft``.
+
+All failing delay-line reads that reach one chirp are reported together and
+count as one read in ECC_UNCORR_COUNT. The report names the instance and
+address of the first failing read not named by an earlier report. A failing
+word that holds no sample, such as one written while the lines advance
+between chirps, is reported when it is read, without a frame, and aborts no
+frame. The samples of a chirp cut short by an abort are discarded, so a
+failing read that reaches only them can go unreported.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window

@@ -9,5 +9,6 @@ bind prs_rfft prs_rfft_chk u_prs_rfft_chk (
     .lane_start     (lane_start),
     .marker_valid   (marker_valid),
     .marker_full    (marker_full),
-    .reorder_overlap(reorder_overlap)
+    .reorder_overlap(reorder_overlap),
+    .ecc_evt        (rfft_regs_ecc_evt)
 );

@@ -1,17 +1,18 @@
 module prs_rfft_chk
   import prs_pkg::*;
 (
-    input logic                     clk,
-    input logic                     rst_n,
-    input logic                     in_valid,
-    input prs_cap_t                 in_data,
-    input logic                     out_valid,
-    input prs_rng_t                 out_data,
-    input logic     [NUM_LANES-1:0] lane_valid,
-    input logic     [NUM_LANES-1:0] lane_start,
-    input logic                     marker_valid,
-    input logic                     marker_full,
-    input logic                     reorder_overlap
+    input logic                         clk,
+    input logic                         rst_n,
+    input logic                         in_valid,
+    input prs_cap_t                     in_data,
+    input logic                         out_valid,
+    input prs_rng_t                     out_data,
+    input logic         [NUM_LANES-1:0] lane_valid,
+    input logic         [NUM_LANES-1:0] lane_start,
+    input logic                         marker_valid,
+    input logic                         marker_full,
+    input logic                         reorder_overlap,
+    input prs_ecc_evt_t                 ecc_evt
 );
 
   // tag held between start and end markers, at the input and at the output
@@ -87,5 +88,11 @@ module prs_rfft_chk
 
   reorder_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) !reorder_overlap);
+
+  // a poisoned chirp is reported as its first vector leaves
+  delay_report_with_chirp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_evt.uncorr && ecc_evt.ram == RAM_RFFT_DLY && ecc_evt.tag_valid |->
+      out_valid && out_data.kind == KIND_DATA && out_data.chirp_first && ecc_evt.tag == out_data.tag);
 
 endmodule

@@ -27,7 +27,16 @@ module prs_rfft_tb
     output logic [  3:0] out_exponent,
     output logic [  1:0] out_chan,
     output logic [127:0] out_smp,
-    output logic         ecc_event
+    input  logic         inj_arm,
+    input  logic [  5:0] inj_inst,
+    output logic         inj_done,
+    output logic         ecc_corr,
+    output logic         ecc_uncorr,
+    output logic [  4:0] ecc_ram,
+    output logic [  5:0] ecc_inst,
+    output logic         ecc_tag_valid,
+    output logic [ 15:0] ecc_frame,
+    output logic [  6:0] ecc_uncorr_count
 );
 
   prs_cap_t                     data;
@@ -35,7 +44,7 @@ module prs_rfft_tb
   prs_cfg_wr_t                  cfg;
   prs_rng_t                     result;
   prs_ecc_evt_t                 ecc;
-  logic                         inj_done;
+  prs_ecc_inj_t                 inj;
 
   always_comb begin
     data             = '0;
@@ -53,11 +62,16 @@ module prs_rfft_tb
       prof[slot]            = '0;
       prof[slot].range_log2 = prof_range_log2[slot*4+:4];
     end
-    cfg          = '0;
-    cfg.table_id = TBL_RWIN;
-    cfg.slot     = cfg_slot;
-    cfg.addr     = cfg_addr;
-    cfg.data     = cfg_data;
+    cfg            = '0;
+    cfg.table_id   = TBL_RWIN;
+    cfg.slot       = cfg_slot;
+    cfg.addr       = cfg_addr;
+    cfg.data       = cfg_data;
+    inj            = '0;
+    inj.arm        = inj_arm;
+    inj.double_bit = 1'b1;
+    inj.ram        = RAM_RFFT_DLY;
+    inj.inst       = inj_inst;
   end
 
   prs_rfft u_dut (
@@ -70,24 +84,29 @@ module prs_rfft_tb
       .seq_rfft_cfg          (cfg),
       .rfft_cube_valid       (out_valid),
       .rfft_cube_data        (result),
-      .regs_rfft_ecc_inj     ('0),
+      .regs_rfft_ecc_inj     (inj),
       .rfft_regs_ecc_inj_done(inj_done),
       .rfft_regs_ecc_evt     (ecc)
   );
 
-  assign out_kind     = result.kind;
-  assign out_slot     = result.tag.slot;
-  assign out_frame    = result.tag.frame;
-  assign out_status   = result.status;
-  assign out_first    = result.chirp_first;
-  assign out_last     = result.chirp_last;
-  assign out_exponent = result.exponent;
-  assign out_chan     = result.chan;
-  assign out_smp      = result.smp;
-  assign ecc_event    = ecc.corr || ecc.uncorr;
+  assign out_kind         = result.kind;
+  assign out_slot         = result.tag.slot;
+  assign out_frame        = result.tag.frame;
+  assign out_status       = result.status;
+  assign out_first        = result.chirp_first;
+  assign out_last         = result.chirp_last;
+  assign out_exponent     = result.exponent;
+  assign out_chan         = result.chan;
+  assign out_smp          = result.smp;
+  assign ecc_corr         = ecc.corr;
+  assign ecc_uncorr       = ecc.uncorr;
+  assign ecc_ram          = ecc.ram;
+  assign ecc_inst         = ecc.inst;
+  assign ecc_tag_valid    = ecc.tag_valid;
+  assign ecc_frame        = ecc.tag.frame;
+  assign ecc_uncorr_count = ecc.uncorr_count;
 
   logic unused_result;
-  assign unused_result = ^{result.reason, result.half, inj_done, ecc.ram, ecc.addr, ecc.tag,
-                           ecc.tag_valid};
+  assign unused_result = ^{result.reason, result.half, ecc.addr, ecc.tag.slot, ecc.corr_count};
 
 endmodule

@@ -36,6 +36,22 @@ struct Vector {
 struct Input {
   unsigned gap = 0;
   Vector vec;
+  int arm_inst = -1;
+};
+
+struct ChirpSpan {
+  unsigned frame = 0;
+  size_t first = 0;
+  size_t count = 0;
+};
+
+struct EccReport {
+  uint64_t cycle = 0;
+  unsigned ram = 0;
+  unsigned inst = 0;
+  bool tagged = false;
+  unsigned frame = 0;
+  unsigned count = 0;
 };
 
 struct ToneRecord {
@@ -55,6 +71,12 @@ std::vector<Vector> expected;
 std::vector<Vector> seen;
 std::vector<uint64_t> seen_cycle;
 std::vector<ToneRecord> tones;
+std::vector<ChirpSpan> spans;
+std::vector<EccReport> uncorr_reports;
+bool injecting = false;
+uint64_t inj_taken_cycle = 0;
+unsigned inj_taken_frame = 0;
+unsigned input_frame = 0;
 unsigned exponent_histogram[16] = {};
 
 void check(bool ok, const std::string &what) {
@@ -88,7 +110,25 @@ void tick() {
     seen.push_back(v);
     seen_cycle.push_back(cycle);
   }
-  if (dut->ecc_event) check(false, "unexpected ecc event at cycle " + std::to_string(cycle));
+  if (dut->inj_done) {
+    dut->inj_arm = 0;
+    inj_taken_cycle = cycle;
+    inj_taken_frame = input_frame;
+  }
+  if (dut->ecc_uncorr) {
+    EccReport r;
+    r.cycle = cycle;
+    r.ram = dut->ecc_ram;
+    r.inst = dut->ecc_inst;
+    r.tagged = dut->ecc_tag_valid;
+    r.frame = dut->ecc_frame;
+    r.count = dut->ecc_uncorr_count ? dut->ecc_uncorr_count : 1;
+    uncorr_reports.push_back(r);
+  }
+  if ((dut->ecc_corr || dut->ecc_uncorr) && !injecting) {
+    check(false, "unexpected ecc event at cycle " + std::to_string(cycle) + ": ram " + std::to_string(dut->ecc_ram) +
+                     " instance " + std::to_string(dut->ecc_inst) + (dut->ecc_uncorr ? ", uncorrectable" : ", corrected"));
+  }
 }
 
 void drive_idle() {
@@ -105,6 +145,7 @@ void drive(const Vector &v) {
   dut->in_first = v.first;
   dut->in_last = v.last;
   dut->in_chan = v.chan;
+  input_frame = v.frame;
   for (int lane = 0; lane < 4; ++lane) dut->in_smp[lane] = prs::unpack_sample(v.smp[lane]);
 }
 
@@ -208,6 +249,7 @@ void add_frame(unsigned slot, unsigned frame, const std::vector<Shape> &shapes, 
       aborted = true;
       break;
     }
+    spans.push_back({frame, expected.size(), 4 * size_t(R)});
     prs::Channels out;
     const unsigned e = prs::rfft_chirp(p, in, out);
     exponent_histogram[e]++;
@@ -257,6 +299,10 @@ bool run_queue(uint64_t *last_input_cycle) {
     for (unsigned g = 0; g < item.gap; ++g) {
       drive_idle();
       tick();
+    }
+    if (item.arm_inst >= 0) {
+      dut->inj_arm = 1;
+      dut->inj_inst = unsigned(item.arm_inst);
     }
     if (item.vec.kind < 0) continue;
     drive(item.vec);
@@ -334,6 +380,75 @@ void reset_lists() {
   expected.clear();
   seen.clear();
   seen_cycle.clear();
+  spans.clear();
+  uncorr_reports.clear();
+}
+
+// A double-bit error written into one delay line. The chirps whose output differs from the model
+// show which samples the word held, and the one uncorrectable report must name that chirp's frame,
+// or carry no frame when no output differs.
+enum class Hit { kSample, kNoSample };
+
+void injection_case(const std::string &name, unsigned &frame, unsigned inst, bool in_second_frame,
+                    unsigned chirp, unsigned vector, Hit hit) {
+  reset_lists();
+  injecting = true;
+  inj_taken_cycle = 0;
+  const unsigned slot = 1;
+  const std::vector<Shape> shapes(9, Shape::kSmall);
+  const size_t first_input = inputs.size();
+  const unsigned first_frame = frame;
+  add_frame(slot, frame++, shapes, 0, 0, 0);
+  const size_t second_input = inputs.size();
+  add_frame(slot, frame++, shapes, 0, 0, 0);
+  const size_t frame_inputs = second_input - first_input;
+  if (hit == Hit::kNoSample) {
+    inputs.push_back({100, Vector{-1}, int(inst)});
+  } else {
+    const size_t index = (in_second_frame ? second_input : first_input) + 1 + 4 * size_t(profiles[slot].R) * chirp + vector;
+    check(index < first_input + 2 * frame_inputs, name + ": arming point inside the frames");
+    inputs[index].arm_inst = int(inst);
+  }
+  uint64_t last_input = 0;
+  if (!run_queue(&last_input)) return;
+  for (int i = 0; i < 200; ++i) tick();
+  injecting = false;
+
+  std::vector<unsigned> differing;
+  for (const ChirpSpan &span : spans) {
+    bool differs = false;
+    for (size_t k = span.first; k < span.first + span.count && k < seen.size(); ++k) {
+      differs = differs || !same(seen[k], expected[k]);
+    }
+    if (differs) differing.push_back(span.frame);
+  }
+  bool others_exact = seen.size() == expected.size();
+  for (size_t k = 0; k < std::min(seen.size(), expected.size()); ++k) {
+    if (expected[k].kind != kKindData) others_exact = others_exact && same(seen[k], expected[k]);
+  }
+  unsigned total = 0;
+  for (const EccReport &r : uncorr_reports) total += r.count;
+  const EccReport named = uncorr_reports.empty() ? EccReport() : uncorr_reports.front();
+
+  check(inj_taken_cycle != 0, name + ": injection taken by a write");
+  check(others_exact, name + ": markers and output count unchanged");
+  check(total == 1 && uncorr_reports.size() == 1, name + ": one uncorrectable report, seen " + std::to_string(total));
+  check(named.ram == 6 && named.inst == inst, name + ": report names RFFT_DLY instance " + std::to_string(inst));
+  if (hit == Hit::kSample) {
+    check(differing.size() == 1, name + ": exactly one chirp differs from the model, seen " + std::to_string(differing.size()));
+    if (!differing.empty()) {
+      check(named.tagged && named.frame == differing[0],
+            name + ": report names frame " + std::to_string(differing[0]) + " of the corrupted chirp");
+    }
+  } else {
+    check(differing.empty(), name + ": no chirp differs from the model");
+    check(!named.tagged, name + ": report of a word without samples carries no frame");
+  }
+  std::printf("check %-40s injection at cycle %llu with frame %u entering, %zu chirp(s) differ, report at cycle %llu"
+              " %s frame %u (frames %u and %u)\n",
+              name.c_str(), (unsigned long long)inj_taken_cycle, inj_taken_frame, differing.size(),
+              (unsigned long long)named.cycle, named.tagged ? "names" : "without", named.frame, first_frame,
+              first_frame + 1);
 }
 
 }  // namespace
@@ -344,6 +459,8 @@ int main(int argc, char **argv) {
   dut = std::make_unique<Vprs_rfft_tb>();
   dut->prof_range_log2 = kSlotLog2[0] | (kSlotLog2[1] << 4) | (kSlotLog2[2] << 8) | (kSlotLog2[3] << 12);
   dut->rst_n = 0;
+  dut->inj_arm = 0;
+  dut->inj_inst = 0;
   drive_idle();
   for (int i = 0; i < 5; ++i) tick();
   dut->rst_n = 1;
@@ -391,6 +508,14 @@ int main(int argc, char **argv) {
   compare("partial chirps of aborted frames");
 
   dump_tones(tone_path);
+
+  // double-bit errors in the delay lines: in mid-frame, in the last chirp of a frame read while the
+  // next frame enters, in a late stage while the next frame's first chirp enters, and between frames
+  injection_case("double-bit error in mid-frame", frame, 0, true, 1, 200, Hit::kSample);
+  injection_case("double-bit error read in the next frame", frame, 5, false, 8, 500, Hit::kSample);
+  injection_case("double-bit error at the next frame start", frame, 14, true, 0, 0, Hit::kSample);
+  injection_case("double-bit error between frames", frame, 15, false, 0, 0, Hit::kNoSample);
+  reset_lists();
 
   // drain: one chirp, then no input
   for (unsigned slot : {1u, 3u, 2u, 0u}) {

@@ -252,11 +252,13 @@ module prs_rfft
   logic [NUM_LANES-1:0] lane_busy;
   logic [NUM_LANES-1:0] lane_valid;
   logic [NUM_LANES-1:0] lane_start;
+  logic [NUM_LANES-1:0] lane_poison;
   logic [NUM_LANES-1:0][1:0] lane_size;
   logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_i;
   logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_q;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_corr;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr_sample;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr_idle;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
@@ -273,32 +275,36 @@ module prs_rfft
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     prs_rfft_sdf u_sdf (
-        .clk        (core_clk),
-        .rst_n      (core_rst_n),
-        .in_valid   (sdf_valid),
-        .in_start   (stage_d_q.start),
-        .in_size    (stage_d_q.size),
-        .in_i       (windowed_q[lane].i),
-        .in_q       (windowed_q[lane].q),
-        .flush_allow(!sdf_in_chirp_q),
-        .busy       (lane_busy[lane]),
-        .out_valid  (lane_valid[lane]),
-        .out_start  (lane_start[lane]),
-        .out_size   (lane_size[lane]),
-        .out_i      (lane_i[lane]),
-        .out_q      (lane_q[lane]),
-        .ecc_corr   (delay_corr[lane]),
-        .ecc_uncorr (delay_uncorr[lane]),
-        .ecc_addr   (delay_addr[lane]),
-        .inj_arm    (delay_inj_arm[lane]),
-        .inj_double (regs_rfft_ecc_inj.double_bit),
-        .inj_done   (delay_inj_done[lane])
+        .clk              (core_clk),
+        .rst_n            (core_rst_n),
+        .in_valid         (sdf_valid),
+        .in_start         (stage_d_q.start),
+        .in_size          (stage_d_q.size),
+        .in_i             (windowed_q[lane].i),
+        .in_q             (windowed_q[lane].q),
+        .flush_allow      (!sdf_in_chirp_q),
+        .busy             (lane_busy[lane]),
+        .out_valid        (lane_valid[lane]),
+        .out_start        (lane_start[lane]),
+        .out_poison       (lane_poison[lane]),
+        .out_size         (lane_size[lane]),
+        .out_i            (lane_i[lane]),
+        .out_q            (lane_q[lane]),
+        .ecc_corr         (delay_corr[lane]),
+        .ecc_uncorr_sample(delay_uncorr_sample[lane]),
+        .ecc_uncorr_idle  (delay_uncorr_idle[lane]),
+        .ecc_addr         (delay_addr[lane]),
+        .inj_arm          (delay_inj_arm[lane]),
+        .inj_double       (regs_rfft_ecc_inj.double_bit),
+        .inj_done         (delay_inj_done[lane])
     );
   end
 
   // reorder, exponent and markers
   logic            reorder_busy;
   logic            reorder_overlap;
+  logic            poison_valid;
+  prs_tag_t        poison_tag;
   logic            reorder_corr;
   logic            reorder_uncorr;
   logic     [15:0] reorder_ecc_addr;
@@ -318,6 +324,7 @@ module prs_rfft
       .in_valid    (lane_valid[0]),
       .in_start    (lane_start[0]),
       .in_size     (lane_size[0]),
+      .in_poison   (lane_poison),
       .in_i        (lane_i),
       .in_q        (lane_q),
       .marker_valid(marker_valid),
@@ -328,6 +335,8 @@ module prs_rfft
       .out_data    (rfft_cube_data),
       .busy        (reorder_busy),
       .overlap     (reorder_overlap),
+      .poison_valid(poison_valid),
+      .poison_tag  (poison_tag),
       .ecc_corr    (reorder_corr),
       .ecc_uncorr  (reorder_uncorr),
       .ecc_addr    (reorder_ecc_addr),
@@ -337,8 +346,65 @@ module prs_rfft
       .inj_done    (reorder_inj_done)
   );
 
-  // ecc events of the window, the delay lines and the reorder buffer
-  localparam int ECC_RAMS = 2 + NUM_LANES * DELAY_RAMS;
+  // first delay-line read that poisoned a sample, named by the report of the chirp it reaches
+  localparam int DELAY_LINES = NUM_LANES * DELAY_RAMS;
+
+  logic [DELAY_LINES-1:0]       sample_fail_q;
+  logic [DELAY_LINES-1:0][15:0] sample_addr_q;
+  logic                         sample_fail_any;
+  logic [ ECC_INST_W-1:0]       sample_fail_inst;
+  logic [           15:0]       sample_fail_addr;
+  logic                         pending_valid_q;
+  logic [ ECC_INST_W-1:0]       pending_inst_q;
+  logic [           15:0]       pending_addr_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      sample_fail_q <= '0;
+    end else begin
+      sample_fail_q <= delay_uncorr_sample;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < DELAY_RAMS; line++) begin
+        if (delay_uncorr_sample[lane][line]) begin
+          sample_addr_q[lane*DELAY_RAMS+line] <= delay_addr[lane][line];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    sample_fail_any  = 1'b0;
+    sample_fail_inst = '0;
+    sample_fail_addr = '0;
+    for (int index = DELAY_LINES - 1; index >= 0; index--) begin
+      if (sample_fail_q[index]) begin
+        sample_fail_any  = 1'b1;
+        sample_fail_inst = ECC_INST_W'(index);
+        sample_fail_addr = sample_addr_q[index];
+      end
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      pending_valid_q <= 1'b0;
+      pending_inst_q  <= '0;
+      pending_addr_q  <= '0;
+    end else if (poison_valid || !pending_valid_q) begin
+      pending_valid_q <= sample_fail_any;
+      if (sample_fail_any) begin
+        pending_inst_q <= sample_fail_inst;
+        pending_addr_q <= sample_fail_addr;
+      end
+    end
+  end
+
+  // ecc events of the window, the reorder buffer, the poisoned chirps and the delay lines
+  localparam int ECC_RAMS = 3 + DELAY_LINES;
 
   prs_tag_t window_tag_q;
   logic [ECC_RAMS-1:0] ram_corr;
@@ -371,11 +437,20 @@ module prs_rfft
         tag_valid: 1'b1,
         tag: reorder_ecc_tag
     };
+    ram_corr[2] = 1'b0;
+    ram_uncorr[2] = poison_valid;
+    ram_info[2] = '{
+        ram: RAM_RFFT_DLY,
+        inst: pending_inst_q,
+        addr: pending_addr_q,
+        tag_valid: 1'b1,
+        tag: poison_tag
+    };
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < DELAY_RAMS; line++) begin
-        ram_corr[2+lane*DELAY_RAMS+line] = delay_corr[lane][line];
-        ram_uncorr[2+lane*DELAY_RAMS+line] = delay_uncorr[lane][line];
-        ram_info[2+lane*DELAY_RAMS+line] = '{
+        ram_corr[3+lane*DELAY_RAMS+line] = delay_corr[lane][line];
+        ram_uncorr[3+lane*DELAY_RAMS+line] = delay_uncorr_idle[lane][line];
+        ram_info[3+lane*DELAY_RAMS+line] = '{
             ram: RAM_RFFT_DLY,
             inst: ECC_INST_W'(lane * DELAY_RAMS + line),
             addr: delay_addr[lane][line],

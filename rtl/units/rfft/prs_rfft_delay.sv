@@ -9,8 +9,8 @@ module prs_rfft_delay #(
     input  logic [ WIDTH-1:0] write_entry,
     output logic [ WIDTH-1:0] head_entry,
     output logic              head_known,
+    output logic              head_failed,
     output logic              ecc_corr,
-    output logic              ecc_uncorr,
     output logic [ADDR_W-1:0] ecc_addr,
     input  logic              inj_arm,
     input  logic              inj_double,
@@ -55,20 +55,22 @@ module prs_rfft_delay #(
       end
     end
 
-    assign head_entry = entries[pointer_q];
-    assign ecc_corr   = 1'b0;
-    assign ecc_uncorr = 1'b0;
-    assign ecc_addr   = '0;
-    assign inj_done   = 1'b0;
+    assign head_entry  = entries[pointer_q];
+    assign head_failed = 1'b0;
+    assign ecc_corr    = 1'b0;
+    assign ecc_addr    = '0;
+    assign inj_done    = 1'b0;
 
     // injection targets the first ram instance, which is never a flop line
     logic unused_inj;
     assign unused_inj = inj_arm ^ inj_double;
   end else begin : g_ram
-    logic             read_enable;
-    logic             read_pending_q;
-    logic [WIDTH-1:0] read_data;
-    logic [WIDTH-1:0] hold_q;
+    logic              read_enable;
+    logic              read_pending_q;
+    logic [ WIDTH-1:0] read_data;
+    logic [ WIDTH-1:0] hold_q;
+    logic              hold_failed_q;
+    logic              read_failed;
     logic              write_pending_q;
     logic [ADDR_W-1:0] write_addr_q;
     logic [ WIDTH-1:0] write_entry_q;
@@ -107,7 +109,7 @@ module prs_rfft_delay #(
         .raddr     (pointer_next),
         .rdata     (read_data),
         .ecc_corr  (ecc_corr),
-        .ecc_uncorr(ecc_uncorr),
+        .ecc_uncorr(read_failed),
         .ecc_addr  (ecc_addr),
         .inj_arm   (inj_arm),
         .inj_double(inj_double),
@@ -122,14 +124,24 @@ module prs_rfft_delay #(
       end
     end
 
-    // the macro output is valid for one cycle only
+    // the macro output is valid for one cycle only, so the word and its uncorrectable flag are
+    // held until the line advances
     always_ff @(posedge clk) begin
       if (read_pending_q) begin
         hold_q <= read_data;
       end
     end
 
-    assign head_entry = read_pending_q ? read_data : hold_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        hold_failed_q <= 1'b0;
+      end else if (read_pending_q) begin
+        hold_failed_q <= read_failed;
+      end
+    end
+
+    assign head_entry  = read_pending_q ? read_data : hold_q;
+    assign head_failed = read_pending_q ? read_failed : hold_failed_q;
   end
 
 endmodule

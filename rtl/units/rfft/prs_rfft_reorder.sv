@@ -14,6 +14,7 @@ module prs_rfft_reorder
     input  logic                                    in_valid,
     input  logic                                    in_start,
     input  logic        [          1:0]             in_size,
+    input  logic        [NUM_LANES-1:0]             in_poison,
     input  logic signed [NUM_LANES-1:0][WIDE_W-1:0] in_i,
     input  logic signed [NUM_LANES-1:0][WIDE_W-1:0] in_q,
     // markers, each with the count of complete chirps ahead of it
@@ -26,6 +27,9 @@ module prs_rfft_reorder
     output prs_rng_t                                out_data,
     output logic                                    busy,
     output logic                                    overlap,
+    // a chirp that carries a poisoned sample, reported with its frame as it is read out
+    output logic                                    poison_valid,
+    output prs_tag_t                                poison_tag,
     // ecc
     output logic                                    ecc_corr,
     output logic                                    ecc_uncorr,
@@ -46,6 +50,7 @@ module prs_rfft_reorder
     logic [ADDR_W-1:0] base;
     logic [1:0]        size;
     logic [EXP_W-1:0]  exponent;
+    logic              poison;
   } ready_t;
 
   typedef struct packed {
@@ -138,6 +143,7 @@ module prs_rfft_reorder
   logic [ADDR_W-1:0] or_base_q;
   logic [       1:0] or_size_q;
   logic [ MAG_W-1:0] peak_q;
+  logic              poison_q;
   logic [ MAG_W-1:0] peak;
   logic [ EXP_W-1:0] exponent;
 
@@ -182,6 +188,15 @@ module prs_rfft_reorder
     end
   end
 
+  // poisoned samples of the block, complete when the block is queued
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_q <= 1'b0;
+    end else if (accept) begin
+      poison_q <= (!in_start && poison_q) || (|in_poison);
+    end
+  end
+
   // smallest e with every magnitude below 2^(15+e)
   always_comb begin
     exponent = '0;
@@ -209,7 +224,7 @@ module prs_rfft_reorder
   always_ff @(posedge clk) begin
     if (ready_push) begin
       ready_fifo[ready_wr_q[$clog2(READY_SLOTS)-1:0]] <=
-          '{base: or_base_q, size: or_size_q, exponent: exponent};
+          '{base: or_base_q, size: or_size_q, exponent: exponent, poison: poison_q};
     end
   end
 
@@ -333,6 +348,20 @@ module prs_rfft_reorder
     end else if (marker_pop && marker_head.kind == KIND_SOF) begin
       frame_tag_q  <= marker_head.tag;
       frame_half_q <= marker_head.half;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_valid <= 1'b0;
+    end else begin
+      poison_valid <= chirp_start && ready_head.poison;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chirp_start) begin
+      poison_tag <= frame_tag_q;
     end
   end
 

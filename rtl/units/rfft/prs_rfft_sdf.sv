@@ -14,11 +14,13 @@ module prs_rfft_sdf #(
     output logic                              busy,
     output logic                              out_valid,
     output logic                              out_start,
+    output logic                              out_poison,
     output logic        [          1:0]       out_size,
     output logic signed [    OUT_W-1:0]       out_i,
     output logic signed [    OUT_W-1:0]       out_q,
     output logic        [RAM_SLOTS-1:0]       ecc_corr,
-    output logic        [RAM_SLOTS-1:0]       ecc_uncorr,
+    output logic        [RAM_SLOTS-1:0]       ecc_uncorr_sample,
+    output logic        [RAM_SLOTS-1:0]       ecc_uncorr_idle,
     output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
     input  logic        [RAM_SLOTS-1:0]       inj_arm,
     input  logic                              inj_double,
@@ -35,13 +37,15 @@ module prs_rfft_sdf #(
   logic        [DRAIN_W-1:0]       drain_q;
 
   // stage links, widest width everywhere, each stage uses its own share
-  logic                            link_valid     [SLOTS+1];
-  logic                            link_start     [SLOTS+1];
-  logic        [        1:0]       link_size      [SLOTS+1];
-  logic signed [  OUT_W-1:0]       link_i         [SLOTS+1];
-  logic signed [  OUT_W-1:0]       link_q         [SLOTS+1];
+  logic                            link_valid          [SLOTS+1];
+  logic                            link_start          [SLOTS+1];
+  logic                            link_poison         [SLOTS+1];
+  logic        [        1:0]       link_size           [SLOTS+1];
+  logic signed [  OUT_W-1:0]       link_i              [SLOTS+1];
+  logic signed [  OUT_W-1:0]       link_q              [SLOTS+1];
   logic        [  SLOTS-1:0]       stage_corr;
-  logic        [  SLOTS-1:0]       stage_uncorr;
+  logic        [  SLOTS-1:0]       stage_uncorr_sample;
+  logic        [  SLOTS-1:0]       stage_uncorr_idle;
   logic        [  SLOTS-1:0][15:0] stage_addr;
   logic        [  SLOTS-1:0]       stage_inj_done;
 
@@ -68,11 +72,12 @@ module prs_rfft_sdf #(
     end
   end
 
-  assign link_valid[0] = in_valid;
-  assign link_start[0] = in_start;
-  assign link_size[0]  = in_size;
-  assign link_i[0]     = OUT_W'(in_i);
-  assign link_q[0]     = OUT_W'(in_q);
+  assign link_valid[0]  = in_valid;
+  assign link_start[0]  = in_start;
+  assign link_poison[0] = 1'b0;
+  assign link_size[0]   = in_size;
+  assign link_i[0]      = OUT_W'(in_i);
+  assign link_q[0]      = OUT_W'(in_q);
 
   for (genvar slot = 1; slot <= SLOTS; slot++) begin : g_slot
     localparam int IN_W = 16 + slot;
@@ -80,6 +85,7 @@ module prs_rfft_sdf #(
 
     logic                      stage_valid;
     logic                      stage_start;
+    logic                      stage_poison;
     logic        [        1:0] stage_size;
     logic signed [STAGE_W-1:0] stage_i;
     logic signed [STAGE_W-1:0] stage_q;
@@ -88,30 +94,34 @@ module prs_rfft_sdf #(
         .SLOT(slot),
         .IN_W(IN_W)
     ) u_stage (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .advance    (advance),
-        .in_valid   (link_valid[slot-1]),
-        .in_start   (link_start[slot-1]),
-        .in_size    (link_size[slot-1]),
-        .in_i       (IN_W'(link_i[slot-1])),
-        .in_q       (IN_W'(link_q[slot-1])),
-        .out_valid_q(stage_valid),
-        .out_start_q(stage_start),
-        .out_size_q (stage_size),
-        .out_i_q    (stage_i),
-        .out_q_q    (stage_q),
-        .ecc_corr   (stage_corr[slot-1]),
-        .ecc_uncorr (stage_uncorr[slot-1]),
-        .ecc_addr   (stage_addr[slot-1]),
-        .inj_arm    (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
-        .inj_double (inj_double),
-        .inj_done   (stage_inj_done[slot-1])
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .advance          (advance),
+        .in_valid         (link_valid[slot-1]),
+        .in_start         (link_start[slot-1]),
+        .in_poison        (link_poison[slot-1]),
+        .in_size          (link_size[slot-1]),
+        .in_i             (IN_W'(link_i[slot-1])),
+        .in_q             (IN_W'(link_q[slot-1])),
+        .out_valid_q      (stage_valid),
+        .out_start_q      (stage_start),
+        .out_poison_q     (stage_poison),
+        .out_size_q       (stage_size),
+        .out_i_q          (stage_i),
+        .out_q_q          (stage_q),
+        .ecc_corr         (stage_corr[slot-1]),
+        .ecc_uncorr_sample(stage_uncorr_sample[slot-1]),
+        .ecc_uncorr_idle  (stage_uncorr_idle[slot-1]),
+        .ecc_addr         (stage_addr[slot-1]),
+        .inj_arm          (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
+        .inj_double       (inj_double),
+        .inj_done         (stage_inj_done[slot-1])
     );
 
     if (slot >= 2 && slot <= SLOTS - 1) begin : g_twiddle
       logic                      twiddle_valid;
       logic                      twiddle_start;
+      logic                      twiddle_poison;
       logic        [        1:0] twiddle_size;
       logic signed [STAGE_W-1:0] twiddle_i;
       logic signed [STAGE_W-1:0] twiddle_q;
@@ -120,50 +130,57 @@ module prs_rfft_sdf #(
           .SLOT(slot),
           .W   (STAGE_W)
       ) u_twiddle (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .advance    (advance),
-          .in_valid   (stage_valid),
-          .in_start   (stage_start),
-          .in_size    (stage_size),
-          .in_i       (stage_i),
-          .in_q       (stage_q),
-          .out_valid_q(twiddle_valid),
-          .out_start_q(twiddle_start),
-          .out_size_q (twiddle_size),
-          .out_i_q    (twiddle_i),
-          .out_q_q    (twiddle_q)
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .advance     (advance),
+          .in_valid    (stage_valid),
+          .in_start    (stage_start),
+          .in_poison   (stage_poison),
+          .in_size     (stage_size),
+          .in_i        (stage_i),
+          .in_q        (stage_q),
+          .out_valid_q (twiddle_valid),
+          .out_start_q (twiddle_start),
+          .out_poison_q(twiddle_poison),
+          .out_size_q  (twiddle_size),
+          .out_i_q     (twiddle_i),
+          .out_q_q     (twiddle_q)
       );
 
-      assign link_valid[slot] = twiddle_valid;
-      assign link_start[slot] = twiddle_start;
-      assign link_size[slot]  = twiddle_size;
-      assign link_i[slot]     = OUT_W'(twiddle_i);
-      assign link_q[slot]     = OUT_W'(twiddle_q);
+      assign link_valid[slot]  = twiddle_valid;
+      assign link_start[slot]  = twiddle_start;
+      assign link_poison[slot] = twiddle_poison;
+      assign link_size[slot]   = twiddle_size;
+      assign link_i[slot]      = OUT_W'(twiddle_i);
+      assign link_q[slot]      = OUT_W'(twiddle_q);
     end else begin : g_direct
-      assign link_valid[slot] = stage_valid;
-      assign link_start[slot] = stage_start;
-      assign link_size[slot]  = stage_size;
-      assign link_i[slot]     = OUT_W'(stage_i);
-      assign link_q[slot]     = OUT_W'(stage_q);
+      assign link_valid[slot]  = stage_valid;
+      assign link_start[slot]  = stage_start;
+      assign link_poison[slot] = stage_poison;
+      assign link_size[slot]   = stage_size;
+      assign link_i[slot]      = OUT_W'(stage_i);
+      assign link_q[slot]      = OUT_W'(stage_q);
     end
   end
 
-  assign out_valid  = link_valid[SLOTS] && advanced_q;
-  assign out_start  = link_start[SLOTS];
-  assign out_size   = link_size[SLOTS];
-  assign out_i      = link_i[SLOTS];
-  assign out_q      = link_q[SLOTS];
+  assign out_valid         = link_valid[SLOTS] && advanced_q;
+  assign out_start         = link_start[SLOTS];
+  assign out_poison        = link_poison[SLOTS];
+  assign out_size          = link_size[SLOTS];
+  assign out_i             = link_i[SLOTS];
+  assign out_q             = link_q[SLOTS];
 
   // the first five slots hold their lines in ram, the rest in flops
-  assign ecc_corr   = stage_corr[RAM_SLOTS-1:0];
-  assign ecc_uncorr = stage_uncorr[RAM_SLOTS-1:0];
-  assign ecc_addr   = stage_addr[RAM_SLOTS-1:0];
-  assign inj_done   = |stage_inj_done[RAM_SLOTS-1:0];
+  assign ecc_corr          = stage_corr[RAM_SLOTS-1:0];
+  assign ecc_uncorr_sample = stage_uncorr_sample[RAM_SLOTS-1:0];
+  assign ecc_uncorr_idle   = stage_uncorr_idle[RAM_SLOTS-1:0];
+  assign ecc_addr          = stage_addr[RAM_SLOTS-1:0];
+  assign inj_done          = |stage_inj_done[RAM_SLOTS-1:0];
 
   // flop slots report nothing
   logic unused_flop_slots;
-  assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr[SLOTS-1:RAM_SLOTS],
+  assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr_sample[SLOTS-1:RAM_SLOTS],
+                               stage_uncorr_idle[SLOTS-1:RAM_SLOTS],
                                stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:RAM_SLOTS]};
 
 endmodule

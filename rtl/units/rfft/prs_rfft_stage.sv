@@ -9,16 +9,19 @@ module prs_rfft_stage #(
     input  logic                    advance,
     input  logic                    in_valid,
     input  logic                    in_start,
+    input  logic                    in_poison,
     input  logic        [      1:0] in_size,
     input  logic signed [ IN_W-1:0] in_i,
     input  logic signed [ IN_W-1:0] in_q,
     output logic                    out_valid_q,
     output logic                    out_start_q,
+    output logic                    out_poison_q,
     output logic        [      1:0] out_size_q,
     output logic signed [OUT_W-1:0] out_i_q,
     output logic signed [OUT_W-1:0] out_q_q,
     output logic                    ecc_corr,
-    output logic                    ecc_uncorr,
+    output logic                    ecc_uncorr_sample,
+    output logic                    ecc_uncorr_idle,
     output logic        [     15:0] ecc_addr,
     input  logic                    inj_arm,
     input  logic                    inj_double,
@@ -27,12 +30,13 @@ module prs_rfft_stage #(
 
   localparam int POS_W = 13;
   localparam int HALF_BIT = 12 - SLOT;
-  localparam int ENTRY_W = 4 + 2 * OUT_W;
+  localparam int ENTRY_W = 5 + 2 * OUT_W;
   localparam int ADDR_W = $clog2(DEPTH);
 
   typedef struct packed {
     logic                    valid;
     logic                    start;
+    logic                    poison;
     logic [1:0]              size;
     logic signed [OUT_W-1:0] q;
     logic signed [OUT_W-1:0] i;
@@ -49,6 +53,9 @@ module prs_rfft_stage #(
   entry_t                    head;
   entry_t                    head_raw;
   logic                      head_known;
+  logic                      head_failed;
+  logic                      head_poison;
+  logic                      head_sample;
   entry_t                    write_entry;
   logic        [ENTRY_W-1:0] head_bits;
   logic signed [  OUT_W-1:0] operand_i;
@@ -96,16 +103,18 @@ module prs_rfft_stage #(
   assign diff_q = head.q - operand_q;
 
   always_comb begin
-    write_entry.valid = in_valid && !(used && !second_half);
-    write_entry.start = in_valid && !used && in_start;
-    write_entry.size  = in_size;
-    write_entry.i     = OUT_W'(in_i);
-    write_entry.q     = OUT_W'(in_q);
+    write_entry.valid  = in_valid && !(used && !second_half);
+    write_entry.start  = in_valid && !used && in_start;
+    write_entry.poison = in_valid && in_poison;
+    write_entry.size   = in_size;
+    write_entry.i      = OUT_W'(in_i);
+    write_entry.q      = OUT_W'(in_q);
     if (combine) begin
-      write_entry.valid = 1'b1;
-      write_entry.start = 1'b0;
-      write_entry.i     = diff_i;
-      write_entry.q     = diff_q;
+      write_entry.valid  = 1'b1;
+      write_entry.start  = 1'b0;
+      write_entry.poison = head_poison || in_poison;
+      write_entry.i      = diff_i;
+      write_entry.q      = diff_q;
     end
   end
 
@@ -119,32 +128,42 @@ module prs_rfft_stage #(
       .write_entry(write_entry),
       .head_entry (head_bits),
       .head_known (head_known),
+      .head_failed(head_failed),
       .ecc_corr   (ecc_corr),
-      .ecc_uncorr (ecc_uncorr),
       .ecc_addr   (line_ecc_addr),
       .inj_arm    (inj_arm),
       .inj_double (inj_double),
       .inj_done   (inj_done)
   );
 
-  assign head_raw = entry_t'(head_bits);
-  assign ecc_addr = 16'(line_ecc_addr);
+  assign head_raw          = entry_t'(head_bits);
+  assign ecc_addr          = 16'(line_ecc_addr);
+
+  // an uncorrectable word poisons the samples it feeds, and a word that feeds no sample is reported
+  // on its own
+  assign head_poison       = head.poison || head_failed;
+  assign head_sample       = combine || (head.valid && head_known);
+  assign ecc_uncorr_sample = advance && head_failed && head_sample;
+  assign ecc_uncorr_idle   = advance && head_failed && !head_sample;
 
   // sum of a pair, or the delayed entry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid_q <= 1'b0;
-      out_start_q <= 1'b0;
-      out_size_q  <= '0;
+      out_valid_q  <= 1'b0;
+      out_start_q  <= 1'b0;
+      out_poison_q <= 1'b0;
+      out_size_q   <= '0;
     end else if (advance) begin
       if (combine) begin
-        out_valid_q <= 1'b1;
-        out_start_q <= (pos == POS_W'(DEPTH));
-        out_size_q  <= in_size;
+        out_valid_q  <= 1'b1;
+        out_start_q  <= (pos == POS_W'(DEPTH));
+        out_poison_q <= head_poison || in_poison;
+        out_size_q   <= in_size;
       end else begin
-        out_valid_q <= head.valid && head_known;
-        out_start_q <= head.start && head_known;
-        out_size_q  <= head.size;
+        out_valid_q  <= head.valid && head_known;
+        out_start_q  <= head.start && head_known;
+        out_poison_q <= head_poison && head.valid && head_known;
+        out_size_q   <= head.size;
       end
     end
   end

@@ -7,11 +7,13 @@ module prs_rfft_twiddle #(
     input  logic                advance,
     input  logic                in_valid,
     input  logic                in_start,
+    input  logic                in_poison,
     input  logic        [  1:0] in_size,
     input  logic signed [W-1:0] in_i,
     input  logic signed [W-1:0] in_q,
     output logic                out_valid_q,
     output logic                out_start_q,
+    output logic                out_poison_q,
     output logic        [  1:0] out_size_q,
     output logic signed [W-1:0] out_i_q,
     output logic signed [W-1:0] out_q_q
@@ -31,6 +33,7 @@ module prs_rfft_twiddle #(
   typedef struct packed {
     logic       valid;
     logic       start;
+    logic       poison;
     logic [1:0] size;
   } meta_t;
 
@@ -104,7 +107,12 @@ module prs_rfft_twiddle #(
         meta_q[stage] <= '0;
       end
     end else if (advance) begin
-      meta_q[0] <= '{valid: in_valid, start: in_start && in_valid, size: in_size};
+      meta_q[0] <= '{
+          valid: in_valid,
+          start: in_start && in_valid,
+          poison: in_poison && in_valid,
+          size: in_size
+      };
       for (int stage = 1; stage < LATENCY; stage++) begin
         meta_q[stage] <= meta_q[stage-1];
       end
@@ -168,6 +176,7 @@ module prs_rfft_twiddle #(
 
   assign out_valid_q  = meta_q[LATENCY-1].valid;
   assign out_start_q  = meta_q[LATENCY-1].start;
+  assign out_poison_q = meta_q[LATENCY-1].poison;
   assign out_size_q   = meta_q[LATENCY-1].size;
 
 endmodule
