@@ -1498,7 +1498,11 @@ travels with them through the later stages and the reorder buffer. When a
 chirp that holds a poisoned sample is read out of the reorder buffer,
 ``prs_rfft`` reports one uncorrectable ``RFFT_DLY`` read with that chirp's
 frame, which aborts the frame with ``ECC_DATA``. The report is presented in
-the cycle in which the chirp's first vector leaves ``prs_rfft``.
+the cycle in which the chirp's first vector leaves ``prs_rfft``. The four
+pipelines hold the same sample-valid, chirp-start and size bits in their
+delay lines, so a failing word takes these bits from the same line of the
+next pipeline (*p* + 1 mod 4). The chirps keep their shape and the frames
+behind the corrupted one stay exact, unless both words fail together.
 
 All failing delay-line reads that reach one chirp are reported together and
 count as one read in ECC_UNCORR_COUNT. The report names the instance and

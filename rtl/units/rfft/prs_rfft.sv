@@ -262,6 +262,9 @@ module prs_rfft
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_valid;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_start;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][1:0] line_size;
 
   // delay line instance lane x 5 + line
   always_comb begin
@@ -294,6 +297,12 @@ module prs_rfft
         .ecc_uncorr_sample(delay_uncorr_sample[lane]),
         .ecc_uncorr_idle  (delay_uncorr_idle[lane]),
         .ecc_addr         (delay_addr[lane]),
+        .own_valid        (line_valid[lane]),
+        .own_start        (line_start[lane]),
+        .own_size         (line_size[lane]),
+        .peer_valid       (line_valid[(lane+1)%NUM_LANES]),
+        .peer_start       (line_start[(lane+1)%NUM_LANES]),
+        .peer_size        (line_size[(lane+1)%NUM_LANES]),
         .inj_arm          (delay_inj_arm[lane]),
         .inj_double       (regs_rfft_ecc_inj.double_bit),
         .inj_done         (delay_inj_done[lane])

@@ -22,6 +22,12 @@ module prs_rfft_sdf #(
     output logic        [RAM_SLOTS-1:0]       ecc_uncorr_sample,
     output logic        [RAM_SLOTS-1:0]       ecc_uncorr_idle,
     output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
+    output logic        [RAM_SLOTS-1:0]       own_valid,
+    output logic        [RAM_SLOTS-1:0]       own_start,
+    output logic        [RAM_SLOTS-1:0][ 1:0] own_size,
+    input  logic        [RAM_SLOTS-1:0]       peer_valid,
+    input  logic        [RAM_SLOTS-1:0]       peer_start,
+    input  logic        [RAM_SLOTS-1:0][ 1:0] peer_size,
     input  logic        [RAM_SLOTS-1:0]       inj_arm,
     input  logic                              inj_double,
     output logic                              inj_done
@@ -48,6 +54,9 @@ module prs_rfft_sdf #(
   logic        [  SLOTS-1:0]       stage_uncorr_idle;
   logic        [  SLOTS-1:0][15:0] stage_addr;
   logic        [  SLOTS-1:0]       stage_inj_done;
+  logic        [  SLOTS-1:0]       stage_own_valid;
+  logic        [  SLOTS-1:0]       stage_own_start;
+  logic        [  SLOTS-1:0][ 1:0] stage_own_size;
 
   // idle flush: keep the lines moving between chirps until the last sample is out
   assign advance = in_valid || (flush_allow && drain_q != '0);
@@ -113,6 +122,12 @@ module prs_rfft_sdf #(
         .ecc_uncorr_sample(stage_uncorr_sample[slot-1]),
         .ecc_uncorr_idle  (stage_uncorr_idle[slot-1]),
         .ecc_addr         (stage_addr[slot-1]),
+        .own_valid        (stage_own_valid[slot-1]),
+        .own_start        (stage_own_start[slot-1]),
+        .own_size         (stage_own_size[slot-1]),
+        .peer_valid       (slot <= RAM_SLOTS ? peer_valid[(slot-1)%RAM_SLOTS] : 1'b0),
+        .peer_start       (slot <= RAM_SLOTS ? peer_start[(slot-1)%RAM_SLOTS] : 1'b0),
+        .peer_size        (slot <= RAM_SLOTS ? peer_size[(slot-1)%RAM_SLOTS] : 2'd0),
         .inj_arm          (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
         .inj_double       (inj_double),
         .inj_done         (stage_inj_done[slot-1])
@@ -176,11 +191,16 @@ module prs_rfft_sdf #(
   assign ecc_uncorr_idle   = stage_uncorr_idle[RAM_SLOTS-1:0];
   assign ecc_addr          = stage_addr[RAM_SLOTS-1:0];
   assign inj_done          = |stage_inj_done[RAM_SLOTS-1:0];
+  assign own_valid         = stage_own_valid[RAM_SLOTS-1:0];
+  assign own_start         = stage_own_start[RAM_SLOTS-1:0];
+  assign own_size          = stage_own_size[RAM_SLOTS-1:0];
 
   // flop slots report nothing
   logic unused_flop_slots;
   assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr_sample[SLOTS-1:RAM_SLOTS],
                                stage_uncorr_idle[SLOTS-1:RAM_SLOTS],
+                               stage_own_valid[SLOTS-1:RAM_SLOTS], stage_own_start[SLOTS-1:RAM_SLOTS],
+                               stage_own_size[SLOTS-1:RAM_SLOTS],
                                stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:RAM_SLOTS]};
 
 endmodule

@@ -23,6 +23,13 @@ module prs_rfft_stage #(
     output logic                    ecc_uncorr_sample,
     output logic                    ecc_uncorr_idle,
     output logic        [     15:0] ecc_addr,
+    // head control of this line and of the same line in the next pipeline
+    output logic                    own_valid,
+    output logic                    own_start,
+    output logic        [      1:0] own_size,
+    input  logic                    peer_valid,
+    input  logic                    peer_start,
+    input  logic        [      1:0] peer_size,
     input  logic                    inj_arm,
     input  logic                    inj_double,
     output logic                    inj_done
@@ -33,13 +40,15 @@ module prs_rfft_stage #(
   localparam int ENTRY_W = 5 + 2 * OUT_W;
   localparam int ADDR_W = $clog2(DEPTH);
 
+  // valid sits in bit 0 beside the data, so an injected double-bit error (code bits 0 and 1) upsets
+  // a control bit and a data bit
   typedef struct packed {
-    logic                    valid;
     logic                    start;
     logic                    poison;
     logic [1:0]              size;
     logic signed [OUT_W-1:0] q;
     logic signed [OUT_W-1:0] i;
+    logic                    valid;
   } entry_t;
 
   logic        [  POS_W-1:0] pos_q;
@@ -96,7 +105,21 @@ module prs_rfft_stage #(
   assign operand_i = rotate ? OUT_W'(in_q) : OUT_W'(in_i);
   assign operand_q = rotate ? -OUT_W'(in_i) : OUT_W'(in_q);
 
-  assign head = head_raw;
+  // The pipelines move in step and store the same control bits, so a word that failed its
+  // check takes valid, start and size from the neighbouring pipeline and the chirp keeps its shape.
+  always_comb begin
+    head = head_raw;
+    if (head_failed) begin
+      head.valid = peer_valid;
+      head.start = peer_start;
+      head.size  = peer_size;
+    end
+  end
+
+  assign own_valid = head_raw.valid;
+  assign own_start = head_raw.start;
+  assign own_size = head_raw.size;
+
   assign sum_i = head.i + operand_i;
   assign sum_q = head.q + operand_q;
   assign diff_i = head.i - operand_i;
