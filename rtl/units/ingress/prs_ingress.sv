@@ -57,7 +57,10 @@ module prs_ingress
   end
 
   assign fifo_wr_valid = s_axis_tvalid & (~ing_discard_q | ing_frame_start);
-  assign s_axis_tready = fifo_wr_ready;
+
+  // the reset input closes the port directly as well. In a two-state simulation a synchronizer output that
+  // powers up low never falls, so the flops behind it keep their power-up value until the first clock edge.
+  assign s_axis_tready = fifo_wr_ready & ing_rst_n;
 
   prs_async_fifo #(
       .DATA_W    (BEAT_W),
