@@ -147,7 +147,6 @@
 #define PRS_RAM_DWIN            2u
 #define PRS_RAM_CAL             3u
 #define PRS_RAM_IQ              4u
-#define PRS_RAM_BAND            5u
 #define PRS_RAM_RFFT_DLY        6u
 #define PRS_RAM_RFFT_REO        7u
 #define PRS_RAM_CUBE_BUF        8u
@@ -160,8 +159,6 @@
 #define PRS_RAM_ANGLE_ACC       15u
 #define PRS_RAM_POST_BUF        16u
 #define PRS_RAM_AXI_WBUF        17u
-#define PRS_RAM_AXI_TABLE       18u
-#define PRS_RAM_DFE_DLY         19u
 #define PRS_RAM_DFFT_WBUF       20u
 #define PRS_RAM_ANGLE_STR       21u
 #define PRS_RAM_ANGLE_DSC       22u

@@ -391,8 +391,6 @@ package prs_pkg;
     RAM_ANGLE_ACC = 5'd15,
     RAM_POST_BUF  = 5'd16,
     RAM_AXI_WBUF  = 5'd17,
-    RAM_AXI_TABLE = 5'd18,
-    RAM_DFE_DLY   = 5'd19,
     RAM_DFFT_WBUF = 5'd20,
     RAM_ANGLE_STR = 5'd21,
     RAM_ANGLE_DSC = 5'd22,
