@@ -1277,14 +1277,14 @@ Registers
        (cleared when the write has happened)
    * - 0x0B4
      - ECC_CORR_COUNT
-     - RO
+     - RWC
      - 0
-     - corrected errors (saturating, a write clears)
+     - corrected errors (saturating)
    * - 0x0B8
      - ECC_UNCORR_COUNT
-     - RO
+     - RWC
      - 0
-     - uncorrectable errors (saturating, a write clears)
+     - uncorrectable errors (saturating)
    * - 0x0BC
      - ECC_LAST
      - RO
@@ -1332,6 +1332,9 @@ Registers
      - RW
      - unknown
      - word *w* of slot *s* at 0x8000 + 8,192 *s* + 4 *w*
+
+A write of any value to an RWC register clears it, with the timing given
+under Error log.
 
 Read ports: 0 Doppler reads, 1 gathers, 2 steering matrix, 3 commit check.
 Write ports: 0 capture, 1 Doppler write-back, 2 ring. Reset values: read
@@ -1384,7 +1387,7 @@ Errors
    * - 12
      - ``ECC_TABLE``
      - major
-     - abort the frame, rewrite the word from the shadow image within 64
+     - abort the frame, rewrite the word from the shadow image within 160
        cycles
    * - 13
      - ``AXI_RESP``
@@ -1431,6 +1434,17 @@ failing read (RAM, instance, address and frame), an uncorrectable read ahead
 of a corrected one and otherwise the lowest instance. The log registers
 every report once and then counts all of them in the same cycle, so no error
 is lost when several units, or several RAMs of one unit, report together.
+
+``prs_seq`` has six sources of its own (commit rejections at the request and
+after the check, dropped frames, chirp timeouts and the watchdogs of both
+halves). They enter an eight-entry queue in that order and leave it one per
+cycle as the unit's report. Each ``COMMIT`` write causes at most one
+rejection, and writes are at least two cycles apart. Each frame start causes
+at most two reports (a drop, or a chirp timeout and a watchdog of the frame),
+and frame starts are at least four cycles apart. Frames started earlier add
+at most three, so any *n* cycles bring at most *n* + 6 reports and the queue
+never overflows. A report of ``prs_seq`` can therefore be presented up to
+seven cycles after its event.
 
 .. list-table::
    :header-rows: 1
@@ -1479,7 +1493,7 @@ error is uncorrectable:
 
 * In a data RAM it aborts the frame named by the report with ``ECC_DATA``.
 * In a table RAM it aborts that frame with ``ECC_TABLE``, and ``prs_seq``
-  rewrites the word from the same slot's shadow image within 64 core cycles
+  rewrites the word from the same slot's shadow image within 160 core cycles
   of the report, ahead of any table load, so the next frame reads the image
   value. A word that is uncorrectable in the shadow image too is not
   rewritten.
@@ -1496,6 +1510,17 @@ bits 8:0 the index of the word in its table of the slot image (range window
 index *n* / 2, Doppler window *n* / 2, calibration gain of channel *v*, I/Q
 correction of receiver *k*). Other RAMs report their own word address. The
 DDM band table is held in registers by the units that use it and has no RAM.
+
+Because a report names only the first failing read of its cycle, a repair
+rewrites every word that the unit can read in that cycle. That is one word of
+a window, the calibration row of the named word (channels 8 *j* to 8 *j* + 7),
+or all 16 I/Q words of the slot. Repairs wait in an eight-entry queue and are
+written one word per cycle in queue order. A report that matches a repair
+still waiting in the queue is merged with it, because a failing word is read
+again until its repair lands. The queue is sized for eight repairs at once,
+and a repair then reaches the configuration bus within 5 + 9 x 16 cycles of
+its report, which gives the bound of 160 cycles. A checker asserts that the
+queue never overflows.
 
 Each RAM instance is named by its RAM identifier and instance number. Writing
 ECC_INJECT with bit 31 set arms an injection into that instance: its next
@@ -1680,6 +1705,9 @@ Where requests meet
      - the first reason is recorded, every error is logged
    * - ECC repair and a table load to other slots
      - the repair goes first, the load waits
+   * - two uncorrectable table reads in one cycle, or one while a repair
+       waits
+     - every word is rewritten, in the order of the repair queue
 
 .. _dfe-coefficients:
 

@@ -26,6 +26,8 @@ module prs_seq_chk
     input logic            [                 1:0]              half_valid,
     input logic            [                 1:0][FRAME_W-1:0] half_frame,
     input logic                                                err_overflow,
+    input logic                                                repair_overflow,
+    input logic                                                start_fire,
     input logic            [                 7:0]              steer_held,
     input logic                                                steer_fill,
     input logic                                                steer_fill_free
@@ -194,8 +196,17 @@ module prs_seq_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       !(seq_regs_ecc_evt.corr && seq_regs_ecc_evt.uncorr));
 
+  // error and repair queues never drop an entry
   a_no_lost_error :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !err_overflow);
+
+  a_no_lost_repair :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) !repair_overflow);
+
+  // the error queue is sized for frame starts at least four cycles apart
+  a_start_spacing :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      start_fire |=> !start_fire ##1 !start_fire ##1 !start_fire);
 
   a_outputs_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(

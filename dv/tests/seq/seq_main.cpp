@@ -363,6 +363,8 @@ StartRsp start_frame() {
   step();
   for (int n = 0; n < 50 && start_rsps.empty(); ++n) step();
   if (start_rsps.empty()) fatal("frame start not answered");
+  // prs_ingress registers the answer and needs two more cycles before its next request
+  steps(2);
   ++next_frame;
   return start_rsps.front();
 }
@@ -482,6 +484,7 @@ void init_inputs() {
   top->log_ecc_ram = 0;
   top->log_ecc_inst = 0;
   top->log_ecc_frame = 0;
+  top->log_ecc_addr = 0;
   top->log_err_sev = 0;
   top->log_err_reason = 0;
   top->log_err_frame = 0;
@@ -1102,9 +1105,9 @@ int main(int argc, char **argv) {
     steps(70);
     bool repaired = false;
     for (const CfgWrite &c : cfg_log)
-      if (c.table == 1 && c.slot == 3 && c.addr == 7 && c.data == slot_d.image[576 + 7] && c.cycle - at <= 64)
+      if (c.table == 1 && c.slot == 3 && c.addr == 7 && c.data == slot_d.image[576 + 7] && c.cycle - at <= 160)
         repaired = true;
-    check(repaired && cfg_log.size() == 1, "Doppler window word 7 of slot 3 rewritten within 64 cycles");
+    check(repaired && cfg_log.size() == 1, "Doppler window word 7 of slot 3 rewritten within 160 cycles");
     check(aborts.size() == 1 && aborts[0].frame == fj && aborts[0].reason == PRS_RSN_ECC_TABLE,
           "abort ECC_TABLE of frame %u", fj);
     check(rd(PRS_ECC_UNCORR_COUNT) == uncorr_before + 1, "ECC_UNCORR_COUNT counted");
@@ -1378,13 +1381,89 @@ int main(int argc, char **argv) {
       load_ok &= cfg_log[n].slot == 1 && cfg_log[n].data == slot_b.image[word];
     }
     check(repair_at < cfg_log.size() && cfg_log[repair_at].table == 0 && cfg_log[repair_at].addr == 300 &&
-              cfg_log[repair_at].data == slot_a.image[64 + 300] && cfg_log[repair_at].cycle - at <= 64,
-          "range window word 300 of slot 0 rewritten within 64 cycles, between load words");
+              cfg_log[repair_at].data == slot_a.image[64 + 300] && cfg_log[repair_at].cycle - at <= 160,
+          "range window word 300 of slot 0 rewritten within 160 cycles, between load words");
     check(load_ok && loaded == 992 && repair_at > 0 && repair_at + 1 < cfg_log.size(),
           "load of slot 1 paused for the repair and complete (%u words)", loaded);
     cube_done(fm, 1, PRS_RSN_ECC_TABLE);
     close_frame(fm, 0, 1);
     steps(4);
+  }
+
+  // reports of one cycle name only their first failing read, so a calibration row and the I/Q
+  // table are rewritten whole; later reports queue behind the waiting repairs, and a word reported
+  // again while its repair waits is rewritten once
+  printf("table repairs queued\n");
+  {
+    struct Want {
+      unsigned table, slot, first, last;
+      uint64_t reported;
+    };
+    const unsigned table_base[4] = {64, 576, 832, 1024};
+    const unsigned idle_frame = next_frame + 1000;
+    std::vector<Want> wants;
+    cfg_log.clear();
+    auto report = [&](bool angle, unsigned ram, unsigned slot, unsigned index, unsigned count) {
+      if (angle) {
+        top->log_ecc_uncorr = 1;
+        top->log_ecc_uncorr_count = count;
+        top->log_ecc_ram = ram;
+        top->log_ecc_addr = (slot << 9) | index;
+        top->log_ecc_frame = idle_frame;
+      } else {
+        top->ext_ecc_uncorr = 1;
+        top->ext_ecc_uncorr_count = count;
+        top->ext_ecc_ram = ram;
+        top->ext_ecc_addr = (slot << 9) | index;
+        top->ext_ecc_tag_valid = 0;
+      }
+    };
+    report(false, PRS_RAM_RWIN, 0, 10, 1);
+    report(true, PRS_RAM_CAL, 0, 21, 2);
+    wants.push_back({0, 0, 10, 10, cycle});
+    wants.push_back({2, 0, 16, 23, cycle});
+    step();
+    report(false, PRS_RAM_IQ, 1, 6, 1);
+    report(true, PRS_RAM_CAL, 0, 40, 1);
+    wants.push_back({3, 1, 0, 15, cycle});
+    wants.push_back({2, 0, 40, 47, cycle});
+    step();
+    report(false, PRS_RAM_RWIN, 0, 100, 1);
+    report(true, PRS_RAM_DWIN, 1, 9, 1);
+    wants.push_back({0, 0, 100, 100, cycle});
+    wants.push_back({1, 1, 9, 9, cycle});
+    step();
+    report(false, PRS_RAM_RWIN, 0, 100, 1);
+    step();
+    report(false, PRS_RAM_RWIN, 0, 100, 1);
+    step();
+    top->log_ecc_addr = 0;
+    top->ext_ecc_addr = 0;
+    steps(250);
+    unsigned words = 0;
+    unsigned late = 0;
+    unsigned wrong = 0;
+    unsigned missing = 0;
+    uint64_t worst = 0;
+    for (const Want &w : wants) {
+      const Slot &image = w.slot == 0 ? slot_a : slot_b;
+      for (unsigned index = w.first; index <= w.last; ++index) {
+        ++words;
+        unsigned seen = 0;
+        for (const CfgWrite &c : cfg_log) {
+          if (c.table != w.table || c.slot != w.slot || c.addr != index) continue;
+          ++seen;
+          wrong += c.data != image.image[table_base[w.table] + index];
+          late += c.cycle - w.reported > 160;
+          worst = std::max<uint64_t>(worst, c.cycle - w.reported);
+        }
+        missing += seen != 1;
+      }
+    }
+    check(missing == 0 && cfg_log.size() == words,
+          "%u table words rewritten exactly once each, %zu writes on the configuration bus", words, cfg_log.size());
+    check(wrong == 0, "every rewritten word holds the shadow image value");
+    check(late == 0, "every word rewritten within 160 cycles of its report (latest %llu)", (unsigned long long)worst);
   }
 
   printf("core reset in operation\n");
@@ -1665,6 +1744,62 @@ int main(int argc, char **argv) {
           (unsigned long long)steer_cycles);
     printf("  steering check: %llu cycles from first request to last beat, commit %llu cycles in all\n",
            (unsigned long long)steer_cycles, (unsigned long long)(cycle - at));
+  }
+
+  // the frame named by AT_FRAME starts a few cycles either side of the cycle in which loading ends;
+  // a frame that starts in that cycle or earlier has passed, so the commit is rejected and the slot
+  // is IDLE again, and a later start takes the armed slot
+  printf("AT_FRAME commit whose frame starts as loading ends\n");
+  {
+    reset_dut();
+    next_frame = 0;
+    wr(PRS_HALF_SIZE, 0x00100000);
+    const uint32_t seal = crc_words(slot_a.image, PRS_IMG_WORDS);
+    write_image(0, slot_a.image);
+    commit_write(0, seal);
+    check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed");
+    unsigned running = full_frame().slot;
+    check(running == 0, "slot 0 running");
+    for (int offset = -2; offset <= 2; ++offset) {
+      unsigned slot = running == 1 ? 2 : 1;
+      write_image(slot, slot_a.image);
+      const unsigned frame = next_frame;
+      cfg_log.clear();
+      commit_write(slot, seal, true, frame);
+      const size_t words = offset < 0 ? size_t(992 + offset) : 992;
+      for (int n = 0; n < 20000 && cfg_log.size() < words; ++n) step();
+      if (offset > 0) steps(offset);
+      start_rsps.clear();
+      top->start_req = 1;
+      top->start_frame = frame;
+      step();
+      for (int n = 0; n < 50 && start_rsps.empty(); ++n) step();
+      if (start_rsps.empty()) fatal("frame start not answered");
+      steps(2);
+      ++next_frame;
+      const StartRsp r = start_rsps.front();
+      evt(frame, false, false, true);
+      cube_done(frame);
+      steps(4);
+      close_frame(frame, r.slot);
+      steps(10);
+      const uint32_t st = rd(PRS_COMMIT_STATUS);
+      const unsigned state = slot_state(slot);
+      if (offset <= 0) {
+        check(r.slot == running && cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_FRAME &&
+                  state == PRS_SLOT_IDLE,
+              "start %d cycles from the end of loading: frame %u on slot %u, commit of slot %u rejected with "
+              "COMMIT_FRAME and the slot IDLE (status %08x, state %u)",
+              offset, frame, r.slot, slot, st, state);
+      } else {
+        check(r.slot == slot && cs_result(st) == PRS_CS_ACTIVE && (st >> PRS_CS_FRAME_SHIFT) == frame &&
+                  state == PRS_SLOT_ACTIVE,
+              "start %d cycles after the end of loading: frame %u takes slot %u (status %08x, state %u)", offset,
+              frame, slot, st, state);
+        running = slot;
+      }
+      steps(20);
+    }
   }
 
   top->final();

@@ -102,6 +102,7 @@ module prs_seq
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                            err_overflow;
+  logic                                            repair_overflow;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic                                            eng_req;
@@ -262,7 +263,8 @@ module prs_seq
       .rep_rdata      (rep_rdata),
       .rep_runcorr    (rep_runcorr),
       .repair_valid   (repair_valid),
-      .repair_cfg     (repair_cfg)
+      .repair_cfg     (repair_cfg),
+      .overflow       (repair_overflow)
   );
 
   // configuration bus; a repair and a load word never return in one cycle

@@ -140,12 +140,12 @@ module prs_seq_commit
   assign request_valid = regs_seq_commit_valid;
   assign request       = regs_seq_commit;
 
-  // acceptance
+  // a frame that starts in this cycle has already passed, for a request and for arming
   logic [FRAME_W-1:0] req_frame_diff;
   logic [FRAME_W-1:0] cmt_frame_diff;
 
   assign req_frame_diff = start_fire ? request.frame - start_frame - 1'b1 : request.frame - next_frame;
-  assign cmt_frame_diff = cmt_q.frame - next_frame;
+  assign cmt_frame_diff = start_fire ? cmt_q.frame - start_frame - 1'b1 : cmt_q.frame - next_frame;
 
   always_comb begin
     pending_any = 1'b0;

@@ -1,7 +1,8 @@
 module prs_seq_errq
   import prs_pkg::*;
 #(
-    parameter int unsigned SOURCES = 6
+    parameter int unsigned SOURCES = 6,
+    parameter int unsigned DEPTH   = 8
 ) (
     input  logic                       core_clk,
     input  logic                       core_rst_n,
@@ -10,33 +11,46 @@ module prs_seq_errq
     output logic                       overflow
 );
 
-  // one waiting event per source; sources fire at most once every few cycles
-  prs_err_evt_t [SOURCES-1:0] pend_q;
-  logic         [SOURCES-1:0] serve;
-  prs_err_evt_t               pick;
-  prs_err_evt_t               out_q;
+  localparam int unsigned PTR_W = $clog2(DEPTH);
+  localparam int unsigned COUNT_W = $clog2(DEPTH + SOURCES + 1);
 
+  if (DEPTH != (1 << PTR_W)) begin : g_depth_check
+    $error("DEPTH must be a power of two so that the pointers wrap");
+  end
+
+  prs_err_evt_t [  DEPTH-1:0]              entry_q;
+  logic         [  PTR_W-1:0]              head_q;
+  logic         [  PTR_W-1:0]              tail_q;
+  logic         [COUNT_W-1:0]              count_q;
+  prs_err_evt_t                            out_q;
+
+  logic         [SOURCES-1:0][COUNT_W-1:0] offset;
+  logic         [COUNT_W-1:0]              push_count;
+  logic                                    pop;
+  logic         [COUNT_W-1:0]              count_next;
+
+  // every valid source of a cycle takes the next free entry, lowest source first
   always_comb begin
-    serve = '0;
-    pick  = '0;
-    for (int source = SOURCES - 1; source >= 0; source--) begin
-      if (pend_q[source].valid) begin
-        serve         = '0;
-        serve[source] = 1'b1;
-        pick          = pend_q[source];
+    push_count = '0;
+    for (int source = 0; source < SOURCES; source++) begin
+      offset[source] = push_count;
+      if (evt_in[source].valid) begin
+        push_count = push_count + 1'b1;
       end
     end
   end
 
+  assign pop        = count_q != '0;
+  assign count_next = count_q + push_count - COUNT_W'(pop);
+  assign overflow   = count_next > COUNT_W'(DEPTH);
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      pend_q <= '0;
+      entry_q <= '0;
     end else begin
       for (int source = 0; source < SOURCES; source++) begin
-        if (evt_in[source].valid && (!pend_q[source].valid || serve[source])) begin
-          pend_q[source] <= evt_in[source];
-        end else if (serve[source]) begin
-          pend_q[source].valid <= 1'b0;
+        if (evt_in[source].valid) begin
+          entry_q[PTR_W'(tail_q+offset[source])] <= evt_in[source];
         end
       end
     end
@@ -44,16 +58,24 @@ module prs_seq_errq
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      out_q <= '0;
+      head_q  <= '0;
+      tail_q  <= '0;
+      count_q <= '0;
     end else begin
-      out_q <= pick;
+      head_q  <= head_q + PTR_W'(pop);
+      tail_q  <= tail_q + PTR_W'(push_count);
+      count_q <= count_next;
     end
   end
 
-  always_comb begin
-    overflow = 1'b0;
-    for (int source = 0; source < SOURCES; source++) begin
-      overflow |= evt_in[source].valid & pend_q[source].valid & ~serve[source];
+  // one report a cycle into the error log
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      out_q <= '0;
+    end else if (pop) begin
+      out_q <= entry_q[head_q];
+    end else begin
+      out_q.valid <= 1'b0;
     end
   end
 
