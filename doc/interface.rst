@@ -294,11 +294,13 @@ after arming, or with ``AT_FRAME`` at the frame start whose number is
 ``COMMIT_FRAME``. ``COMMIT_FRAME`` is checked against the next frame number
 when the ``COMMIT`` write arrives, after the busy and pending checks, and
 again when loading ends: a number that has passed by then rejects the commit
-with ``COMMIT_FRAME``, so a front end that switches its waveform at that
-frame never runs a frame with the wrong profile. The host can therefore wait
-for ``COMMIT_STATUS`` armed before it switches the front end. The slot that was running is then superseded and returns
-to IDLE when its count of frames in flight reaches zero. A frame is in flight
-from its start until ``prs_post`` closes it.
+with ``COMMIT_FRAME``, and so does the number of a frame that starts in the
+cycle loading ends, because that frame takes the slot that ran before. A
+front end that switches its waveform at that frame therefore never runs a
+frame with the wrong profile, and the host can wait for ``COMMIT_STATUS``
+armed before it switches the front end. The slot that was running is then
+superseded and returns to IDLE when its count of frames in flight reaches
+zero. A frame is in flight from its start until ``prs_post`` closes it.
 
 A rejected commit changes no slot, neither the running one, the armed one,
 nor the one named. It sets ``COMMIT_STATUS`` to rejected with the reason,
@@ -1438,13 +1440,13 @@ is lost when several units, or several RAMs of one unit, report together.
 ``prs_seq`` has six sources of its own (commit rejections at the request and
 after the check, dropped frames, chirp timeouts and the watchdogs of both
 halves). They enter an eight-entry queue in that order and leave it one per
-cycle as the unit's report. Each ``COMMIT`` write causes at most one
-rejection, and writes are at least two cycles apart. Each frame start causes
-at most two reports (a drop, or a chirp timeout and a watchdog of the frame),
-and frame starts are at least four cycles apart. Frames started earlier add
-at most three, so any *n* cycles bring at most *n* + 6 reports and the queue
-never overflows. A report of ``prs_seq`` can therefore be presented up to
-seven cycles after its event.
+cycle as the unit's report. A frame start waits while more than one report is
+queued. Between two frame starts the frames add at most four reports (the
+drop of the new frame, the chirp timeout of the open frame and one watchdog
+per half), and commits add at most two at once, because ``COMMIT`` writes
+are at least two cycles apart and each causes at most one rejection. The
+queue therefore never holds more than seven reports, and a report of
+``prs_seq`` is presented at most seven cycles after its event.
 
 .. list-table::
    :header-rows: 1

@@ -25,7 +25,6 @@ bind prs_seq prs_seq_chk u_prs_seq_chk (
     .half_frame           (u_frames.half_frame_q),
     .err_overflow         (err_overflow),
     .repair_overflow      (repair_overflow),
-    .start_fire           (start_fire),
     .steer_held           (u_commit.u_steer.held_q),
     .steer_fill           (axi_seq_rdat_valid),
     .steer_fill_free      (!u_commit.u_steer.filled_q[u_commit.u_steer.fill_addr])

@@ -27,7 +27,6 @@ module prs_seq_chk
     input logic            [                 1:0][FRAME_W-1:0] half_frame,
     input logic                                                err_overflow,
     input logic                                                repair_overflow,
-    input logic                                                start_fire,
     input logic            [                 7:0]              steer_held,
     input logic                                                steer_fill,
     input logic                                                steer_fill_free
@@ -202,11 +201,6 @@ module prs_seq_chk
 
   a_no_lost_repair :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !repair_overflow);
-
-  // the error queue is sized for frame starts at least four cycles apart
-  a_start_spacing :
-  assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      start_fire |=> !start_fire ##1 !start_fire ##1 !start_fire);
 
   a_outputs_known :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) !$isunknown(

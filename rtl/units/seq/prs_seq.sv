@@ -99,6 +99,7 @@ module prs_seq
   logic            [             1:0]              watchdog_valid;
   logic            [             1:0][FRAME_W-1:0] watchdog_frame;
   prs_err_evt_t    [ ERR_SOURCES-1:0]              err_in;
+  logic                                            errq_busy;
   // read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                            err_overflow;
@@ -217,6 +218,7 @@ module prs_seq
       .timeout_frame       (timeout_frame),
       .watchdog_valid      (watchdog_valid),
       .watchdog_frame      (watchdog_frame),
+      .errq_busy           (errq_busy),
       .table_busy          (table_busy)
   );
 
@@ -328,6 +330,7 @@ module prs_seq
       .core_rst_n  (core_rst_n),
       .evt_in      (err_in),
       .seq_regs_err(seq_regs_err),
+      .busy        (errq_busy),
       .overflow    (err_overflow)
   );
 

@@ -8,6 +8,7 @@ module prs_seq_errq
     input  logic                       core_rst_n,
     input  prs_err_evt_t [SOURCES-1:0] evt_in,
     output prs_err_evt_t               seq_regs_err,
+    output logic                       busy,
     output logic                       overflow
 );
 
@@ -80,5 +81,6 @@ module prs_seq_errq
   end
 
   assign seq_regs_err = out_q;
+  assign busy         = count_q > COUNT_W'(1);
 
 endmodule

@@ -63,6 +63,7 @@ module prs_seq_frames
     output logic        [FRAME_W-1:0]              timeout_frame,
     output logic        [        1:0]              watchdog_valid,
     output logic        [        1:0][FRAME_W-1:0] watchdog_frame,
+    input  logic                                   errq_busy,
     output logic                                   table_busy
 );
 
@@ -190,8 +191,9 @@ module prs_seq_frames
   assign table_full     = used_q == (PTR_W + 1)'(TABLE_DEPTH);
   assign start_in       = ing_seq_start_req | start_pend_q;
   assign start_frame_in = start_pend_q ? start_pend_frame_q : ing_seq_start_frame;
-  // a start waits while an abort is being recorded, so it can take the aborted frame's half
-  assign start_block    = table_full | (|abort_set) | (|half_bcast_q);
+  // a start waits while an abort is being recorded, so it can take the aborted frame's half, and
+  // while error reports queue up, so the reports of a frame always find room
+  assign start_block    = table_full | (|abort_set) | (|half_bcast_q) | errq_busy;
   assign start_fire     = start_in & ~start_block;
 
   assign take           = armed_valid & (~armed_at_frame | (armed_frame == start_frame_in));
