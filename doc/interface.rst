@@ -1695,6 +1695,10 @@ Where requests meet
      - the second is rejected with ``COMMIT_PENDING`` or ``COMMIT_BUSY``
    * - commit and frame start in one cycle
      - the frame start is handled first
+   * - commit request and the end of another commit's check or load in one
+       cycle
+     - the check or load ends first, so ``COMMIT_STATUS`` shows the request,
+       and every rejection among them is logged
    * - APB write to a slot that is not IDLE
      - ``PSLVERR``, no change
    * - APB read of a slot being checked or loaded
