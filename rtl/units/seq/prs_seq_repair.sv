@@ -37,31 +37,31 @@ module prs_seq_repair
     $error("DEPTH must be a power of two so that the pointers wrap");
   end
 
-  logic    [ECC_SRCS-1:0]              hit;
-  repair_t [ECC_SRCS-1:0]              hit_req;
-  logic    [ECC_SRCS-1:0]              in_valid_q;
-  repair_t [ECC_SRCS-1:0]              in_req_q;
+  logic       [ECC_SRCS-1:0]              hit;
+  repair_t    [ECC_SRCS-1:0]              hit_req;
+  logic       [ECC_SRCS-1:0]              in_valid_q;
+  repair_t    [ECC_SRCS-1:0]              in_req_q;
 
-  repair_t [   DEPTH-1:0]              entry_q;
-  logic    [   DEPTH-1:0]              entry_valid_q;
-  logic    [   PTR_W-1:0]              head_q;
-  logic    [   PTR_W-1:0]              tail_q;
-  logic    [ COUNT_W-1:0]              count_q;
-  logic    [ECC_SRCS-1:0]              push;
-  logic    [ECC_SRCS-1:0][COUNT_W-1:0] offset;
-  logic    [ COUNT_W-1:0]              push_count;
-  logic                                pop;
-  logic    [ COUNT_W-1:0]              count_next;
+  repair_t    [   DEPTH-1:0]              entry_q;
+  logic       [   DEPTH-1:0]              entry_valid_q;
+  logic       [   PTR_W-1:0]              head_q;
+  logic       [   PTR_W-1:0]              tail_q;
+  logic       [ COUNT_W-1:0]              count_q;
+  logic       [ECC_SRCS-1:0]              push;
+  logic       [ECC_SRCS-1:0][COUNT_W-1:0] offset;
+  logic       [ COUNT_W-1:0]              push_count;
+  logic                                   pop;
+  logic       [ COUNT_W-1:0]              count_next;
 
-  logic                                active_q;
-  prs_table_e                          active_table_q;
-  logic    [  SLOT_W-1:0]              active_slot_q;
-  logic    [ INDEX_W-1:0]              active_end_q;
-  logic    [ INDEX_W-1:0]              index_q;
-  logic                                active_last;
-  prs_table_e                          issue_table_q;
-  logic    [  SLOT_W-1:0]              issue_slot_q;
-  logic    [ INDEX_W-1:0]              issue_index_q;
+  logic                                   active_q;
+  prs_table_e                             active_table_q;
+  logic       [  SLOT_W-1:0]              active_slot_q;
+  logic       [ INDEX_W-1:0]              active_end_q;
+  logic       [ INDEX_W-1:0]              index_q;
+  logic                                   active_last;
+  prs_table_e                             issue_table_q;
+  logic       [  SLOT_W-1:0]              issue_slot_q;
+  logic       [ INDEX_W-1:0]              issue_index_q;
 
   function automatic logic [IMAGE_ADDR_W-1:0] table_base(input prs_table_e table_id);
     unique case (table_id)
