@@ -73,9 +73,9 @@ module prs_seq_repair
   endfunction
 
   // uncorrectable table reads, address {slot, index}
-  // A report names only the first failing read of its cycle, so the words that the unit reads in
-  // the same cycle are all rewritten: the eight banks of a calibration row, and every I/Q word of
-  // the slot because the four lanes read their own receivers.
+  // a report names only the first failing read of its cycle, so every word that the unit can read
+  // in that cycle is rewritten: the eight banks of a calibration row, and every I/Q word of the
+  // slot because the four lanes read their own receivers
   always_comb begin
     for (int source = 0; source < ECC_SRCS; source++) begin
       // only the ram, flag and address fields matter for a repair
