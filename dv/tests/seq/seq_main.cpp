@@ -1802,6 +1802,47 @@ int main(int argc, char **argv) {
     }
   }
 
+  // a rejected request and a dropped frame start in one cycle: both reports wait in the queue and
+  // reach the log in source order, one per cycle
+  printf("sequencer error reports of one cycle\n");
+  {
+    reset_dut();
+    next_frame = 0;
+    wr(PRS_COMMIT_FRAME, 0xFFFF | PRS_COMMIT_AT_FRAME);
+    wr(PRS_COMMIT_CRC, 0);
+    const unsigned before = rd(PRS_ERR_MINOR_COUNT);
+    top->apb_psel = 1;
+    top->apb_penable = 0;
+    top->apb_pwrite = 1;
+    top->apb_paddr = PRS_COMMIT;
+    top->apb_pwdata = 1;
+    step();
+    top->apb_penable = 1;
+    step();
+    top->apb_psel = 0;
+    top->apb_penable = 0;
+    top->eval();
+    check(top->commit_valid == 1, "commit request pulse in this cycle");
+    start_rsps.clear();
+    top->start_req = 1;
+    top->start_frame = next_frame;
+    step();
+    steps(3);
+    ++next_frame;
+    check(!start_rsps.empty() && !start_rsps[0].accept && start_rsps[0].reason == PRS_RSN_NO_SLOT,
+          "frame 0 dropped with NO_SLOT");
+    const uint32_t st = rd(PRS_COMMIT_STATUS);
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == PRS_RSN_COMMIT_FRAME,
+          "request with a passed frame number rejected with COMMIT_FRAME (%08x)", st);
+    const unsigned count = rd(PRS_ERR_MINOR_COUNT);
+    const unsigned first = rd(PRS_ERR_FIRST_MINOR);
+    const unsigned last = rd(PRS_ERR_LAST_MINOR);
+    check(count == before + 2, "two minor errors logged (%u)", count - before);
+    check((first & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_FRAME && (last & PRS_ERR_REASON_MASK) == PRS_RSN_NO_SLOT &&
+              (last >> PRS_ERR_FRAME_SHIFT) == 0,
+          "first COMMIT_FRAME, last NO_SLOT of frame 0 (%08x, %08x)", first, last);
+  }
+
   top->final();
   printf("seq: %d checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)cycle);
   delete top;
