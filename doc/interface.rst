@@ -287,7 +287,8 @@ reads one word per cycle and the table load copies 992 words. The steering
 matrix is read with up to eight 16-beat bursts in flight, returned beats may
 arrive in any order, and the CRC takes one beat (eight words) per cycle in
 address order, so the matrix check takes about one cycle per beat plus the
-memory latency.
+memory latency. An error response to one of these reads rejects the commit
+with ``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is

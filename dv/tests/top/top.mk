@@ -9,6 +9,7 @@ TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler
   watermark watermark_short reset_edges
 TOP_CASES += chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed \
   ecc_data_rfft ecc_data_cube ecc_data_dfft ecc_data_cfar ecc_data_angle ecc_data_post
+TOP_CASES += abort_capture abort_overrun abort_process abort_watchdog
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -40,3 +41,13 @@ TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
 fullrate:
 	$(MAKE) --no-print-directory build-top
 	timeout 7200 $(TOP_BIN) --case fullrate_overlap --seed $(TOP_SEED)
+
+# the abort matrix over more seeds than CI runs
+ABORT_SEEDS ?= 2 3 4 5 6 7 8 9
+.PHONY: abort-sweep
+abort-sweep:
+	$(MAKE) --no-print-directory build-top
+	status=0; for seed in $(ABORT_SEEDS); do for name in abort_capture abort_overrun abort_process abort_watchdog; do \
+	  timeout 1800 $(TOP_BIN) --case $$name --seed $$seed --opt all=1 > $(TOP_BUILD)/$$name.$$seed.log; result=$$?; \
+	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
+	done; done; exit $$status
