@@ -37,6 +37,9 @@ PortLog::PortLog(Bench &b, const prs::Profile &p) : bench(b), geometry(p) {
     return held(addr, user, true);
   };
   env.axi.read_due = [this](uint64_t addr, unsigned, uint32_t user, uint64_t) -> uint64_t { return held(addr, user, false); };
+  env.src.on_accept = [this](const Beat &beat) {
+    if (beat.user & TUSER_FRAME_START) frame_starts++;
+  };
   hook_ = env.core_hooks.size();
   env.core_hooks.push_back([this] { on_cycle(); });
 }
@@ -47,6 +50,7 @@ PortLog::~PortLog() {
   env.axi.on_write_resp = nullptr;
   env.axi.write_due = nullptr;
   env.axi.read_due = nullptr;
+  env.src.on_accept = nullptr;
   env.core_hooks[hook_] = [] {};
   if (placed_) env.axi.errors.clear();
 }
@@ -211,6 +215,13 @@ void PortLog::on_cycle() {
       burst.resp = top->m_axi_rresp;
       reads_by_id_.erase(it);
     }
+  }
+  if (env.src.ready_drops != ready_low_cycles) {
+    if (!ready_low_cycles) {
+      ready_low_first = env.core_cycle;
+      ready_low_frame = int(frame_starts) - 1;
+    }
+    ready_low_cycles = env.src.ready_drops;
   }
   if (top->err_major && !major_ && !major_rise) major_rise = env.core_cycle;
   if (top->err_minor && !minor_ && !minor_rise) minor_rise = env.core_cycle;

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cstdint>
 #include <cstdio>
 #include <cstdlib>
 #include <deque>
@@ -212,6 +213,59 @@ class Matrix {
                 (unsigned long long)writes[1]->issued);
   }
 
+  // While a frame is captured, the Doppler port holds at most 6 write IDs and 8 of the 16 stay free
+  // for capture (reset value of AXI_CAPTURE). A burst granted before the capture began may still
+  // be in flight, so only bursts issued 1,000 cycles or more into a capture are counted.
+  void check_capture_reserve() {
+    std::vector<uint64_t> doppler_issued, doppler_answered, other_issued, other_answered;
+    std::vector<std::pair<uint64_t, uint64_t>> captures;
+    for (const auto &entry : log->bursts) {
+      uint64_t first = 0, last = 0;
+      for (const PortBurst &burst : entry.second) {
+        if (!burst.write) continue;
+        if (burst.kind == Traffic::Capture) {
+          if (!first) first = burst.issued;
+          last = std::max(last, burst.issued);
+          continue;
+        }
+        const uint64_t answered = burst.answered ? burst.answered : UINT64_MAX;
+        other_issued.push_back(burst.issued);
+        other_answered.push_back(answered);
+        if (burst.kind == Traffic::DopplerWrite) {
+          doppler_issued.push_back(burst.issued);
+          doppler_answered.push_back(answered);
+        }
+      }
+      if (first) captures.emplace_back(first + 1000, last);
+    }
+    for (auto *v : {&doppler_issued, &doppler_answered, &other_issued, &other_answered}) std::sort(v->begin(), v->end());
+    auto in_flight = [](const std::vector<uint64_t> &issued, const std::vector<uint64_t> &answered, uint64_t t) {
+      return size_t(std::upper_bound(issued.begin(), issued.end(), t) - issued.begin()) -
+             size_t(std::upper_bound(answered.begin(), answered.end(), t) - answered.begin());
+    };
+    size_t doppler_peak = 0, other_peak = 0;
+    uint64_t doppler_at = 0, other_at = 0;
+    for (uint64_t t : other_issued) {
+      bool capturing = false;
+      for (const auto &window : captures) capturing |= t >= window.first && t <= window.second;
+      if (!capturing) continue;
+      const size_t doppler = in_flight(doppler_issued, doppler_answered, t);
+      const size_t other = in_flight(other_issued, other_answered, t);
+      if (doppler > doppler_peak) {
+        doppler_peak = doppler;
+        doppler_at = t;
+      }
+      if (other > other_peak) {
+        other_peak = other;
+        other_at = t;
+      }
+    }
+    env.check(doppler_peak <= 6, name + ": at most 6 Doppler write bursts in flight during a capture (peak " +
+                                     std::to_string(doppler_peak) + " at cycle " + std::to_string(doppler_at) + ")");
+    env.check(other_peak <= 8, name + ": at most 8 Doppler and ring write bursts in flight during a capture (peak " +
+                                   std::to_string(other_peak) + " at cycle " + std::to_string(other_at) + ")");
+  }
+
   // after the last frame: counters, no unit busy, no burst of an aborted frame left or issued late
   void finish(unsigned extra_aborted = 0) {
     env.failure_note = "case " + name + ", seed " + std::to_string(seed);
@@ -253,8 +307,12 @@ class Matrix {
     }
     std::printf("  %s: good frames take at most %llu cycles from their last capture response to their last ring response\n",
                 name.c_str(), (unsigned long long)slowest);
+    check_capture_reserve();
     std::printf("  %s: at most %u Doppler and ring write bursts in flight, at cycle %llu\n", name.c_str(), log->other_writes_peak,
                 (unsigned long long)log->other_writes_peak_cycle);
+    if (log->ready_low_cycles)
+      std::printf("  %s: s_axis_tready low for %llu ingress cycles, the first at core cycle %llu while frame %d was fed\n", name.c_str(),
+                  (unsigned long long)log->ready_low_cycles, (unsigned long long)log->ready_low_first, log->ready_low_frame);
     b.check_src_ready(name);
     std::printf("  %s matrix, seed %llu:\n", name.c_str(), (unsigned long long)seed);
     for (const Outcome &o : outcomes)
@@ -293,10 +351,13 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     for (unsigned n = 0; n < sources.size(); ++n)
       if (case_option("all", 0) || (n + m.seed) % 3 == s) cells.push_back(Cell{sources[n], states[s], true, ""});
   const unsigned only = case_option("cell", 0);
+  std::map<Source, unsigned> uses;
 
   for (unsigned k = 0; k < cells.size(); ++k) {
     if (only && k + 1 != only) continue;
     Cell cell = cells[k];
+    // variants of a source rotate over its cells and the seed
+    const unsigned use = unsigned(m.seed) + uses[cell.source]++;
     const uint16_t previous = m.push_good("frame before " + std::string(source_name(cell.source)) + " during " +
                                           state_name(cell));
     m.log->hold_from_first(previous, cell.state, stretch);
@@ -314,7 +375,7 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     unsigned reason = 0;
     switch (cell.source) {
       case Source::Framing: {
-        const unsigned variant = unsigned(m.seed + k) % 4;
+        const unsigned variant = use % 4;
         if (variant == 0) {
           beats[2 * per_chirp + 21].user ^= TUSER_GROUP;
           reason = PRS_RSN_GROUP_ORDER;
@@ -344,12 +405,12 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
         break;
       case Source::Ecc:
         reason = PRS_RSN_ECC_DATA;
-        cell.note = (m.seed & 1) ? "cube writer buffer" : "range FFT reorder buffer";
+        cell.note = (use & 1) ? "cube writer buffer" : "range FFT reorder buffer";
         break;
       case Source::Axi:
         reason = PRS_RSN_AXI_RESP;
-        cell.note = pick_resp(m.seed, k) == 2 ? "SLVERR on a cube write" : "DECERR on a cube write";
-        m.log->place(victim, Traffic::Capture, 8 + unsigned(env.rng() % 400), pick_resp(m.seed, k));
+        cell.note = pick_resp(use, 0) == 2 ? "SLVERR on a cube write" : "DECERR on a cube write";
+        m.log->place(victim, Traffic::Capture, 8 + unsigned(env.rng() % 400), pick_resp(use, 0));
         m.axi_errors++;
         break;
       default:
@@ -365,7 +426,7 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     if (cell.source == Source::Ecc) {
       env.check(m.run([&] { return m.log->count(victim, Traffic::Capture) > 0; }, 100000),
                 m.who(cell, victim) + ": capture of the frame started");
-      const unsigned ram = (m.seed & 1) ? PRS_RAM_CUBE_BUF : PRS_RAM_RFFT_REO;
+      const unsigned ram = (use & 1) ? PRS_RAM_CUBE_BUF : PRS_RAM_RFFT_REO;
       env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | ram);
     }
     if (m.wait_abort(cell, victim, reason, 120000)) {
@@ -429,6 +490,8 @@ void process_matrix(Bench &b) {
     if (cell.source == Source::Axi) {
       unsigned nth = 1;
       if (cell.state == Traffic::DopplerRead || cell.state == Traffic::DopplerWrite) nth = 1 + unsigned(env.rng() % 24);
+      if (cell.state == Traffic::Gather) nth = 1 + unsigned(env.rng() % 2);
+      if (cell.state == Traffic::Steer) nth = 1 + unsigned(env.rng() % 4);
       const uint8_t resp = pick_resp(m.seed, k);
       m.log->place(victim, cell.state, nth, resp, steps[k].delay);
       m.log->fault.frame_record = cell.state == Traffic::Ring && !steps[k].delay;

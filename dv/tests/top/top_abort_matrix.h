@@ -75,6 +75,11 @@ class PortLog {
   unsigned other_writes = 0, other_writes_peak = 0;
   uint64_t other_writes_peak_cycle = 0;
 
+  // ingress cycles with s_axis_tready low after it first rose, and the frame being fed at the first
+  uint64_t ready_low_cycles = 0, ready_low_first = 0;
+  uint64_t frame_starts = 0;
+  int ready_low_frame = -1;
+
   uint64_t major_rise = 0, minor_rise = 0;
   void clear_errors();
 
