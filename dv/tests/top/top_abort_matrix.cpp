@@ -354,10 +354,10 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
   std::map<Source, unsigned> uses;
 
   for (unsigned k = 0; k < cells.size(); ++k) {
+    // variants of a source rotate over its cells and the seed
+    const unsigned use = unsigned(m.seed) + uses[cells[k].source]++;
     if (only && k + 1 != only) continue;
     Cell cell = cells[k];
-    // variants of a source rotate over its cells and the seed
-    const unsigned use = unsigned(m.seed) + uses[cell.source]++;
     const uint16_t previous = m.push_good("frame before " + std::string(source_name(cell.source)) + " during " +
                                           state_name(cell));
     m.log->hold_from_first(previous, cell.state, stretch);
@@ -373,7 +373,7 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     FrameSamples frame = make_frame(q, m.scene(2));
     std::vector<Beat> beats = frame_beats(frame);
     unsigned reason = 0;
-    unsigned ecc_ram = 0, ecc_instance = 0;
+    unsigned ecc_ram = 0;
     switch (cell.source) {
       case Source::Framing: {
         const unsigned variant = use % 4;
@@ -406,11 +406,10 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
         break;
       case Source::Ecc:
         reason = PRS_RSN_ECC_DATA;
-        ecc_ram = use % 3 == 0 ? PRS_RAM_RFFT_REO : use % 3 == 1 ? PRS_RAM_CUBE_BUF : PRS_RAM_RFFT_DLY;
-        ecc_instance = ecc_ram == PRS_RAM_RFFT_DLY ? unsigned(env.rng() % 20) : 0;
-        cell.note = ecc_ram == PRS_RAM_RFFT_REO  ? "range FFT reorder buffer"
-                    : ecc_ram == PRS_RAM_CUBE_BUF ? "cube writer buffer"
-                                                  : "range FFT delay line " + std::to_string(ecc_instance);
+        // A delay-line word can hold no sample and then aborts no frame, so the delay lines are
+        // left to the ECC cases, which expect that.
+        ecc_ram = (use & 1) ? PRS_RAM_CUBE_BUF : PRS_RAM_RFFT_REO;
+        cell.note = ecc_ram == PRS_RAM_CUBE_BUF ? "cube writer buffer" : "range FFT reorder buffer";
         break;
       case Source::Axi:
         reason = PRS_RSN_AXI_RESP;
@@ -431,7 +430,7 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     if (cell.source == Source::Ecc) {
       env.check(m.run([&] { return m.log->count(victim, Traffic::Capture) > 0; }, 100000),
                 m.who(cell, victim) + ": capture of the frame started");
-      env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_ECC_INJECT_INST(ecc_instance) | ecc_ram);
+      env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | ecc_ram);
     }
     if (m.wait_abort(cell, victim, reason, 120000)) {
       const uint64_t at = m.abort_cycle[victim];
