@@ -53,6 +53,14 @@ struct RamSite {
 
 std::string site_name(const RamSite &site);
 
+// the case name goes into every failure line beside the seed
+inline CaseFunction named_case(const char *name, CaseFunction run) {
+  return [name, run](Bench &b) {
+    b.env.failure_note = std::string("case ") + name + ", " + b.env.failure_note;
+    run(b);
+  };
+}
+
 // single-bit injections one after another while good frames run; every frame exact
 void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites,
                          const std::vector<Scene> &scenes, uint64_t site_limit);
