@@ -12,8 +12,9 @@ const char *ram_name(unsigned ram) {
   static const char *names[] = {"SHADOW",    "RWIN",      "DWIN",     "CAL",       "IQ",        "reserved 5",
                                 "RFFT_DLY",  "RFFT_REO",  "CUBE_BUF", "DFFT_CT",   "DFFT_DLY",  "DFFT_TR",
                                 "CFAR_LINE", "CFAR_DET",  "ANGLE_VEC", "ANGLE_ACC", "POST_BUF",  "AXI_WBUF",
-                                "reserved 18", "reserved 19", "DFFT_WBUF", "ANGLE_STR", "ANGLE_DSC"};
-  return ram < 23 ? names[ram] : "?";
+                                "reserved 18", "reserved 19", "DFFT_WBUF", "ANGLE_STR", "ANGLE_DSC", "CFAR_FOLD",
+                                "CFAR_BAND"};
+  return ram < 25 ? names[ram] : "?";
 }
 
 uint32_t inject_word(const RamSite &site, bool two_bits) {
@@ -797,6 +798,178 @@ void ecc_absent_case(Bench &b) {
   env.apb.write(PRS_ECC_INJECT, 0);
 }
 
+
+// DDM, two transmitters in bands 0 and 2 of four, so the folded line has 8 cells
+prs::Profile ddm_ecc_profile() {
+  prs::Profile p = base_profile(7, 0, 2, 32, 5);
+  p.mimo = 1;
+  p.bands_log2 = 2;
+  p.dp_guard = 1;
+  p.dp_train_log2 = 1;
+  p.band_shift[0] = 0;
+  p.band_shift[1] = 16;
+  p.alpha = 6 * 256;
+  return p;
+}
+
+// partial sums of the band fold, written and read back for every cell
+void ecc_cfar_fold_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_CFAR_FOLD, 0, 1, Phase::Doppler);
+  run_data_group(b, ddm_ecc_profile(), g, g, target_scenes(4, 450), 120000);
+}
+
+// Two targets in every range bin from 2 to 125, at folded cells u and u + 4, with u = parity in even
+// bins and parity + 2 in odd ones. Every one is a detection, so the band search reads both words of
+// one bin of every instance whose cell residue u mod 4 has that parity.
+Scene band_scene(uint64_t seed, unsigned parity) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  for (unsigned r = 2; r < 126; ++r)
+    for (unsigned k = 0; k < 2; ++k) {
+      Target t;
+      t.range_bin = r;
+      t.doppler_bin = double((r % 2) * 2 + parity + 4 * k + 8 * ((r / 2) % 2));
+      t.sine_angle = 0.0;
+      t.amplitude = 0.002;
+      s.targets.push_back(t);
+    }
+  return s;
+}
+
+prs::Profile band_profile() {
+  prs::Profile p = ddm_ecc_profile();
+  p.cfar_comb = 1;
+  p.alpha = 3 * 256;
+  p.max_dets = 1024;
+  return p;
+}
+
+Layout band_layout() {
+  Layout l;
+  l.ring_size = 1024;
+  return l;
+}
+
+// The unfolded band lines are read only by the band search of a detection, so an injection counts
+// only when the word it lands on belongs to a detection's bin. Each instance is armed again until one
+// does, at most eight times.
+void ecc_cfar_band_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(band_profile(), b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  clear_log(b);
+  const unsigned attempts = case_option("attempts", 8);
+  unsigned total = 0;
+  for (unsigned parity = 0; parity < 2; ++parity) {
+    const std::vector<Scene> scenes = {band_scene(460 + 2 * parity, parity), band_scene(461 + 2 * parity, parity)};
+    Runner run{b, watch, scenes};
+    run.label = "DDM frame under band-line injections";
+    for (unsigned inst = parity; inst < 16; inst += 2) {
+      const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
+      const std::string who = "single-bit " + site_name(site);
+      unsigned tries = 0;
+      bool hit = false;
+      uint32_t before = 0;
+      while (!hit && tries < attempts) {
+        tries++;
+        before = b.reg(PRS_ECC_CORR_COUNT);
+        env.apb.write(PRS_ECC_INJECT, inject_word(site, false));
+        if (!run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 80000)) {
+          env.apb.write(PRS_ECC_INJECT, 0);
+          break;
+        }
+        hit = run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > before; }, 3000);
+      }
+      env.check(hit, who + ": a corrected read counted within " + std::to_string(attempts) + " injections (" +
+                         std::to_string(tries) + " armed)");
+      if (!hit) continue;
+      run.advance(600);
+      uint32_t corr = 0, minor = 0;
+      read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+      check_last(b, site, false, who);
+      env.check(minor == corr && b.reg(PRS_ECC_UNCORR_COUNT) == 0 && b.reg(PRS_ERR_MAJOR_COUNT) == 0,
+                who + ": ERR_MINOR_COUNT equals ECC_CORR_COUNT (" + std::to_string(minor) + ", " + std::to_string(corr) +
+                    "), no uncorrectable read");
+      env.check(env.top->err_minor && !env.top->err_major, who + ": err_minor high, err_major low");
+      std::printf("  %s: %u corrected reads after %u injections\n", who.c_str(), corr - before, tries);
+      total += corr - before;
+    }
+    run.feeding = false;
+    b.wait_frames(1500000);
+  }
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "band lines: no frame aborted by a corrected error");
+  std::printf("  16 band-line instances, %u corrected reads\n", total);
+  b.check_src_ready("band lines");
+}
+
+// double-bit into one instance of each cell residue; a frame whose injected word no detection reads
+// stays exact and the instance is tried on the next frame
+void ecc_cfar_band_double_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(band_profile(), b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  const unsigned attempts = case_option("attempts", 6);
+  unsigned seed = 470;
+  for (unsigned inst : {0u, 7u, 10u, 13u}) {
+    const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
+    const std::string who = "double-bit " + site_name(site);
+    bool hit = false;
+    for (unsigned tries = 1; tries <= attempts && !hit; ++tries) {
+      b.wait_frames(1500000);
+      clear_log(b);
+      const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      const uint16_t victim = b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", victim try " + std::to_string(tries));
+      env.run_until([&] { return watch.frames[victim].first_doppler_read != 0; }, 400000);
+      env.run_core(3000);
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+      const uint64_t armed = env.core_cycle;
+      while ((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) && env.core_cycle - armed < 20000) env.run_core(32);
+      if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) {
+        env.apb.write(PRS_ECC_INJECT, 0);
+        env.check(false, who + ": injection taken while frame " + std::to_string(victim) + " is in the CFAR unit");
+        continue;
+      }
+      // the record is polled only after the expectation is settled
+      const uint64_t taken = env.core_cycle;
+      while (!b.reg(PRS_ECC_UNCORR_COUNT) && env.core_cycle - taken < 3000) env.run_core(32);
+      if (!b.reg(PRS_ECC_UNCORR_COUNT)) continue;
+      hit = true;
+      for (Expect &e : b.expected)
+        if (e.frame == victim) {
+          e.status = prs::kAborted;
+          e.reason = PRS_RSN_ECC_DATA;
+          e.label = who + ", victim";
+        }
+      b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", frame after");
+      b.wait_frames(1500000);
+      uint32_t uncorr = 0, major = 0;
+      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+      env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                    " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+      check_last(b, site, true, who);
+      const uint32_t want = PRS_RSN_ECC_DATA | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+      env.check(b.reg(PRS_ERR_FIRST_MAJOR) == want && b.reg(PRS_ERR_LAST_MAJOR) == want,
+                who + ": ERR_FIRST_MAJOR and ERR_LAST_MAJOR ECC_DATA of frame " + std::to_string(victim));
+      env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+      env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+      std::printf("  %s: victim frame %u after %u tries\n", who.c_str(), victim, tries);
+    }
+    env.check(hit, who + ": an uncorrectable read within " + std::to_string(attempts) + " victim frames");
+  }
+  b.wait_frames(1500000);
+  b.check_src_ready("band lines, double-bit");
+}
+
 CaseRegistration absent_registration("ecc_absent", ecc_absent_case, Layout(), 3000000);
 CaseRegistration front_registration("ecc_front", ecc_front_case, Layout(), 4000000);
 CaseRegistration front_delay_registration("ecc_front_delay", ecc_front_delay_case, Layout(), 4000000);
@@ -816,6 +989,10 @@ CaseRegistration iq_registration("ecc_table_iq", ecc_table_iq_case, Layout(), 40
 CaseRegistration windows_registration("ecc_table_windows", ecc_table_windows_case, Layout(), 4000000);
 CaseRegistration cal_registration("ecc_table_cal", ecc_table_cal_case, Layout(), 4000000);
 CaseRegistration shadow_registration("ecc_shadow", ecc_shadow_case, Layout(), 4000000);
+CaseRegistration fold_registration("ecc_cfar_fold", named_case("ecc_cfar_fold", ecc_cfar_fold_case), Layout(), 4000000);
+CaseRegistration band_registration("ecc_cfar_band", named_case("ecc_cfar_band", ecc_cfar_band_case), band_layout(), 4000000);
+CaseRegistration band_double_registration("ecc_cfar_band_double", named_case("ecc_cfar_band_double", ecc_cfar_band_double_case),
+                                          band_layout(), 4000000);
 
 }  // namespace
 
