@@ -535,10 +535,18 @@ void reset_edges_case(Bench &b) {
   env.core_reset(false);
   const uint64_t core_release = env.core_cycle, ing_release = env.ing_cycle;
   bool axi_quiet = true;
-  for (unsigned k = 0; k < 3; ++k) {
-    env.step_core();
-    axi_quiet &= !env.top->m_axi_awvalid && !env.top->m_axi_arvalid && !env.top->m_axi_wvalid;
-  }
+  env.core_hooks.push_back([&] {
+    if (env.core_cycle <= core_release + 3)
+      axi_quiet &= !env.top->m_axi_awvalid && !env.top->m_axi_arvalid && !env.top->m_axi_wvalid;
+  });
+  // an APB write from the first core cycle after the release is held until the logic leaves reset
+  const bool write_error = env.apb.write(PRS_IRQ_ENABLE, 0x5);
+  const uint64_t write_wait = env.apb.last_wait;
+  env.run_until([&] { return env.core_cycle > core_release + 3; }, 10);
+  env.core_hooks.pop_back();
+  env.check(!write_error, "APB write in the first cycle after the core reset completes without PSLVERR (" +
+                              std::to_string(write_wait) + " wait states)");
+  b.check_reg(PRS_IRQ_ENABLE, 0x5, "IRQ_ENABLE written in the first cycle after the core reset");
   env.check(axi_quiet, "no AXI request in the first cycles after the core reset");
   env.check(env.top->m_axi_bready && env.top->m_axi_rready, "BREADY and RREADY high within 3 cycles of the core reset");
   env.run_until([&] { return env.ing_cycle > ing_release; }, 100);
@@ -565,12 +573,12 @@ void reset_edges_case(Bench &b) {
   b.check_src_ready("reset edges");
 }
 
-CaseRegistration multi_registration("ecc_multi", ecc_multi_case, Layout(), 3000000);
-CaseRegistration pair_registration("errpair", errpair_case, Layout(), 3000000);
-CaseRegistration inflight_registration("inflight", inflight_case, Layout(), 3000000);
-CaseRegistration watermark_registration("watermark", [](Bench &b) { watermark_case(b, 3000); }, Layout(), 3000000);
-CaseRegistration short_registration("watermark_short", [](Bench &b) { watermark_case(b, 400); }, Layout(), 3000000);
-CaseRegistration edges_registration("reset_edges", reset_edges_case, Layout(), 3000000);
+CaseRegistration multi_registration("ecc_multi", named_case("ecc_multi", ecc_multi_case), Layout(), 3000000);
+CaseRegistration pair_registration("errpair", named_case("errpair", errpair_case), Layout(), 3000000);
+CaseRegistration inflight_registration("inflight", named_case("inflight", inflight_case), Layout(), 3000000);
+CaseRegistration watermark_registration("watermark", named_case("watermark", [](Bench &b) { watermark_case(b, 3000); }), Layout(), 3000000);
+CaseRegistration short_registration("watermark_short", named_case("watermark_short", [](Bench &b) { watermark_case(b, 400); }), Layout(), 3000000);
+CaseRegistration edges_registration("reset_edges", named_case("reset_edges", reset_edges_case), Layout(), 3000000);
 
 }  // namespace
 
