@@ -970,6 +970,119 @@ void ecc_cfar_band_double_case(Bench &b) {
   b.check_src_ready("band lines, double-bit");
 }
 
+
+// The 32 MAC lanes read their vectors in lockstep, one channel of every lane in a cycle, so a single-bit
+// error at the same position of every lane gives 32 corrected reads in each cycle that reads it, all
+// reported by prs_angle. Lanes are armed one after another while the second batch gathers, one gather
+// read at a time, so each takes the first word its detection writes. Lane 0 alone gives the count of
+// one lane, and all 32 lanes must give exactly 32 times that. Then table words of prs_rfft, prs_dfft,
+// prs_angle and prs_dfe with persistent errors are read in the same frames: three frames back to back,
+// the middle one with every lane armed, so that the Doppler FFTs of the third run while the second
+// forms its beams. The total must equal the counts measured apart. Neither test can show from the ports
+// which reads of different units fell in one cycle, so the cross-unit part rests on their overlap in time.
+void ecc_same_cycle_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  const prs::Profile p = angle_profile();
+  static std::deque<SlotSetup> setups;
+  for (unsigned s = 0; s < 2; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
+  const SlotSetup &plain = setups[setups.size() - 2];
+  const SlotSetup &tables = setups.back();
+  if (!b.bring_up(0, plain)) return;
+  env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
+  PortWatch watch(b, plain);
+  unsigned seed = 390;
+
+  auto arm_lanes = [&](uint16_t frame, unsigned lanes, const std::string &who) -> unsigned {
+    env.check(env.run_until([&] { return watch.frames[frame].first_steer_read != 0; }, 600000),
+              who + ": frame " + std::to_string(frame) + " forms its first batch");
+    unsigned taken = 0;
+    for (unsigned m = 0; m < lanes; ++m) {
+      env.apb.write(PRS_ECC_INJECT, inject_word(RamSite{PRS_RAM_ANGLE_VEC, m, Phase::Gather, false}, false));
+      const uint64_t armed = env.core_cycle;
+      bool done = false;
+      while (!done && env.core_cycle - armed < 8000) done = (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0;
+      if (!done) {
+        env.apb.write(PRS_ECC_INJECT, 0);
+        break;
+      }
+      taken++;
+    }
+    std::printf("  %s: %u of %u lanes taken by the gathers of frame %u\n", who.c_str(), taken, lanes, frame);
+    return taken;
+  };
+  auto counted = [&](const std::string &who) {
+    uint32_t corr = 0, minor = 0;
+    read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+    env.check(minor == corr, who + ": ERR_MINOR_COUNT " + std::to_string(minor) + " equals ECC_CORR_COUNT " +
+                                 std::to_string(corr));
+    b.check_reg(PRS_ECC_UNCORR_COUNT, 0, who + ": ECC_UNCORR_COUNT");
+    return corr;
+  };
+
+  // one lane, then every lane
+  b.push_good(0, plain, crowded_scene(seed++), "frame before the injections");
+  b.wait_frames(800000);
+  unsigned lane_count[2] = {0, 0};
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    const unsigned lanes = pass ? 32 : 1;
+    const std::string who = std::to_string(lanes) + (pass ? " lanes" : " lane");
+    clear_log(b);
+    const uint16_t frame = b.push_good(0, plain, crowded_scene(seed++), who + " armed");
+    const unsigned taken = arm_lanes(frame, lanes, who);
+    env.check(taken == lanes, who + ": every lane taken by the gathers of frame " + std::to_string(frame));
+    b.wait_frames(800000);
+    lane_count[pass] = counted(who);
+    std::printf("  %s: %u corrected reads\n", who.c_str(), lane_count[pass]);
+  }
+  env.check(lane_count[0] >= 1 && lane_count[1] == 32 * lane_count[0],
+            "32 lanes give " + std::to_string(lane_count[1]) + " corrected reads, 32 times the " +
+                std::to_string(lane_count[0]) + " of one lane");
+  const uint32_t last = b.reg(PRS_ECC_LAST);
+  env.check((last & PRS_ECC_RAM_MASK) == PRS_RAM_ANGLE_VEC && ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 0,
+            "ECC_LAST names ANGLE_VEC instance 0, the lowest of the lanes read together (" + hex(last) + ")");
+
+  // slot 1 with persistent errors in four table RAMs, taken one after another by its table load
+  const RamSite table_sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
+                                 {PRS_RAM_DWIN, 0, Phase::Doppler, true},
+                                 {PRS_RAM_CAL, 0, Phase::Gather, true},
+                                 {PRS_RAM_IQ, 0, Phase::Capture, true}};
+  b.host.place_steer(tables);
+  env.check(b.host.write_image(1, tables.image) == 0, "slot 1 image written");
+  size_t next = 0;
+  env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[0], false));
+  b.host.commit(1, tables.seal);
+  for (unsigned k = 0; k < 20000 && next < 4; ++k) {
+    if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) continue;
+    if (++next < 4) env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[next], false));
+  }
+  const uint32_t status = b.host.wait_commit();
+  env.check(next == 4, "four table injections taken by the load of slot 1 (" + std::to_string(next) + ")");
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed (" + hex(status) + ")");
+  clear_log(b);
+  b.push_good(1, tables, crowded_scene(seed++), "frame on slot 1, tables alone");
+  b.wait_frames(800000);
+  const uint32_t table_count = counted("tables alone");
+  env.check(table_count >= 4, "tables alone: " + std::to_string(table_count) + " corrected reads in one frame");
+
+  // Three frames back to back, lanes armed in the second. Its second batch can be short here, and lanes
+  // that it leaves unwritten are not armed, so the lanes taken set the expected count.
+  clear_log(b);
+  b.push_good(1, tables, crowded_scene(seed++), "first of three, tables");
+  const uint16_t middle = b.push_good(1, tables, crowded_scene(seed++), "second of three, tables and 32 lanes");
+  b.push_good(1, tables, crowded_scene(seed++), "third of three, tables");
+  const unsigned middle_lanes = arm_lanes(middle, 32, "second of three");
+  env.check(middle_lanes >= 8, "second of three: at least 8 lanes taken (" + std::to_string(middle_lanes) + ")");
+  b.wait_frames(1500000);
+  const uint32_t together = counted("three frames");
+  env.check(together == 3 * table_count + middle_lanes * lane_count[0],
+            "three frames with tables and lanes: " + std::to_string(together) + " corrected reads, against 3 x " +
+                std::to_string(table_count) + " for the tables and " + std::to_string(middle_lanes) + " x " +
+                std::to_string(lane_count[0]) + " for the lanes");
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted by a corrected error");
+  b.check_src_ready("same-cycle events");
+}
+
 CaseRegistration absent_registration("ecc_absent", named_case("ecc_absent", ecc_absent_case), Layout(), 3000000);
 CaseRegistration front_registration("ecc_front", named_case("ecc_front", ecc_front_case), Layout(), 4000000);
 CaseRegistration front_delay_registration("ecc_front_delay", named_case("ecc_front_delay", ecc_front_delay_case), Layout(), 4000000);
@@ -993,6 +1106,7 @@ CaseRegistration fold_registration("ecc_cfar_fold", named_case("ecc_cfar_fold", 
 CaseRegistration band_registration("ecc_cfar_band", named_case("ecc_cfar_band", ecc_cfar_band_case), band_layout(), 4000000);
 CaseRegistration band_double_registration("ecc_cfar_band_double", named_case("ecc_cfar_band_double", ecc_cfar_band_double_case),
                                           band_layout(), 4000000);
+CaseRegistration same_cycle_registration("ecc_same_cycle", named_case("ecc_same_cycle", ecc_same_cycle_case), Layout(), 4000000);
 
 }  // namespace
 
