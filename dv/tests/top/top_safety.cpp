@@ -573,11 +573,105 @@ void reset_edges_case(Bench &b) {
   b.check_src_ready("reset edges");
 }
 
+
+// Error sources not driven by the other pair cases, each alone after a clear: detections over max_dets
+// and a frame without a half (minor), and a steering matrix changed in memory after its commit (major).
+void errpair_sources_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  const Layout &l = b.host.layout;
+  prs::Profile p = safety_profile();
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(p, l.steer(0)));
+  const SlotSetup &setup = setups.back();
+  prs::Profile capped = p;
+  capped.max_dets = 1;
+  setups.push_back(prepare_slot(capped, l.steer(1)));
+  const SlotSetup &capped_setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  const prs::Profile &q = setup.profile;
+  b.push_good(0, setup, target_scene(1200), "frame before the error sources");
+  b.wait_frames(600000);
+
+  auto clear = [&] {
+    env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+    env.apb.write(PRS_IRQ_STATUS, PRS_IRQ_ERROR);
+    env.run_core(4);
+  };
+  auto expect_pair = [&](const std::string &who, bool minor, bool major, unsigned reason, uint16_t frame) {
+    const uint32_t want = reason | uint32_t(frame) << PRS_ERR_FRAME_SHIFT;
+    env.check(env.top->err_minor == minor && env.top->err_major == major,
+              who + ": err_minor " + std::to_string(minor) + ", err_major " + std::to_string(major) + " (seen " +
+                  std::to_string(env.top->err_minor) + ", " + std::to_string(env.top->err_major) + ")");
+    env.check(env.top->irq_error && (b.reg(PRS_IRQ_STATUS) & PRS_IRQ_ERROR), who + ": IRQ_STATUS.ERROR and irq_error");
+    const uint32_t first = b.reg(minor ? PRS_ERR_FIRST_MINOR : PRS_ERR_FIRST_MAJOR);
+    const uint32_t last = b.reg(minor ? PRS_ERR_LAST_MINOR : PRS_ERR_LAST_MAJOR);
+    env.check(first == want && last == want, who + ": ERR_FIRST and ERR_LAST " + reason_name(reason) + " of frame " +
+                                                 std::to_string(frame) + " (" + hex(first) + ", " + hex(last) + ")");
+    env.check(b.reg(minor ? PRS_ERR_MAJOR_COUNT : PRS_ERR_MINOR_COUNT) == 0,
+              who + ": nothing counted in the other severity");
+    env.check(b.reg(minor ? PRS_ERR_MINOR_COUNT : PRS_ERR_MAJOR_COUNT) >= 1, who + ": counted");
+  };
+
+  // detections over max_dets: the frame is truncated and checked against the model
+  const uint32_t capped_status = b.host.load_slot(1, capped_setup);
+  env.check((capped_status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot with max_dets 1 armed (" + hex(capped_status) + ")");
+  const Scene many = target_scene(1201);
+  const prs::FrameOutput model = prs::run_frame(capped_setup.profile, capped_setup.steer,
+                                                frame_chirps(make_frame(capped_setup.profile, many)), b.next_frame, 1);
+  const size_t found = model.cfar.detections.size() + model.cfar.over_max;
+  env.check(found > 1, "the scene has " + std::to_string(found) + " detections for max_dets 1");
+  clear();
+  const uint16_t truncated = b.push_good(1, capped_setup, many, "frame over max_dets");
+  b.wait_frames(600000);
+  expect_pair("detections over max_dets", true, false, PRS_RSN_DET_MAX, truncated);
+
+  // a frame without a half: F0 and F1 keep both halves with their ring responses held until F2 has started
+  const uint32_t running = b.host.load_slot(0, setup);
+  env.check((running & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 0 armed again (" + hex(running) + ")");
+  clear();
+  const uint64_t per_frame = uint64_t(q.Nc) * q.R * q.D * 2;
+  const uint64_t third_start = env.core_cycle + uint64_t(2.0 * per_frame * ING_PERIOD_PS / CORE_PERIOD_PS) + 3000;
+  const uint16_t held0 = b.push_good(0, setup, target_scene(1202), "F0 of the pair that keeps both halves");
+  const uint16_t held1 = b.push_good(0, setup, target_scene(1203), "F1 of the pair that keeps both halves");
+  FrameSamples extra = make_frame(q, target_scene(1204));
+  push_frame(env.src, extra);
+  const uint16_t no_half = b.next_frame++;
+  b.expect_closed(no_half, 0, prs::kDropped, PRS_RSN_NO_HALF, "frame without a half");
+  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t) -> uint64_t {
+    const bool ring = addr >= l.ring_base && addr < l.ring_base + uint64_t(l.ring_size) * 32;
+    const uint16_t f = uint16_t(user);
+    return ring && (f == held0 || f == held1) ? std::max(env.core_cycle + 1, third_start) : 0;
+  };
+  b.wait_frames(800000);
+  env.axi.write_due = nullptr;
+  expect_pair("frame without a half", true, false, PRS_RSN_NO_HALF, no_half);
+  b.check_reg(PRS_ERR_MINOR_COUNT, 1, "frame without a half: ERR_MINOR_COUNT");
+
+  // steering matrix changed in memory after its commit, then restored
+  clear();
+  const uint64_t word = q.steer_base + 4;
+  const uint32_t kept = env.mem.read32(word);
+  env.mem.write32(word, kept ^ 0x00010000u);
+  FrameSamples bent = make_frame(q, target_scene(1205));
+  push_frame(env.src, bent);
+  const uint16_t steer_frame = b.next_frame++;
+  b.expect_closed(steer_frame, 0, prs::kAborted, PRS_RSN_STEER_CRC, "frame with a changed steering matrix");
+  b.wait_frames(800000);
+  env.mem.write32(word, kept);
+  expect_pair("steering matrix CRC", false, true, PRS_RSN_STEER_CRC, steer_frame);
+  b.check_reg(PRS_ERR_MAJOR_COUNT, 1, "steering matrix CRC: ERR_MAJOR_COUNT");
+  b.push_good(0, setup, target_scene(1206), "frame after the steering matrix is restored");
+  b.wait_frames(800000);
+  b.check_src_ready("error sources");
+}
+
 CaseRegistration multi_registration("ecc_multi", named_case("ecc_multi", ecc_multi_case), Layout(), 3000000);
 CaseRegistration pair_registration("errpair", named_case("errpair", errpair_case), Layout(), 3000000);
 CaseRegistration inflight_registration("inflight", named_case("inflight", inflight_case), Layout(), 3000000);
 CaseRegistration watermark_registration("watermark", named_case("watermark", [](Bench &b) { watermark_case(b, 3000); }), Layout(), 3000000);
 CaseRegistration short_registration("watermark_short", named_case("watermark_short", [](Bench &b) { watermark_case(b, 400); }), Layout(), 3000000);
+CaseRegistration sources_registration("errpair_sources", named_case("errpair_sources", errpair_sources_case), Layout(), 3000000);
 CaseRegistration edges_registration("reset_edges", named_case("reset_edges", reset_edges_case), Layout(), 3000000);
 
 }  // namespace
