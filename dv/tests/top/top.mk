@@ -9,7 +9,7 @@ TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler
   watermark watermark_short reset_edges
 TOP_CASES += chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed \
   ecc_data_rfft ecc_data_cube ecc_data_dfft ecc_data_cfar ecc_data_angle ecc_data_post
-TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle errpair_sources
+TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle errpair_sources ecc_dfft_delay_stage2
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)

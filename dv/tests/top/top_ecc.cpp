@@ -578,6 +578,16 @@ void ecc_dfft_delay_mid_case(Bench &b) {
 
 void ecc_dfft_delay_long_case(Bench &b) { dfft_stage_double(b, 0, 9); }
 
+// the other lines of stage 2 at 128 points
+void ecc_dfft_delay_stage2_case(Bench &b) {
+  prs::Profile p = base_profile(7, 0, 1, 65, 7);
+  p.alpha = 6 * 256;
+  Group g;
+  g.add(PRS_RAM_DFFT_DLY, 5, 1, Phase::Doppler);
+  g.add(PRS_RAM_DFFT_DLY, 12, 2, Phase::Doppler);
+  run_data_group(b, p, Group(), g, target_scenes(3, 348), 1200000);
+}
+
 // CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
 // into every instance, double-bit into the first ten banks
 void ecc_cfar_case(Bench &b) {
@@ -1093,6 +1103,8 @@ CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", named_case(
 CaseRegistration delay_registration("ecc_dfft_delay", named_case("ecc_dfft_delay", ecc_dfft_delay_case), Layout(), 4000000);
 CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", named_case("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case), Layout(), 4000000);
 CaseRegistration delay_long_registration("ecc_dfft_delay_long", named_case("ecc_dfft_delay_long", ecc_dfft_delay_long_case), Layout(), 4000000);
+CaseRegistration delay_stage2_registration("ecc_dfft_delay_stage2", named_case("ecc_dfft_delay_stage2", ecc_dfft_delay_stage2_case),
+                                           Layout(), 4000000);
 CaseRegistration cfar_registration("ecc_cfar", named_case("ecc_cfar", ecc_cfar_case), Layout(), 4000000);
 CaseRegistration cfar_lines_registration("ecc_cfar_lines", named_case("ecc_cfar_lines", ecc_cfar_lines_case), Layout(), 4000000);
 CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", named_case("ecc_cfar_buffers", ecc_cfar_buffers_case), Layout(), 4000000);
