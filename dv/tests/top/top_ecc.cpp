@@ -808,7 +808,6 @@ void ecc_absent_case(Bench &b) {
   env.apb.write(PRS_ECC_INJECT, 0);
 }
 
-
 // DDM, two transmitters in bands 0 and 2 of four, so the folded line has 8 cells
 prs::Profile ddm_ecc_profile() {
   prs::Profile p = base_profile(7, 0, 2, 32, 5);
@@ -980,7 +979,6 @@ void ecc_cfar_band_double_case(Bench &b) {
   b.check_src_ready("band lines, double-bit");
 }
 
-
 // The 32 MAC lanes read their vectors in lockstep, one channel of every lane in a cycle, so a single-bit
 // error at the same position of every lane gives 32 corrected reads in each cycle that reads it, all
 // reported by prs_angle. Lanes are armed one after another while the second batch gathers, one gather
@@ -1095,30 +1093,43 @@ void ecc_same_cycle_case(Bench &b) {
 
 CaseRegistration absent_registration("ecc_absent", named_case("ecc_absent", ecc_absent_case), Layout(), 3000000);
 CaseRegistration front_registration("ecc_front", named_case("ecc_front", ecc_front_case), Layout(), 4000000);
-CaseRegistration front_delay_registration("ecc_front_delay", named_case("ecc_front_delay", ecc_front_delay_case), Layout(), 4000000);
-CaseRegistration buffers_registration("ecc_front_buffers", named_case("ecc_front_buffers", ecc_front_buffers_case), Layout(), 4000000);
+CaseRegistration front_delay_registration("ecc_front_delay", named_case("ecc_front_delay", ecc_front_delay_case),
+                                          Layout(), 4000000);
+CaseRegistration buffers_registration("ecc_front_buffers", named_case("ecc_front_buffers", ecc_front_buffers_case),
+                                      Layout(), 4000000);
 CaseRegistration doppler_registration("ecc_doppler", named_case("ecc_doppler", ecc_doppler_case), Layout(), 4000000);
-CaseRegistration doppler_ct_registration("ecc_doppler_ct", named_case("ecc_doppler_ct", ecc_doppler_ct_case), Layout(), 4000000);
-CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", named_case("ecc_doppler_buffers", ecc_doppler_buffers_case), Layout(), 4000000);
-CaseRegistration delay_registration("ecc_dfft_delay", named_case("ecc_dfft_delay", ecc_dfft_delay_case), Layout(), 4000000);
-CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", named_case("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case), Layout(), 4000000);
-CaseRegistration delay_long_registration("ecc_dfft_delay_long", named_case("ecc_dfft_delay_long", ecc_dfft_delay_long_case), Layout(), 4000000);
+CaseRegistration doppler_ct_registration("ecc_doppler_ct", named_case("ecc_doppler_ct", ecc_doppler_ct_case),
+                                         Layout(), 4000000);
+CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", named_case("ecc_doppler_buffers", ecc_doppler_buffers_case),
+                                              Layout(), 4000000);
+CaseRegistration delay_registration("ecc_dfft_delay", named_case("ecc_dfft_delay", ecc_dfft_delay_case),
+                                    Layout(), 4000000);
+CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", named_case("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case),
+                                        Layout(), 4000000);
+CaseRegistration delay_long_registration("ecc_dfft_delay_long", named_case("ecc_dfft_delay_long", ecc_dfft_delay_long_case),
+                                         Layout(), 4000000);
 CaseRegistration delay_stage2_registration("ecc_dfft_delay_stage2", named_case("ecc_dfft_delay_stage2", ecc_dfft_delay_stage2_case),
                                            Layout(), 4000000);
 CaseRegistration cfar_registration("ecc_cfar", named_case("ecc_cfar", ecc_cfar_case), Layout(), 4000000);
-CaseRegistration cfar_lines_registration("ecc_cfar_lines", named_case("ecc_cfar_lines", ecc_cfar_lines_case), Layout(), 4000000);
-CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", named_case("ecc_cfar_buffers", ecc_cfar_buffers_case), Layout(), 4000000);
+CaseRegistration cfar_lines_registration("ecc_cfar_lines", named_case("ecc_cfar_lines", ecc_cfar_lines_case),
+                                         Layout(), 4000000);
+CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", named_case("ecc_cfar_buffers", ecc_cfar_buffers_case),
+                                           Layout(), 4000000);
 CaseRegistration angle_registration("ecc_angle", named_case("ecc_angle", ecc_angle_case), Layout(), 4000000);
-CaseRegistration angle_acc_registration("ecc_angle_acc", named_case("ecc_angle_acc", ecc_angle_acc_case), Layout(), 4000000);
+CaseRegistration angle_acc_registration("ecc_angle_acc", named_case("ecc_angle_acc", ecc_angle_acc_case),
+                                        Layout(), 4000000);
 CaseRegistration iq_registration("ecc_table_iq", named_case("ecc_table_iq", ecc_table_iq_case), Layout(), 4000000);
-CaseRegistration windows_registration("ecc_table_windows", named_case("ecc_table_windows", ecc_table_windows_case), Layout(), 4000000);
+CaseRegistration windows_registration("ecc_table_windows", named_case("ecc_table_windows", ecc_table_windows_case),
+                                      Layout(), 4000000);
 CaseRegistration cal_registration("ecc_table_cal", named_case("ecc_table_cal", ecc_table_cal_case), Layout(), 4000000);
 CaseRegistration shadow_registration("ecc_shadow", named_case("ecc_shadow", ecc_shadow_case), Layout(), 4000000);
 CaseRegistration fold_registration("ecc_cfar_fold", named_case("ecc_cfar_fold", ecc_cfar_fold_case), Layout(), 4000000);
-CaseRegistration band_registration("ecc_cfar_band", named_case("ecc_cfar_band", ecc_cfar_band_case), band_layout(), 4000000);
+CaseRegistration band_registration("ecc_cfar_band", named_case("ecc_cfar_band", ecc_cfar_band_case),
+                                   band_layout(), 4000000);
 CaseRegistration band_double_registration("ecc_cfar_band_double", named_case("ecc_cfar_band_double", ecc_cfar_band_double_case),
                                           band_layout(), 4000000);
-CaseRegistration same_cycle_registration("ecc_same_cycle", named_case("ecc_same_cycle", ecc_same_cycle_case), Layout(), 4000000);
+CaseRegistration same_cycle_registration("ecc_same_cycle", named_case("ecc_same_cycle", ecc_same_cycle_case),
+                                         Layout(), 4000000);
 
 }  // namespace
 

@@ -573,7 +573,6 @@ void reset_edges_case(Bench &b) {
   b.check_src_ready("reset edges");
 }
 
-
 // Error sources not driven by the other pair cases, each alone after a clear: detections over max_dets
 // and a frame without a half (minor), and a steering matrix changed in memory after its commit (major).
 void errpair_sources_case(Bench &b) {
@@ -669,9 +668,12 @@ void errpair_sources_case(Bench &b) {
 CaseRegistration multi_registration("ecc_multi", named_case("ecc_multi", ecc_multi_case), Layout(), 3000000);
 CaseRegistration pair_registration("errpair", named_case("errpair", errpair_case), Layout(), 3000000);
 CaseRegistration inflight_registration("inflight", named_case("inflight", inflight_case), Layout(), 3000000);
-CaseRegistration watermark_registration("watermark", named_case("watermark", [](Bench &b) { watermark_case(b, 3000); }), Layout(), 3000000);
-CaseRegistration short_registration("watermark_short", named_case("watermark_short", [](Bench &b) { watermark_case(b, 400); }), Layout(), 3000000);
-CaseRegistration sources_registration("errpair_sources", named_case("errpair_sources", errpair_sources_case), Layout(), 3000000);
+CaseRegistration watermark_registration("watermark", named_case("watermark", [](Bench &b) { watermark_case(b, 3000); }),
+                                        Layout(), 3000000);
+CaseRegistration short_registration("watermark_short", named_case("watermark_short", [](Bench &b) { watermark_case(b, 400); }),
+                                    Layout(), 3000000);
+CaseRegistration sources_registration("errpair_sources", named_case("errpair_sources", errpair_sources_case),
+                                      Layout(), 3000000);
 CaseRegistration edges_registration("reset_edges", named_case("reset_edges", reset_edges_case), Layout(), 3000000);
 
 }  // namespace
