@@ -9,7 +9,8 @@ TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler
   watermark watermark_short reset_edges
 TOP_CASES += chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed \
   ecc_data_rfft ecc_data_cube ecc_data_dfft ecc_data_cfar ecc_data_angle ecc_data_post
-TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle errpair_sources ecc_dfft_delay_stage2
+TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle \
+  errpair_sources ecc_dfft_delay_stage2
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -41,3 +42,10 @@ TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
 fullrate:
 	$(MAKE) --no-print-directory build-top
 	timeout 7200 $(TOP_BIN) --case fullrate_overlap --seed $(TOP_SEED)
+
+# double-bit into range FFT delay lines at 1,024 points, where every line holds samples; one victim frame takes
+# about 300,000 core cycles, so the case runs outside CI
+.PHONY: ecc-rfft-1024
+ecc-rfft-1024:
+	$(MAKE) --no-print-directory build-top
+	timeout 7200 $(TOP_BIN) --case ecc_rfft_1024 --seed $(TOP_SEED)

@@ -225,65 +225,110 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
       if (e.frame == frame) return true;
     return false;
   };
+  auto closed = [&] { return b.reg(PRS_FRAMES_DONE) + b.reg(PRS_FRAMES_ABORTED) + b.reg(PRS_FRAMES_DROPPED); };
   for (const RamSite &site : sites) {
     const std::string who = "double-bit " + site_name(site);
     const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
-
-    b.wait_frames(1500000);
-    clear_log(b);
-    env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
-    const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
-
-    // the victim, then the frame that must come out exact
-    const unsigned reason = site.table ? PRS_RSN_ECC_TABLE : PRS_RSN_ECC_DATA;
-    FrameSamples victim_samples = make_frame(watch.setup->profile, scenes[scene++ % scenes.size()]);
-    push_frame(env.src, victim_samples);
-    const uint16_t victim = b.next_frame++;
-    b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
-    if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
-
-    const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
-    auto reached = [&] {
-      const FramePorts &f = watch.frames[victim];
-      switch (site.phase) {
-        case Phase::Capture:
-          return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
-        case Phase::Doppler:
-          return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
-        case Phase::Gather:
-          return f.first_gather != 0;
-        case Phase::Steer:
-          return f.second_steer_stream != 0;
-      }
-      return false;
-    };
-    const bool phase = run.wait_for(reached, site_limit);
-    env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
-    env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
-    const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
-    env.check(taken, who + ": injection taken by a write");
-    if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
-    const bool closed = run.wait_for([&] { return !pending(victim); }, 1500000);
-    env.check(closed, who + ": victim frame " + std::to_string(victim) + " recorded");
-    if (!overlap) {
-      b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+    // A range FFT delay-line word written while the lines advance between samples holds no sample; its
+    // error is reported without a frame and aborts none, and the victim is exact. Which lines hold samples
+    // below 1,024 points is not specified, so there either outcome passes; at 1,024 points every line
+    // holds samples and an abort is required within three tries.
+    const bool maybe_empty = site.ram == PRS_RAM_RFFT_DLY;
+    const bool must_abort = !maybe_empty || watch.setup->profile.R == 1024;
+    const unsigned attempts = maybe_empty && must_abort ? case_option("rfft_tries", 3) : 1;
+    bool aborted = false;
+    for (unsigned attempt = 1; attempt <= attempts && !aborted; ++attempt) {
       b.wait_frames(1500000);
-    }
+      clear_log(b);
+      env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
+      const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      const uint32_t closed_before = closed();
 
-    uint32_t uncorr = 0, major = 0;
-    read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
-    env.check(uncorr >= 1 && major == uncorr,
-              who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) + " at least 1 and equal to ERR_MAJOR_COUNT " +
-                  std::to_string(major));
-    check_last(b, site, true, who);
-    const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
-    const uint32_t want = reason | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
-    env.check(first == want, who + ": ERR_FIRST_MAJOR " + reason_name(reason) + " of frame " + std::to_string(victim) + " (" +
-                                 hex(first) + ")");
-    env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
-    env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
-    env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
-    std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+      // the victim, then the frame that must come out exact
+      const unsigned reason = site.table ? PRS_RSN_ECC_TABLE : PRS_RSN_ECC_DATA;
+      uint16_t victim;
+      if (maybe_empty) {
+        victim = b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", victim");
+      } else {
+        FrameSamples victim_samples = make_frame(watch.setup->profile, scenes[scene++ % scenes.size()]);
+        push_frame(env.src, victim_samples);
+        victim = b.next_frame++;
+        b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
+      }
+      if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+
+      const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
+      auto reached = [&] {
+        const FramePorts &f = watch.frames[victim];
+        switch (site.phase) {
+          case Phase::Capture:
+            return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
+          case Phase::Doppler:
+            return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
+          case Phase::Gather:
+            return f.first_gather != 0;
+          case Phase::Steer:
+            return f.second_steer_stream != 0;
+        }
+        return false;
+      };
+      const bool phase = run.wait_for(reached, site_limit);
+      env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+      const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
+      env.check(taken, who + ": injection taken by a write");
+      if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
+      if (maybe_empty) {
+        // the outcome is read from the counters before the victim's record is polled
+        const uint64_t start = env.core_cycle;
+        while (closed() == closed_before && env.core_cycle - start < 1500000) env.run_core(256);
+        if (b.reg(PRS_FRAMES_ABORTED) > aborted_before) {
+          for (Expect &e : b.expected)
+            if (e.frame == victim) {
+              e.status = prs::kAborted;
+              e.reason = reason;
+            }
+        } else {
+          uint32_t uncorr = 0, major = 0;
+          read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+          const uint32_t last = b.reg(PRS_ERR_LAST_MAJOR);
+          check_last(b, site, true, who);
+          env.check(uncorr == 1 && major == 1 && (last & PRS_ERR_REASON_MASK) == reason,
+                    who + ": victim frame " + std::to_string(victim) + " not aborted, its word held no sample; " +
+                        std::to_string(uncorr) + " uncorrectable read logged as major " + reason_name(reason) + " (" +
+                        hex(last) + ")");
+          b.wait_frames(1500000);
+          std::printf("  %s: try %u landed on a word without a sample\n", who.c_str(), attempt);
+          continue;
+        }
+      }
+      const bool done = run.wait_for([&] { return !pending(victim); }, 1500000);
+      env.check(done, who + ": victim frame " + std::to_string(victim) + " recorded");
+      if (!overlap) {
+        b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+        b.wait_frames(1500000);
+      }
+
+      uint32_t uncorr = 0, major = 0;
+      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+      env.check(uncorr >= 1 && major == uncorr,
+                who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) + " at least 1 and equal to ERR_MAJOR_COUNT " +
+                    std::to_string(major));
+      check_last(b, site, true, who);
+      const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
+      const uint32_t want = reason | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+      env.check(first == want, who + ": ERR_FIRST_MAJOR " + reason_name(reason) + " of frame " + std::to_string(victim) + " (" +
+                                   hex(first) + ")");
+      env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
+      env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+      env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+      std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+      aborted = true;
+    }
+    if (must_abort)
+      env.check(aborted, who + ": a victim frame aborted within " + std::to_string(attempts) + " tries");
+    else if (!aborted)
+      std::printf("  %s: no try at %u points landed on a sample\n", who.c_str(), watch.setup->profile.R);
   }
   b.wait_frames(1500000);
 }
@@ -465,6 +510,15 @@ Group part(const Group &all, size_t first, size_t last) {
   Group g;
   g.sites.assign(all.sites.begin() + first, all.sites.begin() + std::min(last, all.sites.size()));
   return g;
+}
+
+// every line holds samples at 1,024 points, so each double-bit must abort its frame; outside CI for its length
+void ecc_rfft_1024_case(Bench &b) {
+  prs::Profile p = base_profile(10, 0, 1, 17, 5);
+  p.alpha = 6 * 256;
+  Group g;
+  g.add(PRS_RAM_RFFT_DLY, case_option("first", 0), case_option("count", 5), Phase::Capture);
+  run_data_group(b, p, Group(), g, target_scenes(3, 305), 600000);
 }
 
 void ecc_front_delay_case(Bench &b) {
@@ -1097,6 +1151,8 @@ CaseRegistration absent_registration("ecc_absent", named_case("ecc_absent", ecc_
 CaseRegistration front_registration("ecc_front", named_case("ecc_front", ecc_front_case), Layout(), 4000000);
 CaseRegistration front_delay_registration("ecc_front_delay", named_case("ecc_front_delay", ecc_front_delay_case),
                                           Layout(), 4000000);
+CaseRegistration rfft_1024_registration("ecc_rfft_1024", named_case("ecc_rfft_1024", ecc_rfft_1024_case), Layout(),
+                                        20000000);
 CaseRegistration buffers_registration("ecc_front_buffers", named_case("ecc_front_buffers", ecc_front_buffers_case),
                                       Layout(), 4000000);
 CaseRegistration doppler_registration("ecc_doppler", named_case("ecc_doppler", ecc_doppler_case), Layout(), 4000000);
