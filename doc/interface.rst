@@ -1510,7 +1510,9 @@ address of the first failing read not named by an earlier report. A failing
 word that holds no sample, such as one written while the lines advance
 between chirps, is reported when it is read, without a frame, and aborts no
 frame. The samples of a chirp cut short by an abort are discarded, so a
-failing read that reaches only them can go unreported.
+failing read that reaches only them can go unreported. At 1,024 points every
+line holds samples. Below that, which lines a size uses is free, and a line
+that the size does not use holds no sample.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
