@@ -9,6 +9,7 @@ TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler
   watermark watermark_short reset_edges
 TOP_CASES += chirp_timeout watchdog abort_doppler abort_beam abort_pair gap_midchirp timing_rule commit_frame_passed \
   ecc_data_rfft ecc_data_cube ecc_data_dfft ecc_data_cfar ecc_data_angle ecc_data_post
+TOP_CASES += abort_capture abort_overrun abort_process abort_watchdog
 TOP_CASES += ready_powerup
 TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle \
   errpair_sources ecc_dfft_delay_stage2
@@ -50,3 +51,13 @@ fullrate:
 ecc-rfft-1024:
 	$(MAKE) --no-print-directory build-top
 	timeout 7200 $(TOP_BIN) --case ecc_rfft_1024 --seed $(TOP_SEED)
+
+# the abort matrix over more seeds than CI runs
+ABORT_SEEDS ?= 2 3 4 5 6 7 8 9
+.PHONY: abort-sweep
+abort-sweep:
+	$(MAKE) --no-print-directory build-top
+	status=0; for seed in $(ABORT_SEEDS); do for name in abort_capture abort_overrun abort_process abort_watchdog; do \
+	  timeout 1800 $(TOP_BIN) --case $$name --seed $$seed --opt all=1 > $(TOP_BUILD)/$$name.$$seed.log; result=$$?; \
+	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
+	done; done; exit $$status
