@@ -12,3 +12,16 @@ bind prs_rfft prs_rfft_chk u_prs_rfft_chk (
     .reorder_overlap(reorder_overlap),
     .ecc_evt        (rfft_regs_ecc_evt)
 );
+
+bind prs_rfft_stage prs_rfft_line_chk #(
+    .DEPTH  (DEPTH),
+    .COUNT_W(COUNT_W)
+) u_prs_rfft_line_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (in_valid),
+    .pop       (pop),
+    .combine   (combine),
+    .head_ready(head_ready),
+    .ahead     (ahead_q)
+);

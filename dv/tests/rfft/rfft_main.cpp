@@ -37,6 +37,7 @@ struct Input {
   unsigned gap = 0;
   Vector vec;
   int arm_inst = -1;
+  bool stamp = false;
 };
 
 struct ChirpSpan {
@@ -70,6 +71,7 @@ std::deque<Input> inputs;
 std::vector<Vector> expected;
 std::vector<Vector> seen;
 std::vector<uint64_t> seen_cycle;
+uint64_t stamp_cycle = 0;
 std::vector<ToneRecord> tones;
 std::vector<ChirpSpan> spans;
 std::vector<EccReport> uncorr_reports;
@@ -307,6 +309,7 @@ bool run_queue(uint64_t *last_input_cycle) {
     if (item.vec.kind < 0) continue;
     drive(item.vec);
     tick();
+    if (item.stamp) stamp_cycle = cycle;
     if (last_input_cycle) *last_input_cycle = cycle;
   }
   drive_idle();
@@ -386,11 +389,12 @@ void reset_lists() {
 
 // A double-bit error written into one delay line. The chirps whose output differs from the model
 // show which samples the word held, and the one uncorrectable report must name that chirp's frame,
-// or carry no frame when no output differs.
+// or carry no frame when no output differs. A negative vector arms the injection ahead of the frame
+// start, and cut_after shortens the last chirp of the first frame.
 enum class Hit { kSample, kNoSample };
 
 void injection_case(const std::string &name, unsigned &frame, unsigned inst, bool in_second_frame,
-                    unsigned chirp, unsigned vector, Hit hit) {
+                    unsigned chirp, int vector, Hit hit, int cut_after = -1) {
   reset_lists();
   injecting = true;
   inj_taken_cycle = 0;
@@ -398,17 +402,14 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
   const std::vector<Shape> shapes(9, Shape::kSmall);
   const size_t first_input = inputs.size();
   const unsigned first_frame = frame;
-  add_frame(slot, frame++, shapes, 0, 0, 0);
+  add_frame(slot, frame++, shapes, 0, 0, 0, cut_after);
   const size_t second_input = inputs.size();
-  add_frame(slot, frame++, shapes, 0, 0, 0);
-  const size_t frame_inputs = second_input - first_input;
-  if (hit == Hit::kNoSample) {
-    inputs.push_back({100, Vector{-1}, int(inst)});
-  } else {
-    const size_t index = (in_second_frame ? second_input : first_input) + 1 + 4 * size_t(profiles[slot].R) * chirp + vector;
-    check(index < first_input + 2 * frame_inputs, name + ": arming point inside the frames");
-    inputs[index].arm_inst = int(inst);
-  }
+  add_frame(slot, frame++, shapes, 0, vector < 0 ? 100 : 0, 0);
+  const size_t frame_start = in_second_frame ? second_input : first_input;
+  const size_t index =
+      vector < 0 ? frame_start : frame_start + 1 + 4 * size_t(profiles[slot].R) * chirp + unsigned(vector);
+  check(index < inputs.size(), name + ": arming point inside the frames");
+  inputs[index].arm_inst = int(inst);
   uint64_t last_input = 0;
   if (!run_queue(&last_input)) return;
   for (int i = 0; i < 200; ++i) tick();
@@ -514,7 +515,8 @@ int main(int argc, char **argv) {
   injection_case("double-bit error in mid-frame", frame, 0, true, 1, 200, Hit::kSample);
   injection_case("double-bit error read in the next frame", frame, 5, false, 8, 500, Hit::kSample);
   injection_case("double-bit error at the next frame start", frame, 14, true, 0, 0, Hit::kSample);
-  injection_case("double-bit error between frames", frame, 15, false, 0, 0, Hit::kNoSample);
+  injection_case("double-bit error armed between frames", frame, 15, true, 0, -1, Hit::kSample);
+  injection_case("double-bit error in a chirp cut short", frame, 3, false, 8, 60, Hit::kNoSample, 100);
   reset_lists();
 
   // drain: one chirp, then no input
@@ -529,6 +531,25 @@ int main(int argc, char **argv) {
     std::printf("check drain R = %u: EOF out %llu cycles after EOF in, bound %llu\n", profiles[slot].R,
                 (unsigned long long)drain, (unsigned long long)bound);
     check(drain <= bound, "drain bound exceeded");
+  }
+
+  // drain while the first chirp of the next frame is open and its input pauses
+  for (unsigned slot : {1u, 0u}) {
+    reset_lists();
+    add_frame(slot, frame++, {Shape::kRandom, Shape::kTone, Shape::kRandom}, 2, 0, 0);
+    const size_t eof_output = expected.size() - 1;
+    const size_t eof_input = inputs.size() - 1;
+    inputs[eof_input].stamp = true;
+    add_frame(slot, frame++, {Shape::kRandom, Shape::kRandom}, 2, 0, 0);
+    const unsigned pause = 30000;
+    inputs[eof_input + 2 + 60].gap = pause;
+    if (!run_queue(nullptr)) return 1;
+    compare("frame drains with the next chirp open, R = " + std::to_string(profiles[slot].R));
+    const uint64_t bound = 4200 + 4 * uint64_t(profiles[slot].R);
+    const uint64_t drain = eof_output < seen_cycle.size() ? seen_cycle[eof_output] - stamp_cycle : ~uint64_t(0);
+    std::printf("check drain with the next chirp open, R = %u: EOF out %llu cycles after EOF in, bound %llu, pause %u\n",
+                profiles[slot].R, (unsigned long long)drain, (unsigned long long)bound, pause);
+    check(drain <= bound, "drain bound exceeded with the next chirp open");
   }
 
   dut->final();

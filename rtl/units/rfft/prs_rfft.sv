@@ -228,7 +228,6 @@ module prs_rfft
 
   // complete chirps ahead of each marker
   logic               sdf_valid;
-  logic               sdf_in_chirp_q;
   logic [COUNT_W-1:0] chirps_in_q;
   logic               marker_valid;
   logic               marker_full;
@@ -238,10 +237,8 @@ module prs_rfft
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      sdf_in_chirp_q <= 1'b0;
-      chirps_in_q    <= '0;
+      chirps_in_q <= '0;
     end else if (stage_d_valid_q) begin
-      sdf_in_chirp_q <= stage_d_q.sample && !stage_d_q.last;
       if (stage_d_q.last) begin
         chirps_in_q <= chirps_in_q + 1'b1;
       end
@@ -249,7 +246,6 @@ module prs_rfft
   end
 
   // four pipelines, lane p carries receivers p, p + 4, p + 8, p + 12
-  logic [NUM_LANES-1:0] lane_busy;
   logic [NUM_LANES-1:0] lane_valid;
   logic [NUM_LANES-1:0] lane_start;
   logic [NUM_LANES-1:0] lane_poison;
@@ -285,8 +281,6 @@ module prs_rfft
         .in_size          (stage_d_q.size),
         .in_i             (windowed_q[lane].i),
         .in_q             (windowed_q[lane].q),
-        .flush_allow      (!sdf_in_chirp_q),
-        .busy             (lane_busy[lane]),
         .out_valid        (lane_valid[lane]),
         .out_start        (lane_start[lane]),
         .out_poison       (lane_poison[lane]),
@@ -522,7 +516,7 @@ module prs_rfft
   logic unused_lanes;
   assign unused_lanes = ^{lane_valid[NUM_LANES-1:1], lane_start[NUM_LANES-1:1],
                           lane_size[NUM_LANES-1:1],
-                          lane_busy, reorder_busy, reorder_overlap, marker_full,
+                          reorder_busy, reorder_overlap, marker_full,
                           stage_d_q.odd, stage_d_q.cap.smp};
 
 endmodule

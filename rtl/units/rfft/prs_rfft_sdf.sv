@@ -10,8 +10,6 @@ module prs_rfft_sdf #(
     input  logic        [          1:0]       in_size,
     input  logic signed [         15:0]       in_i,
     input  logic signed [         15:0]       in_q,
-    input  logic                              flush_allow,
-    output logic                              busy,
     output logic                              out_valid,
     output logic                              out_start,
     output logic                              out_poison,
@@ -33,15 +31,6 @@ module prs_rfft_sdf #(
     output logic                              inj_done
 );
 
-  // delay entries, one output register per slot and five per twiddle
-  localparam int TWIDDLE_LATENCY = 5;
-  localparam int LATENCY = 4092 + SLOTS + (SLOTS - 2) * TWIDDLE_LATENCY;
-  localparam int DRAIN_W = $clog2(LATENCY + 1);
-
-  logic                            advance;
-  logic                            advanced_q;
-  logic        [DRAIN_W-1:0]       drain_q;
-
   // stage links, widest width everywhere, each stage uses its own share
   logic                            link_valid          [SLOTS+1];
   logic                            link_start          [SLOTS+1];
@@ -57,29 +46,6 @@ module prs_rfft_sdf #(
   logic        [  SLOTS-1:0]       stage_own_valid;
   logic        [  SLOTS-1:0]       stage_own_start;
   logic        [  SLOTS-1:0][ 1:0] stage_own_size;
-
-  // idle flush: keep the lines moving between chirps until the last sample is out
-  assign advance = in_valid || (flush_allow && drain_q != '0);
-  assign busy    = drain_q != '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      drain_q <= '0;
-    end else if (in_valid) begin
-      drain_q <= DRAIN_W'(LATENCY);
-    end else if (advance) begin
-      drain_q <= drain_q - 1'b1;
-    end
-  end
-
-  // the last register holds its sample while the line stands still
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      advanced_q <= 1'b0;
-    end else begin
-      advanced_q <= advance;
-    end
-  end
 
   assign link_valid[0]  = in_valid;
   assign link_start[0]  = in_start;
@@ -105,7 +71,6 @@ module prs_rfft_sdf #(
     ) u_stage (
         .clk              (clk),
         .rst_n            (rst_n),
-        .advance          (advance),
         .in_valid         (link_valid[slot-1]),
         .in_start         (link_start[slot-1]),
         .in_poison        (link_poison[slot-1]),
@@ -147,7 +112,6 @@ module prs_rfft_sdf #(
       ) u_twiddle (
           .clk         (clk),
           .rst_n       (rst_n),
-          .advance     (advance),
           .in_valid    (stage_valid),
           .in_start    (stage_start),
           .in_poison   (stage_poison),
@@ -178,7 +142,7 @@ module prs_rfft_sdf #(
     end
   end
 
-  assign out_valid         = link_valid[SLOTS] && advanced_q;
+  assign out_valid         = link_valid[SLOTS];
   assign out_start         = link_start[SLOTS];
   assign out_poison        = link_poison[SLOTS];
   assign out_size          = link_size[SLOTS];

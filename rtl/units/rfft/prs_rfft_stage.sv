@@ -6,7 +6,6 @@ module prs_rfft_stage #(
 ) (
     input  logic                    clk,
     input  logic                    rst_n,
-    input  logic                    advance,
     input  logic                    in_valid,
     input  logic                    in_start,
     input  logic                    in_poison,
@@ -39,6 +38,7 @@ module prs_rfft_stage #(
   localparam int HALF_BIT = 12 - SLOT;
   localparam int ENTRY_W = 5 + 2 * OUT_W;
   localparam int ADDR_W = $clog2(DEPTH);
+  localparam int COUNT_W = $clog2(DEPTH + 1);
 
   // valid sits in bit 0 beside the data, so an injected double-bit error (code bits 0 and 1) upsets
   // a control bit and a data bit
@@ -61,7 +61,17 @@ module prs_rfft_stage #(
   logic                      combine;
   entry_t                    head;
   entry_t                    head_raw;
-  logic                      head_known;
+  logic                      head_ready;
+  logic                      push_waiting;
+  logic                      push_ready;
+  logic                      cut;
+  logic                      pop_free;
+  logic                      pop;
+  logic        [COUNT_W-1:0] ahead_q;
+  logic        [COUNT_W-1:0] waiting_q;
+  logic        [COUNT_W-1:0] behind_q;
+  logic        [COUNT_W-1:0] ahead_left;
+  logic        [COUNT_W-1:0] waiting_next;
   logic                      head_failed;
   logic                      head_poison;
   logic                      head_sample;
@@ -81,7 +91,7 @@ module prs_rfft_stage #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pos_q <= '0;
-    end else if (advance && in_valid) begin
+    end else if (in_valid) begin
       pos_q <= pos + 1'b1;
     end
   end
@@ -141,16 +151,50 @@ module prs_rfft_stage #(
     end
   end
 
+  // The line is a queue of three runs: entries free to leave, first halves waiting for their
+  // pair, and the differences of the block being paired. Free entries leave on any cycle, so
+  // finished chirps drain while a later chirp is still open in front of them.
+  assign push_waiting = in_valid && used && !second_half;
+  assign push_ready   = in_valid && !push_waiting;
+  assign pop_free     = !combine && ahead_q != '0 && head_ready;
+  assign pop          = combine || pop_free;
+
+  // a new chirp frees the first halves of a chirp that was cut short
+  assign cut          = in_valid && in_start && waiting_q != '0;
+  assign ahead_left   = ahead_q - COUNT_W'(pop_free);
+  assign waiting_next = waiting_q - COUNT_W'(combine) + COUNT_W'(push_waiting);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q   <= '0;
+      waiting_q <= '0;
+      behind_q  <= '0;
+    end else if (cut) begin
+      ahead_q   <= ahead_left + waiting_q + behind_q + COUNT_W'(push_ready);
+      waiting_q <= COUNT_W'(push_waiting);
+      behind_q  <= '0;
+    end else if (waiting_next == '0) begin
+      ahead_q   <= ahead_left + behind_q + COUNT_W'(push_ready);
+      waiting_q <= '0;
+      behind_q  <= '0;
+    end else begin
+      ahead_q   <= ahead_left;
+      waiting_q <= waiting_next;
+      behind_q  <= behind_q + COUNT_W'(push_ready);
+    end
+  end
+
   prs_rfft_delay #(
       .DEPTH(DEPTH),
       .WIDTH(ENTRY_W)
   ) u_line (
       .clk        (clk),
       .rst_n      (rst_n),
-      .advance    (advance),
+      .push       (in_valid),
       .write_entry(write_entry),
+      .pop        (pop),
       .head_entry (head_bits),
-      .head_known (head_known),
+      .head_ready (head_ready),
       .head_failed(head_failed),
       .ecc_corr   (ecc_corr),
       .ecc_addr   (line_ecc_addr),
@@ -165,34 +209,36 @@ module prs_rfft_stage #(
   // an uncorrectable word poisons the samples it feeds, and a word that feeds no sample is reported
   // on its own
   assign head_poison       = head.poison || head_failed;
-  assign head_sample       = combine || (head.valid && head_known);
-  assign ecc_uncorr_sample = advance && head_failed && head_sample;
-  assign ecc_uncorr_idle   = advance && head_failed && !head_sample;
+  assign head_sample       = combine || head.valid;
+  assign ecc_uncorr_sample = pop && head_failed && head_sample;
+  assign ecc_uncorr_idle   = pop && head_failed && !head_sample;
 
-  // sum of a pair, or the delayed entry
+  // sum of a pair, or the entry leaving the line
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_valid_q  <= 1'b0;
       out_start_q  <= 1'b0;
       out_poison_q <= 1'b0;
       out_size_q   <= '0;
-    end else if (advance) begin
-      if (combine) begin
-        out_valid_q  <= 1'b1;
-        out_start_q  <= (pos == POS_W'(DEPTH));
-        out_poison_q <= head_poison || in_poison;
-        out_size_q   <= in_size;
-      end else begin
-        out_valid_q  <= head.valid && head_known;
-        out_start_q  <= head.start && head_known;
-        out_poison_q <= head_poison && head.valid && head_known;
-        out_size_q   <= head.size;
-      end
+    end else if (combine) begin
+      out_valid_q  <= 1'b1;
+      out_start_q  <= (pos == POS_W'(DEPTH));
+      out_poison_q <= head_poison || in_poison;
+      out_size_q   <= in_size;
+    end else if (pop_free) begin
+      out_valid_q  <= head.valid;
+      out_start_q  <= head.start && head.valid;
+      out_poison_q <= head_poison && head.valid;
+      out_size_q   <= head.size;
+    end else begin
+      out_valid_q  <= 1'b0;
+      out_start_q  <= 1'b0;
+      out_poison_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (pop) begin
       out_i_q <= combine ? sum_i : head.i;
       out_q_q <= combine ? sum_q : head.q;
     end

@@ -4,7 +4,6 @@ module prs_rfft_twiddle #(
 ) (
     input  logic                clk,
     input  logic                rst_n,
-    input  logic                advance,
     input  logic                in_valid,
     input  logic                in_start,
     input  logic                in_poison,
@@ -67,7 +66,7 @@ module prs_rfft_twiddle #(
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pos_q <= '0;
-    end else if (advance && in_valid) begin
+    end else if (in_valid) begin
       pos_q <= pos + 1'b1;
     end
   end
@@ -106,7 +105,7 @@ module prs_rfft_twiddle #(
       for (int stage = 0; stage < LATENCY; stage++) begin
         meta_q[stage] <= '0;
       end
-    end else if (advance) begin
+    end else begin
       meta_q[0] <= '{
           valid: in_valid,
           start: in_start && in_valid,
@@ -121,7 +120,7 @@ module prs_rfft_twiddle #(
 
   // operands
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (in_valid) begin
       y_i_q <= in_i;
       y_q_q <= in_q;
       cos_q <= cos_value;
@@ -131,7 +130,7 @@ module prs_rfft_twiddle #(
 
   // partial products, each operand split at bit 16
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (meta_q[0].valid) begin
       low_q[0]  <= $signed({1'b0, y_i_q[15:0]}) * cos_q;
       low_q[1]  <= $signed({1'b0, y_q_q[15:0]}) * sin_q;
       low_q[2]  <= $signed({1'b0, y_q_q[15:0]}) * cos_q;
@@ -145,7 +144,7 @@ module prs_rfft_twiddle #(
 
   // products
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (meta_q[1].valid) begin
       for (int term = 0; term < 4; term++) begin
         product_q[term] <= (PRODUCT_W'(high_q[term]) <<< 16) + PRODUCT_W'(low_q[term]);
       end
@@ -154,7 +153,7 @@ module prs_rfft_twiddle #(
 
   // i c + q s and q c - i s
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (meta_q[2].valid) begin
       sum_i_q <= SUM_W'(product_q[0]) + SUM_W'(product_q[1]);
       sum_q_q <= SUM_W'(product_q[2]) - SUM_W'(product_q[3]);
     end
@@ -165,7 +164,7 @@ module prs_rfft_twiddle #(
   assign round_q = (sum_q_q + SUM_W'(16384)) >>> 15;
 
   always_ff @(posedge clk) begin
-    if (advance) begin
+    if (meta_q[3].valid) begin
       out_i_q <= W'(round_i);
       out_q_q <= W'(round_q);
     end

@@ -1,0 +1,34 @@
+module prs_rfft_line_chk #(
+    parameter int DEPTH   = 64,
+    parameter int COUNT_W = 7
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               push,
+    input logic               pop,
+    input logic               combine,
+    input logic               head_ready,
+    input logic [COUNT_W-1:0] ahead
+);
+
+  logic [13:0] count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_q + 14'(push) - 14'(pop);
+    end
+  end
+
+  // the pair of an incoming second half is always the head, already fetched
+  pair_at_head :
+  assert property (@(posedge clk) disable iff (!rst_n) combine |-> head_ready && ahead == '0);
+
+  line_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> count_q != '0);
+
+  line_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) count_q <= 14'(DEPTH));
+
+endmodule
