@@ -753,6 +753,11 @@ The *R* samples of each chirp and channel are windowed, *x*\ :sub:`w`\ [*n*]
 (signed 1.15), and transformed by the radix-2\ :sup:`2` FFT below. The
 result has components of at most 27 bits.
 
+Chirps leave in the order in which they entered, whatever their sizes. The
+time a chirp spends in ``prs_rfft`` is not fixed, because its results leave
+as soon as its own samples are in, and only the bound given under Drain
+applies.
+
 The block-floating-point exponent of a chirp is the smallest *e* >= 0 with
 \|component\| < 2\ :sup:`15+e` for every component of every bin of all 16
 channels of the chirp. Each bin is written to the cube as
@@ -1108,7 +1113,9 @@ Drain
 No unit waits for the next frame's data to finish a frame. After the end
 marker of a frame reaches its input, ``prs_rfft`` delivers its last output
 within 4,200 + 4 *R* cycles, and ``prs_cube_wr`` reports the capture done
-once the last write responses have arrived. ``prs_dfft`` finishes a job,
+once the last write responses have arrived. The bound also holds when the
+first chirp of the next frame has started and its input pauses, because the
+results of a complete chirp never wait for samples of a later chirp. ``prs_dfft`` finishes a job,
 ``prs_cfar`` its last range lines and ``prs_angle`` its last batch without
 further input, within the terms of the frame-timing rule.
 
@@ -1506,11 +1513,13 @@ behind the corrupted one stay exact, unless both words fail together.
 
 All failing delay-line reads that reach one chirp are reported together and
 count as one read in ECC_UNCORR_COUNT. The report names the instance and
-address of the first failing read not named by an earlier report. A failing
-word that holds no sample, such as one written while the lines advance
-between chirps, is reported when it is read, without a frame, and aborts no
-frame. The samples of a chirp cut short by an abort are discarded, so a
-failing read that reaches only them can go unreported.
+address of the first failing read not named by an earlier report. The delay
+lines hold samples only, so a failing word always belongs to a chirp. The one
+exception is a word that holds the first half of a butterfly pair whose chirp
+was cut short by an abort. It feeds no sample and is reported when it is
+read, without a frame, and aborts no frame. The other samples of a chirp cut
+short are discarded, so a failing read that reaches only them can go
+unreported.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window

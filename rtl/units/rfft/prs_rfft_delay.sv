@@ -4,27 +4,27 @@ module prs_rfft_delay #(
     localparam int ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic               push,
-    input  logic [  WIDTH-1:0] write_entry,
-    input  logic               pop,
-    output logic [  WIDTH-1:0] head_entry,
-    output logic               head_ready,
-    output logic               head_failed,
-    output logic               ecc_corr,
-    output logic [ ADDR_W-1:0] ecc_addr,
-    input  logic               inj_arm,
-    input  logic               inj_double,
-    output logic               inj_done
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              push,
+    input  logic [ WIDTH-1:0] write_entry,
+    input  logic              pop,
+    output logic [ WIDTH-1:0] head_entry,
+    output logic              head_ready,
+    output logic              head_failed,
+    output logic              ecc_corr,
+    output logic [ADDR_W-1:0] ecc_addr,
+    input  logic              inj_arm,
+    input  logic              inj_double,
+    output logic              inj_done
 );
 
   localparam int FLOP_LIMIT_BITS = 4096;
   localparam logic [ADDR_W-1:0] LAST = ADDR_W'(DEPTH - 1);
 
-  logic [ ADDR_W-1:0] write_pointer_q;
-  logic [ ADDR_W-1:0] read_pointer_q;
-  logic [ ADDR_W-1:0] read_pointer_next;
+  logic [ADDR_W-1:0] write_pointer_q;
+  logic [ADDR_W-1:0] read_pointer_q;
+  logic [ADDR_W-1:0] read_pointer_next;
 
   assign read_pointer_next = (read_pointer_q == LAST) ? '0 : read_pointer_q + 1'b1;
 
@@ -45,7 +45,7 @@ module prs_rfft_delay #(
   end
 
   if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flop
-    logic [  WIDTH-1:0] entries[DEPTH];
+    logic [  WIDTH-1:0] entries [DEPTH];
     logic [COUNT_W-1:0] count_q;
 
     // entries pushed and not yet popped

@@ -32,20 +32,20 @@ module prs_rfft_sdf #(
 );
 
   // stage links, widest width everywhere, each stage uses its own share
-  logic                            link_valid          [SLOTS+1];
-  logic                            link_start          [SLOTS+1];
-  logic                            link_poison         [SLOTS+1];
-  logic        [        1:0]       link_size           [SLOTS+1];
-  logic signed [  OUT_W-1:0]       link_i              [SLOTS+1];
-  logic signed [  OUT_W-1:0]       link_q              [SLOTS+1];
-  logic        [  SLOTS-1:0]       stage_corr;
-  logic        [  SLOTS-1:0]       stage_uncorr_sample;
-  logic        [  SLOTS-1:0]       stage_uncorr_idle;
-  logic        [  SLOTS-1:0][15:0] stage_addr;
-  logic        [  SLOTS-1:0]       stage_inj_done;
-  logic        [  SLOTS-1:0]       stage_own_valid;
-  logic        [  SLOTS-1:0]       stage_own_start;
-  logic        [  SLOTS-1:0][ 1:0] stage_own_size;
+  logic                          link_valid          [SLOTS+1];
+  logic                          link_start          [SLOTS+1];
+  logic                          link_poison         [SLOTS+1];
+  logic        [      1:0]       link_size           [SLOTS+1];
+  logic signed [OUT_W-1:0]       link_i              [SLOTS+1];
+  logic signed [OUT_W-1:0]       link_q              [SLOTS+1];
+  logic        [SLOTS-1:0]       stage_corr;
+  logic        [SLOTS-1:0]       stage_uncorr_sample;
+  logic        [SLOTS-1:0]       stage_uncorr_idle;
+  logic        [SLOTS-1:0][15:0] stage_addr;
+  logic        [SLOTS-1:0]       stage_inj_done;
+  logic        [SLOTS-1:0]       stage_own_valid;
+  logic        [SLOTS-1:0]       stage_own_start;
+  logic        [SLOTS-1:0][ 1:0] stage_own_size;
 
   assign link_valid[0]  = in_valid;
   assign link_start[0]  = in_start;

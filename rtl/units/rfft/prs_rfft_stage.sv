@@ -67,11 +67,10 @@ module prs_rfft_stage #(
   logic                      cut;
   logic                      pop_free;
   logic                      pop;
+  logic        [COUNT_W-1:0] total_q;
   logic        [COUNT_W-1:0] ahead_q;
   logic        [COUNT_W-1:0] waiting_q;
-  logic        [COUNT_W-1:0] behind_q;
-  logic        [COUNT_W-1:0] ahead_left;
-  logic        [COUNT_W-1:0] waiting_next;
+  logic                      waiting_done;
   logic                      head_failed;
   logic                      head_poison;
   logic                      head_sample;
@@ -153,34 +152,50 @@ module prs_rfft_stage #(
 
   // The line is a queue of three runs: entries free to leave, first halves waiting for their
   // pair, and the differences of the block being paired. Free entries leave on any cycle, so
-  // finished chirps drain while a later chirp is still open in front of them.
+  // finished chirps drain while a later chirp is still open behind them.
   assign push_waiting = in_valid && used && !second_half;
-  assign push_ready   = in_valid && !push_waiting;
-  assign pop_free     = !combine && ahead_q != '0 && head_ready;
-  assign pop          = combine || pop_free;
+  assign push_ready = in_valid && !push_waiting;
+  assign pop_free = !combine && ahead_q != '0 && head_ready;
+  assign pop = combine || pop_free;
 
   // a new chirp frees the first halves of a chirp that was cut short
-  assign cut          = in_valid && in_start && waiting_q != '0;
-  assign ahead_left   = ahead_q - COUNT_W'(pop_free);
-  assign waiting_next = waiting_q - COUNT_W'(combine) + COUNT_W'(push_waiting);
+  assign cut = in_valid && in_start && waiting_q != '0;
+  assign waiting_done = !push_waiting && (waiting_q == '0 || (waiting_q == COUNT_W'(1) && combine));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ahead_q   <= '0;
+      total_q <= '0;
+    end else if (in_valid != pop) begin
+      total_q <= in_valid ? total_q + 1'b1 : total_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       waiting_q <= '0;
-      behind_q  <= '0;
     end else if (cut) begin
-      ahead_q   <= ahead_left + waiting_q + behind_q + COUNT_W'(push_ready);
       waiting_q <= COUNT_W'(push_waiting);
-      behind_q  <= '0;
-    end else if (waiting_next == '0) begin
-      ahead_q   <= ahead_left + behind_q + COUNT_W'(push_ready);
-      waiting_q <= '0;
-      behind_q  <= '0;
-    end else begin
-      ahead_q   <= ahead_left;
-      waiting_q <= waiting_next;
-      behind_q  <= behind_q + COUNT_W'(push_ready);
+    end else if (combine) begin
+      waiting_q <= waiting_q - 1'b1;
+    end else if (push_waiting) begin
+      waiting_q <= waiting_q + 1'b1;
+    end
+  end
+
+  // with no first half left in the line, every entry in it is free
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else if (cut || waiting_done) begin
+      if (push_ready && !pop) begin
+        ahead_q <= total_q + 1'b1;
+      end else if (pop && !push_ready) begin
+        ahead_q <= total_q - 1'b1;
+      end else begin
+        ahead_q <= total_q;
+      end
+    end else if (pop_free) begin
+      ahead_q <= ahead_q - 1'b1;
     end
   end
 
