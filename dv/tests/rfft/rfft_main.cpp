@@ -505,6 +505,10 @@ int main(int argc, char **argv) {
   add_frame(2, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0);
   add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 7);
   add_frame(1, frame++, {Shape::kTone, Shape::kRandom}, 1, 0, 0);
+  add_frame(1, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 300);
+  add_frame(1, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 509);
+  add_frame(0, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 3000);
+  add_frame(1, frame++, {Shape::kTone, Shape::kRandom}, 0, 0, 0);
   if (!run_queue(nullptr)) return 1;
   compare("partial chirps of aborted frames");
 

@@ -155,10 +155,11 @@ module prs_rfft_stage #(
   // finished chirps drain while a later chirp is still open behind them.
   assign push_waiting = in_valid && used && !second_half;
   assign push_ready = in_valid && !push_waiting;
-  assign pop_free = !combine && ahead_q != '0 && head_ready;
+  assign pop_free = !combine && (ahead_q != '0 || cut) && head_ready;
   assign pop = combine || pop_free;
 
-  // a new chirp frees the first halves of a chirp that was cut short
+  // A new chirp frees the first halves of a chirp that was cut short. The head leaves in the
+  // same cycle, because a line cut in its second half is full when the new sample arrives.
   assign cut = in_valid && in_start && waiting_q != '0;
   assign waiting_done = !push_waiting && (waiting_q == '0 || (waiting_q == COUNT_W'(1) && combine));
 
