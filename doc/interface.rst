@@ -1514,12 +1514,12 @@ behind the corrupted one stay exact, unless both words fail together.
 All failing delay-line reads that reach one chirp are reported together and
 count as one read in ECC_UNCORR_COUNT. The report names the instance and
 address of the first failing read not named by an earlier report. The delay
-lines hold samples only, so a failing word always belongs to a chirp. The one
-exception is a word that holds the first half of a butterfly pair whose chirp
-was cut short by an abort. It feeds no sample and is reported when it is
-read, without a frame, and aborts no frame. The other samples of a chirp cut
-short are discarded, so a failing read that reaches only them can go
-unreported.
+lines store samples only, and every line holds the samples of every chirp,
+whatever its size, so a failing word belongs to a chirp. The one exception is
+a word that holds the first half of a butterfly pair whose chirp was cut
+short by an abort. It feeds no sample and is reported when it is read,
+without a frame, and aborts no frame. The other samples of a chirp cut short
+are discarded, so a failing read that reaches only them can go unreported.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
