@@ -12,8 +12,9 @@ const char *ram_name(unsigned ram) {
   static const char *names[] = {"SHADOW",    "RWIN",      "DWIN",     "CAL",       "IQ",        "reserved 5",
                                 "RFFT_DLY",  "RFFT_REO",  "CUBE_BUF", "DFFT_CT",   "DFFT_DLY",  "DFFT_TR",
                                 "CFAR_LINE", "CFAR_DET",  "ANGLE_VEC", "ANGLE_ACC", "POST_BUF",  "AXI_WBUF",
-                                "reserved 18", "reserved 19", "DFFT_WBUF", "ANGLE_STR", "ANGLE_DSC"};
-  return ram < 23 ? names[ram] : "?";
+                                "reserved 18", "reserved 19", "DFFT_WBUF", "ANGLE_STR", "ANGLE_DSC", "CFAR_FOLD",
+                                "CFAR_BAND"};
+  return ram < 25 ? names[ram] : "?";
 }
 
 uint32_t inject_word(const RamSite &site, bool two_bits) {
@@ -224,65 +225,110 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
       if (e.frame == frame) return true;
     return false;
   };
+  auto closed = [&] { return b.reg(PRS_FRAMES_DONE) + b.reg(PRS_FRAMES_ABORTED) + b.reg(PRS_FRAMES_DROPPED); };
   for (const RamSite &site : sites) {
     const std::string who = "double-bit " + site_name(site);
     const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
-
-    b.wait_frames(1500000);
-    clear_log(b);
-    env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
-    const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
-
-    // the victim, then the frame that must come out exact
-    const unsigned reason = site.table ? PRS_RSN_ECC_TABLE : PRS_RSN_ECC_DATA;
-    FrameSamples victim_samples = make_frame(watch.setup->profile, scenes[scene++ % scenes.size()]);
-    push_frame(env.src, victim_samples);
-    const uint16_t victim = b.next_frame++;
-    b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
-    if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
-
-    const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
-    auto reached = [&] {
-      const FramePorts &f = watch.frames[victim];
-      switch (site.phase) {
-        case Phase::Capture:
-          return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
-        case Phase::Doppler:
-          return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
-        case Phase::Gather:
-          return f.first_gather != 0;
-        case Phase::Steer:
-          return f.second_steer_stream != 0;
-      }
-      return false;
-    };
-    const bool phase = run.wait_for(reached, site_limit);
-    env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
-    env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
-    const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
-    env.check(taken, who + ": injection taken by a write");
-    if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
-    const bool closed = run.wait_for([&] { return !pending(victim); }, 1500000);
-    env.check(closed, who + ": victim frame " + std::to_string(victim) + " recorded");
-    if (!overlap) {
-      b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+    // A range FFT delay-line word written while the lines advance between samples holds no sample; its
+    // error is reported without a frame and aborts none, and the victim is exact. Which lines hold samples
+    // below 1,024 points is not specified, so there either outcome passes; at 1,024 points every line
+    // holds samples and an abort is required within three tries.
+    const bool maybe_empty = site.ram == PRS_RAM_RFFT_DLY;
+    const bool must_abort = !maybe_empty || watch.setup->profile.R == 1024;
+    const unsigned attempts = maybe_empty && must_abort ? case_option("rfft_tries", 3) : 1;
+    bool aborted = false;
+    for (unsigned attempt = 1; attempt <= attempts && !aborted; ++attempt) {
       b.wait_frames(1500000);
-    }
+      clear_log(b);
+      env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
+      const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      const uint32_t closed_before = closed();
 
-    uint32_t uncorr = 0, major = 0;
-    read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
-    env.check(uncorr >= 1 && major == uncorr,
-              who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) + " at least 1 and equal to ERR_MAJOR_COUNT " +
-                  std::to_string(major));
-    check_last(b, site, true, who);
-    const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
-    const uint32_t want = reason | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
-    env.check(first == want, who + ": ERR_FIRST_MAJOR " + reason_name(reason) + " of frame " + std::to_string(victim) + " (" +
-                                 hex(first) + ")");
-    env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
-    env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
-    env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
-    std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+      // the victim, then the frame that must come out exact
+      const unsigned reason = site.table ? PRS_RSN_ECC_TABLE : PRS_RSN_ECC_DATA;
+      uint16_t victim;
+      if (maybe_empty) {
+        victim = b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", victim");
+      } else {
+        FrameSamples victim_samples = make_frame(watch.setup->profile, scenes[scene++ % scenes.size()]);
+        push_frame(env.src, victim_samples);
+        victim = b.next_frame++;
+        b.expect_closed(victim, watch.slot, prs::kAborted, reason, who + ", victim");
+      }
+      if (overlap) b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+
+      const uint64_t per_frame = uint64_t(watch.setup->profile.Nc) * watch.setup->profile.R * watch.setup->profile.D * 2;
+      auto reached = [&] {
+        const FramePorts &f = watch.frames[victim];
+        switch (site.phase) {
+          case Phase::Capture:
+            return watch.frame_starts == uint64_t(victim) + 1 && watch.beats_in_frame >= per_frame / 3;
+          case Phase::Doppler:
+            return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
+          case Phase::Gather:
+            return f.first_gather != 0;
+          case Phase::Steer:
+            return f.second_steer_stream != 0;
+        }
+        return false;
+      };
+      const bool phase = run.wait_for(reached, site_limit);
+      env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+      const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, site_limit);
+      env.check(taken, who + ": injection taken by a write");
+      if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
+      if (maybe_empty) {
+        // the outcome is read from the counters before the victim's record is polled
+        const uint64_t start = env.core_cycle;
+        while (closed() == closed_before && env.core_cycle - start < 1500000) env.run_core(256);
+        if (b.reg(PRS_FRAMES_ABORTED) > aborted_before) {
+          for (Expect &e : b.expected)
+            if (e.frame == victim) {
+              e.status = prs::kAborted;
+              e.reason = reason;
+            }
+        } else {
+          uint32_t uncorr = 0, major = 0;
+          read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+          const uint32_t last = b.reg(PRS_ERR_LAST_MAJOR);
+          check_last(b, site, true, who);
+          env.check(uncorr == 1 && major == 1 && (last & PRS_ERR_REASON_MASK) == reason,
+                    who + ": victim frame " + std::to_string(victim) + " not aborted, its word held no sample; " +
+                        std::to_string(uncorr) + " uncorrectable read logged as major " + reason_name(reason) + " (" +
+                        hex(last) + ")");
+          b.wait_frames(1500000);
+          std::printf("  %s: try %u landed on a word without a sample\n", who.c_str(), attempt);
+          continue;
+        }
+      }
+      const bool done = run.wait_for([&] { return !pending(victim); }, 1500000);
+      env.check(done, who + ": victim frame " + std::to_string(victim) + " recorded");
+      if (!overlap) {
+        b.push_good(watch.slot, *watch.setup, scenes[scene++ % scenes.size()], who + ", frame after");
+        b.wait_frames(1500000);
+      }
+
+      uint32_t uncorr = 0, major = 0;
+      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+      env.check(uncorr >= 1 && major == uncorr,
+                who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) + " at least 1 and equal to ERR_MAJOR_COUNT " +
+                    std::to_string(major));
+      check_last(b, site, true, who);
+      const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
+      const uint32_t want = reason | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+      env.check(first == want, who + ": ERR_FIRST_MAJOR " + reason_name(reason) + " of frame " + std::to_string(victim) + " (" +
+                                   hex(first) + ")");
+      env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
+      env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+      env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+      std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+      aborted = true;
+    }
+    if (must_abort)
+      env.check(aborted, who + ": a victim frame aborted within " + std::to_string(attempts) + " tries");
+    else if (!aborted)
+      std::printf("  %s: no try at %u points landed on a sample\n", who.c_str(), watch.setup->profile.R);
   }
   b.wait_frames(1500000);
 }
@@ -466,6 +512,15 @@ Group part(const Group &all, size_t first, size_t last) {
   return g;
 }
 
+// every line holds samples at 1,024 points, so each double-bit must abort its frame; outside CI for its length
+void ecc_rfft_1024_case(Bench &b) {
+  prs::Profile p = base_profile(10, 0, 1, 17, 5);
+  p.alpha = 6 * 256;
+  Group g;
+  g.add(PRS_RAM_RFFT_DLY, case_option("first", 0), case_option("count", 5), Phase::Capture);
+  run_data_group(b, p, Group(), g, target_scenes(3, 305), 600000);
+}
+
 void ecc_front_delay_case(Bench &b) {
   run_data_group(b, ecc_profile(), Group(), part(front_sites(), 10, 20), target_scenes(6, 310), 120000);
 }
@@ -576,6 +631,16 @@ void ecc_dfft_delay_mid_case(Bench &b) {
 }
 
 void ecc_dfft_delay_long_case(Bench &b) { dfft_stage_double(b, 0, 9); }
+
+// the other lines of stage 2 at 128 points
+void ecc_dfft_delay_stage2_case(Bench &b) {
+  prs::Profile p = base_profile(7, 0, 1, 65, 7);
+  p.alpha = 6 * 256;
+  Group g;
+  g.add(PRS_RAM_DFFT_DLY, 5, 1, Phase::Doppler);
+  g.add(PRS_RAM_DFFT_DLY, 12, 2, Phase::Doppler);
+  run_data_group(b, p, Group(), g, target_scenes(3, 348), 1200000);
+}
 
 // CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
 // into every instance, double-bit into the first ten banks
@@ -797,25 +862,332 @@ void ecc_absent_case(Bench &b) {
   env.apb.write(PRS_ECC_INJECT, 0);
 }
 
-CaseRegistration absent_registration("ecc_absent", ecc_absent_case, Layout(), 3000000);
-CaseRegistration front_registration("ecc_front", ecc_front_case, Layout(), 4000000);
-CaseRegistration front_delay_registration("ecc_front_delay", ecc_front_delay_case, Layout(), 4000000);
-CaseRegistration buffers_registration("ecc_front_buffers", ecc_front_buffers_case, Layout(), 4000000);
-CaseRegistration doppler_registration("ecc_doppler", ecc_doppler_case, Layout(), 4000000);
-CaseRegistration doppler_ct_registration("ecc_doppler_ct", ecc_doppler_ct_case, Layout(), 4000000);
-CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", ecc_doppler_buffers_case, Layout(), 4000000);
-CaseRegistration delay_registration("ecc_dfft_delay", ecc_dfft_delay_case, Layout(), 4000000);
-CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case, Layout(), 4000000);
-CaseRegistration delay_long_registration("ecc_dfft_delay_long", ecc_dfft_delay_long_case, Layout(), 4000000);
-CaseRegistration cfar_registration("ecc_cfar", ecc_cfar_case, Layout(), 4000000);
-CaseRegistration cfar_lines_registration("ecc_cfar_lines", ecc_cfar_lines_case, Layout(), 4000000);
-CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", ecc_cfar_buffers_case, Layout(), 4000000);
-CaseRegistration angle_registration("ecc_angle", ecc_angle_case, Layout(), 4000000);
-CaseRegistration angle_acc_registration("ecc_angle_acc", ecc_angle_acc_case, Layout(), 4000000);
-CaseRegistration iq_registration("ecc_table_iq", ecc_table_iq_case, Layout(), 4000000);
-CaseRegistration windows_registration("ecc_table_windows", ecc_table_windows_case, Layout(), 4000000);
-CaseRegistration cal_registration("ecc_table_cal", ecc_table_cal_case, Layout(), 4000000);
-CaseRegistration shadow_registration("ecc_shadow", ecc_shadow_case, Layout(), 4000000);
+// DDM, two transmitters in bands 0 and 2 of four, so the folded line has 8 cells
+prs::Profile ddm_ecc_profile() {
+  prs::Profile p = base_profile(7, 0, 2, 32, 5);
+  p.mimo = 1;
+  p.bands_log2 = 2;
+  p.dp_guard = 1;
+  p.dp_train_log2 = 1;
+  p.band_shift[0] = 0;
+  p.band_shift[1] = 16;
+  p.alpha = 6 * 256;
+  return p;
+}
+
+// partial sums of the band fold, written and read back for every cell
+void ecc_cfar_fold_case(Bench &b) {
+  Group g;
+  g.add(PRS_RAM_CFAR_FOLD, 0, 1, Phase::Doppler);
+  run_data_group(b, ddm_ecc_profile(), g, g, target_scenes(4, 450), 120000);
+}
+
+// Two targets in every range bin from 2 to 125, at folded cells u and u + 4, with u = parity in even
+// bins and parity + 2 in odd ones. Every one is a detection, so the band search reads both words of
+// one bin of every instance whose cell residue u mod 4 has that parity.
+Scene band_scene(uint64_t seed, unsigned parity) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  for (unsigned r = 2; r < 126; ++r)
+    for (unsigned k = 0; k < 2; ++k) {
+      Target t;
+      t.range_bin = r;
+      t.doppler_bin = double((r % 2) * 2 + parity + 4 * k + 8 * ((r / 2) % 2));
+      t.sine_angle = 0.0;
+      t.amplitude = 0.002;
+      s.targets.push_back(t);
+    }
+  return s;
+}
+
+prs::Profile band_profile() {
+  prs::Profile p = ddm_ecc_profile();
+  p.cfar_comb = 1;
+  p.alpha = 3 * 256;
+  p.max_dets = 1024;
+  return p;
+}
+
+Layout band_layout() {
+  Layout l;
+  l.ring_size = 1024;
+  return l;
+}
+
+// The unfolded band lines are read only by the band search of a detection, so an injection counts
+// only when the word it lands on belongs to a detection's bin. Each instance is armed again until one
+// does, at most eight times.
+void ecc_cfar_band_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(band_profile(), b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  clear_log(b);
+  const unsigned attempts = case_option("attempts", 8);
+  unsigned total = 0;
+  for (unsigned parity = 0; parity < 2; ++parity) {
+    const std::vector<Scene> scenes = {band_scene(460 + 2 * parity, parity), band_scene(461 + 2 * parity, parity)};
+    Runner run{b, watch, scenes};
+    run.label = "DDM frame under band-line injections";
+    for (unsigned inst = parity; inst < 16; inst += 2) {
+      const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
+      const std::string who = "single-bit " + site_name(site);
+      unsigned tries = 0;
+      bool hit = false;
+      uint32_t before = 0;
+      while (!hit && tries < attempts) {
+        tries++;
+        before = b.reg(PRS_ECC_CORR_COUNT);
+        env.apb.write(PRS_ECC_INJECT, inject_word(site, false));
+        if (!run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 80000)) {
+          env.apb.write(PRS_ECC_INJECT, 0);
+          break;
+        }
+        hit = run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > before; }, 3000);
+      }
+      env.check(hit, who + ": a corrected read counted within " + std::to_string(attempts) + " injections (" +
+                         std::to_string(tries) + " armed)");
+      if (!hit) continue;
+      run.advance(600);
+      uint32_t corr = 0, minor = 0;
+      read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+      check_last(b, site, false, who);
+      env.check(minor == corr && b.reg(PRS_ECC_UNCORR_COUNT) == 0 && b.reg(PRS_ERR_MAJOR_COUNT) == 0,
+                who + ": ERR_MINOR_COUNT equals ECC_CORR_COUNT (" + std::to_string(minor) + ", " + std::to_string(corr) +
+                    "), no uncorrectable read");
+      env.check(env.top->err_minor && !env.top->err_major, who + ": err_minor high, err_major low");
+      std::printf("  %s: %u corrected reads after %u injections\n", who.c_str(), corr - before, tries);
+      total += corr - before;
+    }
+    run.feeding = false;
+    b.wait_frames(1500000);
+  }
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "band lines: no frame aborted by a corrected error");
+  std::printf("  16 band-line instances, %u corrected reads\n", total);
+  b.check_src_ready("band lines");
+}
+
+// double-bit into one instance of each cell residue; a frame whose injected word no detection reads
+// stays exact and the instance is tried on the next frame
+void ecc_cfar_band_double_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(band_profile(), b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  const unsigned attempts = case_option("attempts", 6);
+  unsigned seed = 470;
+  for (unsigned inst : {0u, 7u, 10u, 13u}) {
+    const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
+    const std::string who = "double-bit " + site_name(site);
+    bool hit = false;
+    for (unsigned tries = 1; tries <= attempts && !hit; ++tries) {
+      b.wait_frames(1500000);
+      clear_log(b);
+      const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      const uint16_t victim = b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", victim try " + std::to_string(tries));
+      env.run_until([&] { return watch.frames[victim].first_doppler_read != 0; }, 400000);
+      env.run_core(3000);
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+      const uint64_t armed = env.core_cycle;
+      while ((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) && env.core_cycle - armed < 20000) env.run_core(32);
+      if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) {
+        env.apb.write(PRS_ECC_INJECT, 0);
+        env.check(false, who + ": injection taken while frame " + std::to_string(victim) + " is in the CFAR unit");
+        continue;
+      }
+      // the record is polled only after the expectation is settled
+      const uint64_t taken = env.core_cycle;
+      while (!b.reg(PRS_ECC_UNCORR_COUNT) && env.core_cycle - taken < 3000) env.run_core(32);
+      if (!b.reg(PRS_ECC_UNCORR_COUNT)) continue;
+      hit = true;
+      for (Expect &e : b.expected)
+        if (e.frame == victim) {
+          e.status = prs::kAborted;
+          e.reason = PRS_RSN_ECC_DATA;
+          e.label = who + ", victim";
+        }
+      b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", frame after");
+      b.wait_frames(1500000);
+      uint32_t uncorr = 0, major = 0;
+      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+      env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                    " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+      check_last(b, site, true, who);
+      const uint32_t want = PRS_RSN_ECC_DATA | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+      env.check(b.reg(PRS_ERR_FIRST_MAJOR) == want && b.reg(PRS_ERR_LAST_MAJOR) == want,
+                who + ": ERR_FIRST_MAJOR and ERR_LAST_MAJOR ECC_DATA of frame " + std::to_string(victim));
+      env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+      env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+      std::printf("  %s: victim frame %u after %u tries\n", who.c_str(), victim, tries);
+    }
+    env.check(hit, who + ": an uncorrectable read within " + std::to_string(attempts) + " victim frames");
+  }
+  b.wait_frames(1500000);
+  b.check_src_ready("band lines, double-bit");
+}
+
+// The 32 MAC lanes read their vectors in lockstep, one channel of every lane in a cycle, so a single-bit
+// error at the same position of every lane gives 32 corrected reads in each cycle that reads it, all
+// reported by prs_angle. Lanes are armed one after another while the second batch gathers, one gather
+// read at a time, so each takes the first word its detection writes. Lane 0 alone gives the count of
+// one lane, and n lanes must give exactly n times that. Then table words of prs_rfft, prs_dfft,
+// prs_angle and prs_dfe with persistent errors are read in the same frames: three frames back to back,
+// the middle one with every lane armed, so that the Doppler FFTs of the third run while the second
+// forms its beams. The total must equal the counts measured apart. Neither test can show from the ports
+// which reads of different units fell in one cycle, so the cross-unit part rests on their overlap in time.
+void ecc_same_cycle_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  const prs::Profile p = angle_profile();
+  static std::deque<SlotSetup> setups;
+  for (unsigned s = 0; s < 2; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
+  const SlotSetup &plain = setups[setups.size() - 2];
+  const SlotSetup &tables = setups.back();
+  if (!b.bring_up(0, plain)) return;
+  env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
+  PortWatch watch(b, plain);
+  unsigned seed = 390;
+
+  auto arm_lanes = [&](uint16_t frame, unsigned lanes, const std::string &who) -> unsigned {
+    env.check(env.run_until([&] { return watch.frames[frame].first_steer_read != 0; }, 600000),
+              who + ": frame " + std::to_string(frame) + " forms its first batch");
+    unsigned taken = 0;
+    for (unsigned m = 0; m < lanes; ++m) {
+      env.apb.write(PRS_ECC_INJECT, inject_word(RamSite{PRS_RAM_ANGLE_VEC, m, Phase::Gather, false}, false));
+      const uint64_t armed = env.core_cycle;
+      bool done = false;
+      while (!done && env.core_cycle - armed < 8000) done = (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0;
+      if (!done) {
+        env.apb.write(PRS_ECC_INJECT, 0);
+        break;
+      }
+      taken++;
+    }
+    std::printf("  %s: %u of %u lanes taken by the gathers of frame %u\n", who.c_str(), taken, lanes, frame);
+    return taken;
+  };
+  auto counted = [&](const std::string &who) {
+    uint32_t corr = 0, minor = 0;
+    read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
+    env.check(minor == corr, who + ": ERR_MINOR_COUNT " + std::to_string(minor) + " equals ECC_CORR_COUNT " +
+                                 std::to_string(corr));
+    b.check_reg(PRS_ECC_UNCORR_COUNT, 0, who + ": ECC_UNCORR_COUNT");
+    return corr;
+  };
+
+  // one lane, then every lane
+  b.push_good(0, plain, crowded_scene(seed++), "frame before the injections");
+  b.wait_frames(800000);
+  unsigned lane_count[2] = {0, 0}, lanes_taken[2] = {0, 0};
+  for (unsigned pass = 0; pass < 2; ++pass) {
+    const unsigned lanes = pass ? 32 : 1;
+    const std::string who = std::to_string(lanes) + (pass ? " lanes" : " lane");
+    clear_log(b);
+    const uint16_t frame = b.push_good(0, plain, crowded_scene(seed++), who + " armed");
+    lanes_taken[pass] = arm_lanes(frame, lanes, who);
+    b.wait_frames(800000);
+    lane_count[pass] = counted(who);
+    std::printf("  %s: %u corrected reads\n", who.c_str(), lane_count[pass]);
+  }
+  // how many lanes the second batch fills depends on when its detections are ready
+  env.check(lanes_taken[0] == 1 && lanes_taken[1] >= 8, "one lane, then " + std::to_string(lanes_taken[1]) +
+                                                            " lanes of at most 32, taken by the second batch");
+  env.check(lane_count[0] >= 1 && lane_count[1] == lanes_taken[1] * lane_count[0],
+            std::to_string(lanes_taken[1]) + " lanes give " + std::to_string(lane_count[1]) + " corrected reads, " +
+                std::to_string(lanes_taken[1]) + " times the " + std::to_string(lane_count[0]) + " of one lane");
+  const uint32_t last = b.reg(PRS_ECC_LAST);
+  env.check((last & PRS_ECC_RAM_MASK) == PRS_RAM_ANGLE_VEC && ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 0,
+            "ECC_LAST names ANGLE_VEC instance 0, the lowest of the lanes read together (" + hex(last) + ")");
+
+  // slot 1 with persistent errors in four table RAMs, taken one after another by its table load
+  const RamSite table_sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
+                                 {PRS_RAM_DWIN, 0, Phase::Doppler, true},
+                                 {PRS_RAM_CAL, 0, Phase::Gather, true},
+                                 {PRS_RAM_IQ, 0, Phase::Capture, true}};
+  b.host.place_steer(tables);
+  env.check(b.host.write_image(1, tables.image) == 0, "slot 1 image written");
+  size_t next = 0;
+  env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[0], false));
+  b.host.commit(1, tables.seal);
+  for (unsigned k = 0; k < 20000 && next < 4; ++k) {
+    if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) continue;
+    if (++next < 4) env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[next], false));
+  }
+  const uint32_t status = b.host.wait_commit();
+  env.check(next == 4, "four table injections taken by the load of slot 1 (" + std::to_string(next) + ")");
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed (" + hex(status) + ")");
+  clear_log(b);
+  b.push_good(1, tables, crowded_scene(seed++), "frame on slot 1, tables alone");
+  b.wait_frames(800000);
+  const uint32_t table_count = counted("tables alone");
+  env.check(table_count >= 4, "tables alone: " + std::to_string(table_count) + " corrected reads in one frame");
+
+  // Three frames back to back, lanes armed in the second. Its second batch can be short here, and lanes
+  // that it leaves unwritten are not armed, so the lanes taken set the expected count.
+  clear_log(b);
+  b.push_good(1, tables, crowded_scene(seed++), "first of three, tables");
+  const uint16_t middle = b.push_good(1, tables, crowded_scene(seed++), "second of three, tables and 32 lanes");
+  b.push_good(1, tables, crowded_scene(seed++), "third of three, tables");
+  const unsigned middle_lanes = arm_lanes(middle, 32, "second of three");
+  env.check(middle_lanes >= 8, "second of three: at least 8 lanes taken (" + std::to_string(middle_lanes) + ")");
+  b.wait_frames(1500000);
+  const uint32_t together = counted("three frames");
+  env.check(together == 3 * table_count + middle_lanes * lane_count[0],
+            "three frames with tables and lanes: " + std::to_string(together) + " corrected reads, against 3 x " +
+                std::to_string(table_count) + " for the tables and " + std::to_string(middle_lanes) + " x " +
+                std::to_string(lane_count[0]) + " for the lanes");
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted by a corrected error");
+  b.check_src_ready("same-cycle events");
+}
+
+CaseRegistration absent_registration("ecc_absent", named_case("ecc_absent", ecc_absent_case), Layout(), 3000000);
+CaseRegistration front_registration("ecc_front", named_case("ecc_front", ecc_front_case), Layout(), 4000000);
+CaseRegistration front_delay_registration("ecc_front_delay", named_case("ecc_front_delay", ecc_front_delay_case),
+                                          Layout(), 4000000);
+CaseRegistration rfft_1024_registration("ecc_rfft_1024", named_case("ecc_rfft_1024", ecc_rfft_1024_case), Layout(),
+                                        20000000);
+CaseRegistration buffers_registration("ecc_front_buffers", named_case("ecc_front_buffers", ecc_front_buffers_case),
+                                      Layout(), 4000000);
+CaseRegistration doppler_registration("ecc_doppler", named_case("ecc_doppler", ecc_doppler_case), Layout(), 4000000);
+CaseRegistration doppler_ct_registration("ecc_doppler_ct", named_case("ecc_doppler_ct", ecc_doppler_ct_case),
+                                         Layout(), 4000000);
+CaseRegistration doppler_buffers_registration("ecc_doppler_buffers", named_case("ecc_doppler_buffers", ecc_doppler_buffers_case),
+                                              Layout(), 4000000);
+CaseRegistration delay_registration("ecc_dfft_delay", named_case("ecc_dfft_delay", ecc_dfft_delay_case),
+                                    Layout(), 4000000);
+CaseRegistration delay_mid_registration("ecc_dfft_delay_mid", named_case("ecc_dfft_delay_mid", ecc_dfft_delay_mid_case),
+                                        Layout(), 4000000);
+CaseRegistration delay_long_registration("ecc_dfft_delay_long", named_case("ecc_dfft_delay_long", ecc_dfft_delay_long_case),
+                                         Layout(), 4000000);
+CaseRegistration delay_stage2_registration("ecc_dfft_delay_stage2", named_case("ecc_dfft_delay_stage2", ecc_dfft_delay_stage2_case),
+                                           Layout(), 4000000);
+CaseRegistration cfar_registration("ecc_cfar", named_case("ecc_cfar", ecc_cfar_case), Layout(), 4000000);
+CaseRegistration cfar_lines_registration("ecc_cfar_lines", named_case("ecc_cfar_lines", ecc_cfar_lines_case),
+                                         Layout(), 4000000);
+CaseRegistration cfar_buffers_registration("ecc_cfar_buffers", named_case("ecc_cfar_buffers", ecc_cfar_buffers_case),
+                                           Layout(), 4000000);
+CaseRegistration angle_registration("ecc_angle", named_case("ecc_angle", ecc_angle_case), Layout(), 4000000);
+CaseRegistration angle_acc_registration("ecc_angle_acc", named_case("ecc_angle_acc", ecc_angle_acc_case),
+                                        Layout(), 4000000);
+CaseRegistration iq_registration("ecc_table_iq", named_case("ecc_table_iq", ecc_table_iq_case), Layout(), 4000000);
+CaseRegistration windows_registration("ecc_table_windows", named_case("ecc_table_windows", ecc_table_windows_case),
+                                      Layout(), 4000000);
+CaseRegistration cal_registration("ecc_table_cal", named_case("ecc_table_cal", ecc_table_cal_case), Layout(), 4000000);
+CaseRegistration shadow_registration("ecc_shadow", named_case("ecc_shadow", ecc_shadow_case), Layout(), 4000000);
+CaseRegistration fold_registration("ecc_cfar_fold", named_case("ecc_cfar_fold", ecc_cfar_fold_case), Layout(), 4000000);
+CaseRegistration band_registration("ecc_cfar_band", named_case("ecc_cfar_band", ecc_cfar_band_case),
+                                   band_layout(), 4000000);
+CaseRegistration band_double_registration("ecc_cfar_band_double", named_case("ecc_cfar_band_double", ecc_cfar_band_double_case),
+                                          band_layout(), 4000000);
+CaseRegistration same_cycle_registration("ecc_same_cycle", named_case("ecc_same_cycle", ecc_same_cycle_case),
+                                         Layout(), 4000000);
 
 }  // namespace
 
