@@ -232,8 +232,7 @@ release, is at most
    * - Term
      - Cycles
    * - *T*\ :sub:`drain`, capture pipeline and last write responses
-     - 4 *R* + 6,200 with no chirp following, 4 *R* + 2,100 + 7,450 *D*'
-       while the next frame is captured
+     - 4 *R* + 6,200
    * - *T*\ :sub:`dop`, Doppler FFTs
      - max(*R* x *C* x *N*\ :sub:`d` / 4 + 200 x *R* / 4,
        *C* x *N*\ :sub:`d` + *R* x *C* x *N*\ :sub:`d` / 8 / *B*\ :sub:`w`)
@@ -247,12 +246,6 @@ channels, *G* the gather time of a batch, *N*\ :sub:`d` the Doppler size (in
 DDM too, although the CFAR window runs on lines of *W* cells), *D*' the
 decimation of the frame captured next and *B*\ :sub:`w` the write-back rate
 in beats per cycle.
-
-The range FFT delay lines hold 4,142 samples per pipeline. Between chirps
-they move on every cycle, but within a chirp only with a new sample, which
-arrives every 1.8 *D*' cycles at the full input rate. While the next frame is
-captured, the last chirps of a frame therefore leave the range FFT at the
-pace of the next frame's samples, and *T*\ :sub:`drain` grows with *D*'.
 
 *B*\ :sub:`w` is 0.5 with no capture running. While a frame is being
 captured, the write-back shares the 16 write IDs with the capture tiles. At

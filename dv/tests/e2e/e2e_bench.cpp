@@ -80,12 +80,12 @@ prs::Profile main_profile(unsigned range_log2) {
 }
 
 uint64_t frame_time_bound(const prs::Profile &p, unsigned detections, bool capture_running) {
-  // with capture running, the next frame has this profile and follows at once; dfft_capture_limit at reset
+  // with capture running, the next frame has this profile; dfft_capture_limit at reset
   const double limit = 6.0;
   const double ids = limit - 0.56 * std::max(0.0, limit - 3.5) / p.D;
   const double bw = capture_running ? ids * 16.0 / 200.0 : 0.5;
   const double samples = double(p.R) * p.C * p.N_d;
-  const double drain = capture_running ? 4.0 * p.R + 2100 + 7450.0 * p.D : 4.0 * p.R + 6200;
+  const double drain = 4.0 * p.R + 6200;
   const double dop = std::max(samples / 4 + 200.0 * p.R / 4, double(p.C) * p.N_d + samples / 8 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
   // gather time of a batch with all 16 read IDs, counting a 4 KB crossing in every TDM cell

@@ -9,13 +9,12 @@ namespace prs_tb {
 
 namespace {
 
-// processing time bound of the frame timing rule with a frame being captured during the whole of it; the
-// drain term depends on whether the next frame, of the same profile here, follows at once
-uint64_t timing_bound(const prs::Profile &p, unsigned detections, bool next_follows) {
+// processing time bound of the frame timing rule with a frame being captured during the whole of it
+uint64_t timing_bound(const prs::Profile &p, unsigned detections) {
   const double limit = 6.0;
   const double bw = (limit - 0.56 * std::max(0.0, limit - 3.5) / p.D) * 16.0 / 200.0;
   const double cells = double(p.R) * p.C * p.N_d;
-  const double drain = next_follows ? 4.0 * p.R + 2100.0 + 7450.0 * p.D : 4.0 * p.R + 6200.0;
+  const double drain = 4.0 * p.R + 6200.0;
   const double dop = std::max(cells / 4.0 + 200.0 * p.R / 4.0, double(p.C) * p.N_d + cells / 8.0 / bw);
   const double cfar = double(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4.0, p.C / 4.0);
   const double bursts = p.mimo ? p.n_tx : std::ceil(p.n_tx / 8.0) + 1.0;
@@ -81,7 +80,7 @@ void timing_rule_case(Bench &b) {
       frames.push_back(b.push_good(dec, setup, scene, "decimation " + std::to_string(1 << dec)));
       const prs::FrameOutput out =
           prs::run_frame(setup.profile, setup.steer, frame_chirps(*b.expected.back().samples), frames.back(), dec);
-      bounds.push_back(timing_bound(setup.profile, unsigned(out.detection_records.size()), k == 1 || k == 2));
+      bounds.push_back(timing_bound(setup.profile, unsigned(out.detection_records.size())));
       if (k == 0) b.wait_frames(600000);
     }
     b.wait_frames(1500000);
