@@ -1,8 +1,9 @@
 SWITCH_BUILD := $(BUILD)/switch
 SWITCH_BIN := $(SWITCH_BUILD)/prs_switch
-SWITCH_SEEDS ?= 1 2 3 4
-SWITCH_FRAMES ?= 250
+SWITCH_SEEDS ?= 1 2 3
+SWITCH_FRAMES ?= 334
 SWITCH_OPTS ?=
+SWITCH_PARALLEL ?= 3
 
 SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp \
   $(wildcard dv/tests/switch/*.cpp)
@@ -25,18 +26,22 @@ build-switch:
 	flock $(SWITCH_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
 
 test-switch-short: build-switch
-	timeout 900 $(SWITCH_BIN) --seed 1 --frames 40
+	timeout 900 $(SWITCH_BIN) --seed 1 --frames 20 --rotate --abort-rate 0.15
 
-# the requirements' 1,000 frames, split over seeds that run in parallel; each log ends with its figure line
+# the requirements' 1,000 frames, split over seeds that run side by side; each log ends with its figure line
 switching: build-switch
 	mkdir -p $(SWITCH_BUILD)/logs
-	for seed in $(SWITCH_SEEDS); do \
-	  ( timeout 10800 $(SWITCH_BIN) --seed $$seed --frames $(SWITCH_FRAMES) $(SWITCH_OPTS) > $(SWITCH_BUILD)/logs/seed$$seed.log 2>&1; \
-	    echo "seed $$seed exit $$?" >> $(SWITCH_BUILD)/logs/seed$$seed.log ) & \
-	done; wait
+	rm -f $(SWITCH_BUILD)/logs/seed*.log
+	printf '%s\n' $(SWITCH_SEEDS) | xargs -P $(SWITCH_PARALLEL) -I{} sh -c 'timeout 10800 $(SWITCH_BIN) --seed {} \
+	  --frames $(SWITCH_FRAMES) $(SWITCH_OPTS) > $(SWITCH_BUILD)/logs/seed{}.log 2>&1; \
+	  echo "seed {} exit $$?" >> $(SWITCH_BUILD)/logs/seed{}.log'
 	grep -h -E '^FAIL|^switching: frames|exit' $(SWITCH_BUILD)/logs/seed*.log
-	grep -h '^switching: frames' $(SWITCH_BUILD)/logs/seed*.log | tr -d ',()' | awk '{ f += $$3; c += $$5; s += $$7; r += $$9; a += $$11; m += $$13 } \
-	  END { printf "switching, all seeds: frames %d, commits %d (switches %d), rejections %d, aborts %d, mismatches %d\n", f, c, s, r, a, m }'
+	grep -h '^switching: frames' $(SWITCH_BUILD)/logs/seed*.log | tr -d ',()' | awk \
+	  '{ for (i = 2; i < NF; i++) if ($$(i + 1) ~ /^[0-9]+$$/) t[$$i] += $$(i + 1) } \
+	  END { printf "switching, all seeds: frames %d, commits %d (switches %d), rejections %d (busy %d, pending %d, crc %d, range %d, frame %d, replaced %d), aborts %d (framing %d, ecc %d), lost %d, mismatches %d, failed checks %d\n", \
+	  t["frames"], t["commits"], t["switches"], t["rejections"], t["busy"], t["pending"], t["crc"], t["range"], \
+	  t["frame"], t["replaced"], t["aborts"], t["framing"], t["ecc"], t["lost"], t["mismatches"], t["checks"] }'
+	test $$(grep -l '^switching: frames' $(SWITCH_BUILD)/logs/seed*.log | wc -l) -eq $(words $(SWITCH_SEEDS))
 	! grep -q -E 'exit [^0]' $(SWITCH_BUILD)/logs/seed*.log
 
 TEST_TARGETS += test-switch-short

@@ -6,6 +6,7 @@
 #include <cstring>
 #include <deque>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -22,6 +23,9 @@ using prs_tb::SlotSetup;
 using prs_tb::Target;
 
 const double pi = std::acos(-1.0);
+
+// core cycles after the frame-start beat is accepted, over which near-start COMMIT writes are spread
+const unsigned kStartWindow = 64;
 
 int16_t hamming(unsigned n, unsigned length) {
   return int16_t(std::lround(32767.0 * (0.54 - 0.46 * std::cos(2.0 * pi * (n + 0.5) / length))));
@@ -142,6 +146,8 @@ class Run {
  public:
   Run(Env &env, uint64_t seed, unsigned frames, double margin, const std::vector<std::string> &skip);
   void run();
+  double abort_rate = 0.04;
+  bool rotate = false;          // switch to the least used profile, so that a short run meets every one
 
  private:
   Env &env;
@@ -162,6 +168,8 @@ class Run {
   size_t last_fed = 0;
   bool started = false;
   bool ready_low = false;
+  bool ready_seen = false;
+  bool ready_in_reset = false;
   uint64_t next_action = 0;
   uint64_t hold_cycles = 0;
   uint64_t hold_since = 0;
@@ -169,13 +177,22 @@ class Run {
   double margin = 0.0;
 
   unsigned accepted = 0, switches = 0, rejections = 0, aborts = 0, ecc_aborts = 0, dropped = 0, ambiguous = 0;
-  unsigned requests_near_start = 0;
+  unsigned requests_near_start = 0, requests_in_capture = 0, rejections_replaced = 0;
+  std::array<unsigned, 8> requests_by_open_state{};
   std::array<unsigned, 32> rejected_by{};
+  std::vector<std::pair<int64_t, bool>> start_order;   // COMMIT write after the frame-start beat, ordered after it
+  std::set<size_t> failed_frames;
+  std::array<unsigned, 16> picked{};
+  std::array<int, 4> slot_profile{{-2, -2, -2, -2}};   // image in each shadow slot, -2 while unknown
+  unsigned ready_episodes = 0, lost = 0;
   double worst_processing = 0.0;
 
   double unit() { return std::uniform_real_distribution<double>(0.0, 1.0)(rng); }
   unsigned pick(unsigned n) { return unsigned(rng() % n); }
-  std::string frame_text(size_t k) const { return "frame " + std::to_string(k); }
+  std::string frame_text(size_t k) const {
+    return "frame " + std::to_string(k) + (k < bench.jobs.size() ? " (" + bench.jobs[k].label + ")" : std::string());
+  }
+  std::string fed_text() const { return bench.fed ? frame_text(bench.fed - 1) : std::string("before the first frame"); }
 
   const SlotSetup &setup_of(int profile) const { return profile < 0 ? bad_range.setup : profiles[profile].setup; }
   const std::string &name_of(int profile) const { return profile < 0 ? bad_range.name : profiles[profile].name; }
@@ -194,6 +211,7 @@ class Run {
   void release_memory();
   bool ensure_bound(size_t k);
   void account_processing();
+  void poll_frames();
 
   uint32_t read(uint32_t addr) { return env.apb.read(addr); }
   void poll_commit();
@@ -201,9 +219,9 @@ class Run {
   void action();
   int pick_profile(int other_than);
   void request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, int profile, const char *kind,
-               bool near_start);
+               bool near_start, bool starting_frame = false);
   std::vector<unsigned> idle_slots();
-  unsigned write_slot(unsigned slot, const prs::Image &image);
+  unsigned write_slot(unsigned slot, int profile);
 };
 
 Run::Run(Env &e, uint64_t seed, unsigned n, double slack, const std::vector<std::string> &skip)
@@ -255,17 +273,26 @@ Scene Run::scene_for(const prs::Profile &p) {
 
 // per core cycle: corrupt a frame that was just queued, queue the next frame when the rules allow it
 void Run::hook() {
-  if (!started) return;
-  // TREADY may never fall once the block runs; each low episode is reported with the frame being fed
-  if (!env.top->s_axis_tready) {
-    if (!ready_low) {
-      ready_low = true;
-      env.check(false, "s_axis_tready low at core cycle " + std::to_string(env.core_cycle) + " while " +
-                           (bench.fed ? frame_text(bench.fed - 1) : std::string("no frame")) + " is fed");
-    }
-  } else {
+  // TREADY may never fall once it has risen after the last reset; each low episode is reported with the frame
+  // being fed, or as part of bring-up
+  if (env.top->s_axis_tready) {
+    ready_seen = true;
     ready_low = false;
+  } else if (ready_seen && !ready_low && env.top->core_rst_n && env.top->ing_rst_n) {
+    ready_low = true;
+    ready_episodes++;
+    env.check(false, "s_axis_tready low at core cycle " + std::to_string(env.core_cycle) + " while " +
+                         (started ? fed_text() + " is fed" : std::string("the first slot is set up after reset")));
   }
+  if (!env.top->core_rst_n || !env.top->ing_rst_n) {
+    if (env.top->s_axis_tready && !ready_in_reset) {
+      ready_in_reset = true;
+      env.check(false, "s_axis_tready high at core cycle " + std::to_string(env.core_cycle) + " with core_rst_n " +
+                           std::to_string(env.top->core_rst_n) + " and ing_rst_n " + std::to_string(env.top->ing_rst_n));
+    }
+    ready_seen = false;
+  }
+  if (!started) return;
   if (bench.fed != last_fed) {
     corrupt_fed();
     last_fed = bench.fed;
@@ -334,7 +361,7 @@ Run::Added Run::add_job() {
 
   // aborts: never two in a row, so the frame after each is checked exact
   const bool after_abort = n > 0 && (plans[n - 1].ecc || plans[n - 1].framing);
-  if (n > 0 && !after_abort && unit() < 0.04) {
+  if (n > 0 && !after_abort && unit() < abort_rate) {
     if (rng() & 1)
       plan.ecc = true;
     else
@@ -418,7 +445,7 @@ void Run::account_processing() {
     const uint64_t seen = job.last_response_cycle - job.last_beat_cycle;
     worst_processing = std::max(worst_processing, double(seen) / double(plan.bound));
     if (seen <= plan.bound) continue;
-    env.check(false, job.label + " (" + frame_text(accounted) + "): last record answered " + std::to_string(seen) +
+    env.check(false, frame_text(accounted) + ": last record answered " + std::to_string(seen) +
                          " cycles after the last sample, over the frame timing rule's " + std::to_string(plan.bound));
     // the frame two later started before this one let its half go, so it is dropped; checking it as
     // dropped keeps the ring model in step with the design for the rest of the run
@@ -532,7 +559,9 @@ std::vector<unsigned> Run::idle_slots() {
   return idle;
 }
 
-unsigned Run::write_slot(unsigned slot, const prs::Image &image) {
+unsigned Run::write_slot(unsigned slot, int profile) {
+  const prs::Image &image = setup_of(profile).image;
+  slot_profile[slot] = profile;
   unsigned errors = 0;
   for (unsigned w = 0; w < prs::kImageWords; ++w)
     if (!shadow_known[slot] || shadow[slot][w] != image[w]) {
@@ -548,21 +577,42 @@ unsigned Run::write_slot(unsigned slot, const prs::Image &image) {
 // requests are ordered against the frame start only through the registers, so the outcome is checked
 // against the slot states read just before and just after the request
 void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, int profile, const char *kind,
-                  bool near_start) {
+                  bool near_start, bool starting_frame) {
   poll_commit();
+  const size_t fed = bench.fed;
+  if (starting_frame) frame = uint16_t(fed);
+  env.apb.write(PRS_COMMIT_CRC, seal);
+  env.apb.write(PRS_COMMIT_FRAME, uint32_t(frame) | (at_frame ? PRS_COMMIT_AT_FRAME : 0));
+  if (near_start) {
+    const uint64_t limit = env.core_cycle + 400000;
+    while (!env.run_until([&] { return bench.fed != fed; }, 2048) && env.core_cycle < limit) {
+      poll_commit();
+      arm_ecc();
+    }
+    poll_commit();
+  }
+
+  // state before the request, read after the wait so that nothing moves in between
   const uint32_t states_before = read(PRS_SLOT_STATE);
   const uint16_t next_before = uint16_t(read(PRS_STATUS) >> PRS_STATUS_NEXT_FRAME_SHIFT);
   const Commit *was_open = open >= 0 ? &commits[open] : nullptr;
   const bool open_armed = was_open && was_open->armed_seen;
+  const int open_state = was_open ? int(PRS_SLOT_STATE_OF(states_before, was_open->slot)) : -1;
+  if (open_state >= 0) requests_by_open_state[open_state & 7]++;
+  if (bench.fed && bench.jobs[bench.fed - 1].first_beat_cycle && !bench.jobs[bench.fed - 1].last_beat_cycle)
+    requests_in_capture++;
 
-  env.apb.write(PRS_COMMIT_CRC, seal);
-  env.apb.write(PRS_COMMIT_FRAME, uint32_t(frame) | (at_frame ? PRS_COMMIT_AT_FRAME : 0));
-  if (near_start) {
-    // the COMMIT write lands a few cycles either side of the frame-start beat
-    const size_t fed = bench.fed;
-    const uint64_t limit = env.core_cycle + 400000;
-    while (!env.run_until([&] { return bench.fed != fed; }, 2048) && env.core_cycle < limit) poll_commit();
-    env.run_core(pick(120));
+  // the COMMIT write ends a random number of cycles after the frame-start beat was accepted, across the cycle
+  // in which that beat leaves the FIFO
+  int64_t offset = -1;
+  if (near_start && bench.fed != fed) {
+    const e2e::FrameJob &job = bench.jobs[bench.fed - 1];
+    env.run_until([&] { return job.first_beat_cycle != 0; }, 400);
+    if (job.first_beat_cycle) {
+      const uint64_t end = job.first_beat_cycle + pick(kStartWindow);
+      while (env.core_cycle + 2 < end) env.step_core();
+      offset = int64_t(env.core_cycle + 2) - int64_t(job.first_beat_cycle);
+    }
     requests_near_start++;
   }
   const uint64_t when = env.core_cycle;
@@ -596,26 +646,39 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
   const unsigned result = cs & PRS_CS_RESULT_MASK;
   const unsigned seen_slot = (cs & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT;
   const unsigned reason = (cs & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT;
-  const std::string who = std::string(kind) + " request for slot " + std::to_string(slot) + " at cycle " +
-                          std::to_string(when) + " (next frame " + std::to_string(next_before) + ", COMMIT_STATUS " +
-                          e2e::hex(cs) + ", states " + e2e::hex(states_before) + " then " + e2e::hex(states_after) + ")";
+  const std::string who = std::string(kind) + " request for slot " + std::to_string(slot) + " (" + name_of(profile) +
+                          (at_frame ? ", AT_FRAME " + std::to_string(frame) : std::string()) + ") at cycle " +
+                          std::to_string(when) + " while " + fed_text() + " is fed (next frame " +
+                          std::to_string(next_before) + ", COMMIT_STATUS " + e2e::hex(cs) + ", states " +
+                          e2e::hex(states_before) + " then " + e2e::hex(states_after) + ")";
   bool taken = false;
+  bool ordered_after_start = false;
   if (result == PRS_CS_REJECTED && seen_slot == slot) {
     env.check(reason == want_before || reason == want_after,
               who + ": rejected with " + reason_name(reason) + ", model verdict " + reason_name(want_before) +
                   (want_after != want_before ? std::string(" or ") + reason_name(want_after) : ""));
     rejections++;
     rejected_by[reason & 31]++;
+    ordered_after_start = starting_frame && reason == PRS_RSN_COMMIT_FRAME;
   } else if (result == PRS_CS_ACTIVE && was_open && seen_slot == was_open->slot) {
     // the open commit took effect after this request, which was rejected as pending or busy
     env.check(immediate(want_before) || immediate(want_after), who + ": open commit took effect, request rejected");
     rejections++;
+    rejections_replaced++;
   } else if ((result == PRS_CS_BUSY || result == PRS_CS_ARMED) && seen_slot == slot) {
     taken = true;
     env.check(!immediate(want_before) || !immediate(want_after),
               who + ": accepted, model verdict " + reason_name(want_before));
   } else {
     env.check(false, who + ": COMMIT_STATUS shows neither the request nor the open commit");
+  }
+
+  // order against the frame start where the outcome shows it: an armed slot that takes effect at this start
+  // turns a pending request into an accepted one, and AT_FRAME on the starting frame is rejected at once
+  const bool armed_for_start = open_armed && !was_open->at_frame && std::string(kind) == "pending";
+  if (offset >= 0 && (starting_frame || armed_for_start)) {
+    if (armed_for_start) ordered_after_start = taken;
+    start_order.emplace_back(offset, ordered_after_start);
   }
   // the open commit took effect between the reads before the request and the request itself, and the
   // request's result replaced that report
@@ -635,6 +698,7 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
     env.check(c.want != 0 || late, who + ": accepted after the open commit of slot " + std::to_string(c.slot) +
                                        " returned to IDLE, the model's verdict " + reason_name(c.want));
     rejections++;
+    rejections_replaced++;
     resolve(open, false, 0);
   }
   if (open >= 0) {
@@ -662,10 +726,18 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
   commits.push_back(c);
   open = int(commits.size()) - 1;
   accepted++;
+  if (unit() < 0.3) next_action = env.core_cycle + pick(3000);
   if (c.want == 0) switches++;
 }
 
 int Run::pick_profile(int other_than) {
+  if (rotate) {
+    int chosen = -1;
+    for (size_t k = 0; k < profiles.size(); ++k)
+      if (int(k) != other_than && profiles[k].weight > 0.0 && (chosen < 0 || picked[k] < picked[chosen])) chosen = int(k);
+    if (chosen >= 0) picked[chosen]++;
+    return chosen;
+  }
   double total = 0.0;
   for (size_t k = 0; k < profiles.size(); ++k)
     if (int(k) != other_than) total += profiles[k].weight;
@@ -682,22 +754,43 @@ int Run::pick_profile(int other_than) {
 void Run::action() {
   const uint64_t period = 20000;
   next_action = env.core_cycle + pick(unsigned(2 * period));
-  const bool near_start = unit() < 0.25 && hold_since == 0;
   const uint16_t next_job = uint16_t(bench.jobs.size());
+  const bool waiting = open >= 0 && commits[open].armed_seen && !commits[open].at_frame;
+  const bool near_start = unit() < (waiting ? 0.6 : 0.25) && hold_since == 0;
 
   if (open >= 0) {
     const Commit &c = commits[open];
     // a commit that will be rejected frees its slot at an unknown cycle, so nothing is named meanwhile
     if (c.want != 0) return;
+
+    // a slot armed for the next frame start turns a pending request into an accepted one at that start; the
+    // image already in an idle slot is named, so no shadow write delays the request
+    if (c.armed_seen && !c.at_frame && near_start)
+      for (unsigned slot : idle_slots())
+        if (slot_profile[slot] != -2) {
+          request(slot, setup_of(slot_profile[slot]).seal, false, 0, slot_profile[slot], "pending", true);
+          return;
+        }
     if (unit() < 0.5) {
       request(c.slot, setup_of(c.profile).seal, false, 0, c.profile, "busy (open slot)", near_start);
       return;
     }
     std::vector<unsigned> idle = idle_slots();
     if (idle.empty()) return;
+
+    // while the open commit is checked, the image already in an idle slot is named, so the request lands
+    // before the check ends
+    if (!c.armed_seen) {
+      for (unsigned slot : idle)
+        if (slot_profile[slot] != -2) {
+          request(slot, setup_of(slot_profile[slot]).seal, false, 0, slot_profile[slot], "pending", false);
+          return;
+        }
+      return;
+    }
     const unsigned slot = idle[pick(unsigned(idle.size()))];
     const int profile = pick_profile(-1);
-    write_slot(slot, profiles[profile].setup.image);
+    write_slot(slot, profile);
     bench.host.place_steer(profiles[profile].setup);
     request(slot, profiles[profile].setup.seal, false, 0, profile, "pending", near_start);
     return;
@@ -719,7 +812,7 @@ void Run::action() {
     return;
   }
   if (roll < 0.26) {
-    write_slot(slot, bad_range.setup.image);
+    write_slot(slot, -1);
     bench.host.place_steer(bad_range.setup);
     request(slot, bad_range.setup.seal, false, 0, -1, "out-of-range image", near_start);
     return;
@@ -728,10 +821,14 @@ void Run::action() {
   // a switch to another profile
   const int profile = pick_profile(running_profile);
   const SlotSetup &s = profiles[profile].setup;
-  write_slot(slot, s.image);
+  write_slot(slot, profile);
   bench.host.place_steer(s);
   if (roll < 0.36) {
     request(slot, s.seal ^ (1u << pick(32)), false, 0, profile, "stale seal", near_start);
+    return;
+  }
+  if (roll < 0.44 && hold_since == 0) {
+    request(slot, s.seal, true, 0, profile, "AT_FRAME on the starting frame", true, true);
     return;
   }
   if (roll < 0.6)
@@ -747,6 +844,7 @@ void Run::run() {
   if (!bench.bring_up(0, first)) return;
   shadow[0] = first.image;
   shadow_known[0] = true;
+  slot_profile[0] = 0;
   running_slot = 0;
   running_profile = 0;
   next_action = env.core_cycle + 5000;
@@ -755,7 +853,7 @@ void Run::run() {
   const uint64_t start = env.core_cycle;
   uint64_t last_report = start;
   while (bench.jobs.size() < frames || bench.fed < bench.jobs.size() || !env.src.queue.empty()) {
-    bench.poll();
+    poll_frames();
     poll_commit();
     arm_ecc();
     if (env.core_cycle >= next_action && bench.jobs.size() < frames) action();
@@ -786,7 +884,11 @@ void Run::run() {
                                             ") armed or rejected after the last frame");
     resolve(open, false, 0);
   }
+  const unsigned failures = env.failures - ready_episodes;
+  const size_t from = bench.modelled;
   bench.run_to_idle(4000000);
+  if (env.failures - ready_episodes != failures)
+    for (size_t k = from; k < bench.modelled; ++k) failed_frames.insert(k);
   poll_commit();
   account_processing();
   release_memory();
@@ -796,6 +898,9 @@ void Run::run() {
   bench.check_reg(PRS_FRAMES_DONE, unsigned(frames - aborts - dropped), "FRAMES_DONE");
   bench.check_reg(PRS_FRAMES_ABORTED, aborts, "FRAMES_ABORTED");
   bench.check_reg(PRS_FRAMES_DROPPED, 0, "FRAMES_DROPPED, no frame lost to a switch");
+  lost = read(PRS_FRAMES_DROPPED);
+  for (const e2e::FrameJob &j : bench.jobs)
+    if (!j.ring_done) lost++;
   bench.check_reg(PRS_ECC_UNCORR_COUNT, ecc_aborts, "ECC_UNCORR_COUNT");
   env.check(env.src.ready_drops == 0, "s_axis_tready never fell (" + std::to_string(env.src.ready_drops) + " low cycles)");
 
@@ -811,12 +916,48 @@ void Run::run() {
   std::printf("  rejections by reason:");
   for (unsigned r = 0; r < 32; ++r)
     if (rejected_by[r]) std::printf(" %s %u", reason_name(r), rejected_by[r]);
-  std::printf("\n  %u requests near a frame start, %u frames queued before their profile was known, %llu cycles "
-              "held for an unresolved commit\n",
-              requests_near_start, ambiguous, (unsigned long long)hold_cycles);
+  std::printf(", reason replaced in COMMIT_STATUS by a later event %u\n",
+              rejections_replaced);
+  std::printf("  %u requests near a frame start, %u while a frame was captured, %u while another commit was in "
+              "CHECKING, %u in LOADING, %u ARMED\n",
+              requests_near_start, requests_in_capture, requests_by_open_state[PRS_SLOT_CHECKING],
+              requests_by_open_state[PRS_SLOT_LOADING], requests_by_open_state[PRS_SLOT_ARMED]);
+  int64_t last_before = -1, first_after = -1;
+  unsigned before = 0, after = 0;
+  for (const auto &o : start_order) {
+    if (o.second) {
+      after++;
+      if (first_after < 0 || o.first < first_after) first_after = o.first;
+    } else {
+      before++;
+      last_before = std::max(last_before, o.first);
+    }
+  }
+  std::printf("  frame-start order: %u requests ordered before the start (latest %lld cycles after the beat was "
+              "accepted), %u after it (earliest %lld)\n",
+              before, (long long)last_before, after, (long long)first_after);
+  std::printf("  %u frames queued before their profile was known, %llu cycles held for an unresolved commit\n", ambiguous,
+              (unsigned long long)hold_cycles);
   std::printf("  longest processing time seen: %.2f of the frame timing rule's bound\n", worst_processing);
-  std::printf("switching: frames %u, commits %u (switches %u), rejections %u, aborts %u, mismatches %u\n", frames,
-              accepted, switches, rejections, aborts, env.failures);
+  if (!failed_frames.empty()) {
+    std::printf("  frames with a failed check:");
+    for (size_t k : failed_frames) std::printf(" %zu", k);
+    std::printf("\n");
+  }
+  std::printf("switching: frames %u, commits %u (switches %u), rejections %u (busy %u, pending %u, crc %u, range %u, "
+              "frame %u, replaced %u), aborts %u (framing %u, ecc %u), lost %u, mismatches %zu, failed checks %u\n",
+              frames, accepted, switches, rejections, rejected_by[PRS_RSN_COMMIT_BUSY], rejected_by[PRS_RSN_COMMIT_PENDING],
+              rejected_by[PRS_RSN_COMMIT_CRC], rejected_by[PRS_RSN_COMMIT_RANGE], rejected_by[PRS_RSN_COMMIT_FRAME],
+              rejections_replaced, aborts, aborts - ecc_aborts, ecc_aborts, lost, failed_frames.size(), env.failures);
+}
+
+// ring checks that fail while frames are modelled are charged to those frames
+void Run::poll_frames() {
+  const unsigned failures = env.failures - ready_episodes;
+  const size_t from = bench.modelled;
+  bench.poll();
+  if (env.failures - ready_episodes != failures)
+    for (size_t k = from; k < bench.modelled; ++k) failed_frames.insert(k);
 }
 
 }  // namespace
@@ -825,6 +966,8 @@ int main(int argc, char **argv) {
   uint64_t seed = 1;
   unsigned frames = 1000;
   double margin_pct = 0.0;
+  double abort_rate = 0.04;
+  bool rotate = false;
   std::vector<std::string> skip;
   for (int k = 1; k < argc; ++k) {
     if (!std::strcmp(argv[k], "--seed") && k + 1 < argc)
@@ -833,6 +976,10 @@ int main(int argc, char **argv) {
       frames = unsigned(std::strtoul(argv[++k], nullptr, 0));
     else if (!std::strcmp(argv[k], "--skip") && k + 1 < argc)
       skip.push_back(argv[++k]);
+    else if (!std::strcmp(argv[k], "--abort-rate") && k + 1 < argc)
+      abort_rate = std::strtod(argv[++k], nullptr);
+    else if (!std::strcmp(argv[k], "--rotate"))
+      rotate = true;
     else if (!std::strcmp(argv[k], "--margin") && k + 1 < argc)
       margin_pct = std::strtod(argv[++k], nullptr);
   }
@@ -851,6 +998,8 @@ int main(int argc, char **argv) {
   env.top->ing_rst_n = 0;
   env.top->eval();
   Run run(env, seed, frames, margin_pct / 100.0, skip);
+  run.abort_rate = abort_rate;
+  run.rotate = rotate;
   run.run();
   const std::string final_text = env.finalize();
   env.check(final_text.find("FAIL") == std::string::npos && final_text.find("%Error") == std::string::npos,
