@@ -24,8 +24,8 @@ using prs_tb::Target;
 
 const double pi = std::acos(-1.0);
 
-// core cycles after the frame-start beat is accepted, over which near-start COMMIT writes are spread
-const unsigned kStartWindow = 64;
+// core cycles after a frame is queued at the source, over which near-start COMMIT writes are spread
+const unsigned kStartWindow = 32;
 
 int16_t hamming(unsigned n, unsigned length) {
   return int16_t(std::lround(32767.0 * (0.54 - 0.46 * std::cos(2.0 * pi * (n + 0.5) / length))));
@@ -180,7 +180,7 @@ class Run {
   unsigned requests_near_start = 0, requests_in_capture = 0, rejections_replaced = 0;
   std::array<unsigned, 8> requests_by_open_state{};
   std::array<unsigned, 32> rejected_by{};
-  std::vector<std::pair<int64_t, bool>> start_order;   // COMMIT write after the frame-start beat, ordered after it
+  std::vector<std::pair<int64_t, bool>> start_order;   // COMMIT write after the frame was queued, ordered after it
   std::set<size_t> failed_frames;
   std::array<unsigned, 16> picked{};
   std::array<int, 4> slot_profile{{-2, -2, -2, -2}};   // image in each shadow slot, -2 while unknown
@@ -581,40 +581,39 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
   poll_commit();
   const size_t fed = bench.fed;
   if (starting_frame) frame = uint16_t(fed);
+  if (!near_start) {
+    if (bench.fed && bench.jobs[bench.fed - 1].first_beat_cycle && !bench.jobs[bench.fed - 1].last_beat_cycle)
+      requests_in_capture++;
+    if (open >= 0) requests_by_open_state[PRS_SLOT_STATE_OF(read(PRS_SLOT_STATE), commits[open].slot)]++;
+  }
+
+  // state before the request. Near a frame start it is read before the wait, because reads after the frame was
+  // queued would move the request past the start; only the open commit can change state meanwhile.
+  const uint32_t states_before = read(PRS_SLOT_STATE);
+  const uint16_t next_before = uint16_t(read(PRS_STATUS) >> PRS_STATUS_NEXT_FRAME_SHIFT);
+  const int open_before = open;
   env.apb.write(PRS_COMMIT_CRC, seal);
   env.apb.write(PRS_COMMIT_FRAME, uint32_t(frame) | (at_frame ? PRS_COMMIT_AT_FRAME : 0));
+
+  // the COMMIT write ends a random number of cycles after the next frame is queued at the source, across the
+  // cycle in which its frame-start beat leaves the FIFO
+  int64_t offset = -1;
   if (near_start) {
     const uint64_t limit = env.core_cycle + 400000;
     while (!env.run_until([&] { return bench.fed != fed; }, 2048) && env.core_cycle < limit) {
       poll_commit();
       arm_ecc();
     }
-    poll_commit();
-  }
-
-  // state before the request, read after the wait so that nothing moves in between
-  const uint32_t states_before = read(PRS_SLOT_STATE);
-  const uint16_t next_before = uint16_t(read(PRS_STATUS) >> PRS_STATUS_NEXT_FRAME_SHIFT);
-  const Commit *was_open = open >= 0 ? &commits[open] : nullptr;
-  const bool open_armed = was_open && was_open->armed_seen;
-  const int open_state = was_open ? int(PRS_SLOT_STATE_OF(states_before, was_open->slot)) : -1;
-  if (open_state >= 0) requests_by_open_state[open_state & 7]++;
-  if (bench.fed && bench.jobs[bench.fed - 1].first_beat_cycle && !bench.jobs[bench.fed - 1].last_beat_cycle)
-    requests_in_capture++;
-
-  // the COMMIT write ends a random number of cycles after the frame-start beat was accepted, across the cycle
-  // in which that beat leaves the FIFO
-  int64_t offset = -1;
-  if (near_start && bench.fed != fed) {
-    const e2e::FrameJob &job = bench.jobs[bench.fed - 1];
-    env.run_until([&] { return job.first_beat_cycle != 0; }, 400);
-    if (job.first_beat_cycle) {
-      const uint64_t end = job.first_beat_cycle + pick(kStartWindow);
+    if (bench.fed != fed && open == open_before) {
+      const uint64_t queued = env.core_cycle;
+      const uint64_t end = queued + pick(kStartWindow);
       while (env.core_cycle + 2 < end) env.step_core();
-      offset = int64_t(env.core_cycle + 2) - int64_t(job.first_beat_cycle);
+      offset = int64_t(env.core_cycle + 2 - queued);
     }
     requests_near_start++;
   }
+  const Commit *was_open = open >= 0 ? &commits[open] : nullptr;
+  const bool open_armed = was_open && was_open->armed_seen;
   const uint64_t when = env.core_cycle;
   env.apb.write(PRS_COMMIT, slot);
   const uint32_t cs = read(PRS_COMMIT_STATUS);
@@ -679,6 +678,8 @@ void Run::request(unsigned slot, uint32_t seal, bool at_frame, uint16_t frame, i
   if (offset >= 0 && (starting_frame || armed_for_start)) {
     if (armed_for_start) ordered_after_start = taken;
     start_order.emplace_back(offset, ordered_after_start);
+    std::printf("  %s request %lld cycles after frame %zu was queued: ordered %s its start\n", kind, (long long)offset,
+                fed, ordered_after_start ? "after" : "before");
   }
   // the open commit took effect between the reads before the request and the request itself, and the
   // request's result replaced that report
@@ -918,8 +919,8 @@ void Run::run() {
     if (rejected_by[r]) std::printf(" %s %u", reason_name(r), rejected_by[r]);
   std::printf(", reason replaced in COMMIT_STATUS by a later event %u\n",
               rejections_replaced);
-  std::printf("  %u requests near a frame start, %u while a frame was captured, %u while another commit was in "
-              "CHECKING, %u in LOADING, %u ARMED\n",
+  std::printf("  %u requests near a frame start; of the others, %u while a frame was captured, %u while another "
+              "commit was in CHECKING, %u in LOADING, %u ARMED\n",
               requests_near_start, requests_in_capture, requests_by_open_state[PRS_SLOT_CHECKING],
               requests_by_open_state[PRS_SLOT_LOADING], requests_by_open_state[PRS_SLOT_ARMED]);
   int64_t last_before = -1, first_after = -1;
@@ -933,8 +934,8 @@ void Run::run() {
       last_before = std::max(last_before, o.first);
     }
   }
-  std::printf("  frame-start order: %u requests ordered before the start (latest %lld cycles after the beat was "
-              "accepted), %u after it (earliest %lld)\n",
+  std::printf("  frame-start order: %u requests ordered before the start (latest %lld cycles after the frame was "
+              "queued), %u after it (earliest %lld)\n",
               before, (long long)last_before, after, (long long)first_after);
   std::printf("  %u frames queued before their profile was known, %llu cycles held for an unresolved commit\n", ambiguous,
               (unsigned long long)hold_cycles);
