@@ -757,7 +757,9 @@ void Run::action() {
   next_action = env.core_cycle + pick(unsigned(2 * period));
   const uint16_t next_job = uint16_t(bench.jobs.size());
   const bool waiting = open >= 0 && commits[open].armed_seen && !commits[open].at_frame;
-  const bool near_start = unit() < (waiting ? 0.6 : 0.25) && hold_since == 0;
+  // the state before a near-start request is read before its wait, so an open commit that could still be
+  // rejected meanwhile rules one out
+  const bool near_start = unit() < (waiting ? 0.6 : 0.25) && hold_since == 0 && (open < 0 || commits[open].armed_seen);
 
   if (open >= 0) {
     const Commit &c = commits[open];
