@@ -404,6 +404,10 @@ void Run::arm_ecc() {
     }
     env.apb.write(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_RAM_CUBE_BUF);
     p.ecc_armed = true;
+    if (k > 0)
+      std::printf("  %s: double-bit injection armed at cycle %llu, %llu cycles after the last sample of frame %zu\n",
+                  frame_text(k).c_str(), (unsigned long long)env.core_cycle,
+                  (unsigned long long)(env.core_cycle - bench.jobs[k - 1].last_beat_cycle), k - 1);
   }
 }
 
@@ -959,8 +963,19 @@ void Run::poll_frames() {
   const unsigned failures = env.failures - ready_episodes;
   const size_t from = bench.modelled;
   bench.poll();
-  if (env.failures - ready_episodes != failures)
-    for (size_t k = from; k < bench.modelled; ++k) failed_frames.insert(k);
+  if (env.failures - ready_episodes == failures) return;
+  for (size_t k = from; k < bench.modelled; ++k) {
+    failed_frames.insert(k);
+    auto seen = bench.seen.find(uint16_t(k));
+    if (seen == bench.seen.end()) {
+      std::printf("  %s: no frame record published\n", frame_text(k).c_str());
+      continue;
+    }
+    const prs::Record &r = seen->second.record;
+    std::printf("  %s: published frame record at %u, status %u, reason %s, %u detections (words 0 to 2 %08x %08x %08x)\n",
+                frame_text(k).c_str(), seen->second.index, (r[0] >> 8) & 3, reason_name((r[1] >> 8) & 0x1F),
+                (r[1] >> 16) & 0x7FF, r[0], r[1], r[2]);
+  }
 }
 
 }  // namespace
