@@ -1,6 +1,8 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = prs_top
-export DESIGN_NICKNAME ?= prs_top
+# the whole block, or one unit alone as top under the same rules
+PRS_UNIT ?= prs_top
+export DESIGN_NAME = $(PRS_UNIT)
+export DESIGN_NICKNAME = $(PRS_UNIT)
 
 PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
@@ -12,6 +14,9 @@ export SDC_FILE = $(PRS_ROOT)/syn/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# one delay-driven ABC map pass against the clock period. The stock speed script repeats its
+# mapping rounds and did not finish the whole block in 1.5 hours on one core.
+export ABC_AREA = 1
 export OPENROAD_HIERARCHICAL = 1
 
 # memory macros, mapped by the RAM wrappers in rtl/prim

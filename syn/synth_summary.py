@@ -10,14 +10,16 @@ UNITS = ["u_ingress", "u_dfe", "u_rfft", "u_cube_wr", "u_dfft", "u_cfar", "u_ang
          "u_axi", "u_seq", "u_safe_regs"]
 CLOCKS = ["core_clk", "ing_clk"]
 FLOP_LIMIT_BITS = 4096
+PATHS_SHOWN = 6
 
 LINE_FORMS = {
     "section": re.compile(r"section (\w+)(?: (\w+))?$"),
-    "clock": re.compile(r"clock (\w+) wns (-?[\d.]+) tns (-?[\d.]+) failing (\d+)$"),
-    "unit": re.compile(r"unit (\w+) (\w+) cells (\d+) area ([\d.]+)$"),
+    "clock": re.compile(r"clock (\w+) wns (-?[\d.]+) tns (-?[\d.]+) failing (\d+) reg2reg (-?[\d.]+)$"),
+    "unit": re.compile(r"unit (\S+) (\S+) cells (\d+) area ([\d.]+)$"),
     "total": re.compile(r"total cells (\d+) area ([\d.]+)$"),
     "macro": re.compile(r"macro (\w+) count (\d+)$"),
-    "path": re.compile(r"path (\w+) (?:none|slack (-?[\d.]+) from (\S+) to (\S+))$"),
+    "path": re.compile(r"path (\S+) (?:none|slack (-?[\d.]+) from (\S+) to (\S+))$"),
+    "internal": re.compile(r"internal (\S+) slack (-?[\d.]+) from (\S+) to (\S+)$"),
 }
 
 
@@ -40,9 +42,9 @@ def writable_memories(memories):
     return found
 
 
-def main():
-    reports = Path(sys.argv[1])
-    results = Path(sys.argv[2])
+def read_run(reports, results):
+    """One design's timing report, checked for every section and line it must hold."""
+    design = reports.parent.name
     timing = reports / "synth_timing.rpt"
     memories = results / "mem.json"
     for needed in (reports / "synth_stat.txt", timing, reports / "synth_paths.rpt", memories):
@@ -52,64 +54,81 @@ def main():
     if unmapped:
         fail("writable memories over 4,096 bits outside the RAM wrappers: " + ", ".join(unmapped))
 
-    sections = []
-    clocks = {}
-    units = {}
-    total = None
-    macros = {}
-    paths = {}
+    run = {"sections": [], "clocks": {}, "units": {}, "total": None, "macros": {}, "paths": {},
+           "internal": {}}
     for line in timing.read_text().splitlines():
         kind = line.split(" ", 1)[0]
         match = LINE_FORMS.get(kind, re.compile("$^")).match(line)
         if not match:
-            fail(f"unparsed line in {timing.name}: {line!r}")
+            fail(f"unparsed line in {timing}: {line!r}")
         if kind == "section":
-            sections.append(match.group(1))
+            run["sections"].append(match.group(1))
         elif kind == "clock":
-            clocks[match.group(1)] = (float(match.group(2)), float(match.group(3)), int(match.group(4)))
+            run["clocks"][match.group(1)] = (float(match.group(2)), float(match.group(3)),
+                                             int(match.group(4)), float(match.group(5)))
         elif kind == "unit":
-            units[match.group(1)] = (match.group(2), int(match.group(3)), float(match.group(4)))
+            run["units"][match.group(1)] = (match.group(2), int(match.group(3)),
+                                            float(match.group(4)))
         elif kind == "total":
-            total = (int(match.group(1)), float(match.group(2)))
+            run["total"] = (int(match.group(1)), float(match.group(2)))
         elif kind == "macro":
-            macros[match.group(1)] = int(match.group(2))
+            run["macros"][match.group(1)] = int(match.group(2))
+        elif kind == "internal":
+            run["internal"].setdefault(match.group(1), []).append(
+                (float(match.group(2)), match.group(3), match.group(4)))
         elif match.group(2) is not None:
-            paths.setdefault(match.group(1), []).append(
+            run["paths"].setdefault(match.group(1), []).append(
                 (float(match.group(2)), match.group(3), match.group(4)))
 
-    for section in ("clocks", "units", "macros", "paths", "end"):
-        if section not in sections:
-            fail(f"section {section} missing from {timing.name}")
-    for clock in CLOCKS:
-        if clock not in clocks:
-            fail(f"no slack for {clock}")
-    for unit in UNITS:
-        if unit not in units:
-            fail(f"unit {unit} was not kept as a hierarchy level")
-        if unit not in paths:
-            fail(f"no timed path ends in {unit}")
-    if total is None:
-        fail("no design total")
+    for section in ("units", "macros", "clocks", "paths", "end"):
+        if section not in run["sections"]:
+            fail(f"section {section} missing from {timing}")
+    for clock in CLOCKS if design in ("prs_top", "prs_ingress") else CLOCKS[:1]:
+        if clock not in run["clocks"]:
+            fail(f"no slack for {clock} in {design}")
+    if design == "prs_top":
+        for unit in UNITS:
+            if unit not in run["units"]:
+                fail(f"unit {unit} was not kept as a hierarchy level")
+            if unit not in run["paths"]:
+                fail(f"no timed path ends in {unit}")
+    if "top" not in run["units"] or run["total"] is None:
+        fail(f"no cell count for {design}")
+    if not run["paths"]:
+        fail(f"no timed path in {design}")
+    return design, run
 
-    print("clock       WNS ps     TNS ps  failing endpoints (slow corner)")
-    for clock in CLOCKS:
-        wns, tns, failing = clocks[clock]
-        print(f"{clock:<10} {wns:8.1f} {tns:11.1f}  {failing}")
+
+def main():
+    if len(sys.argv) < 3 or len(sys.argv) % 2 != 1:
+        fail("usage: synth_summary.py REPORTS RESULTS [REPORTS RESULTS ...]")
+    runs = [read_run(Path(reports), Path(results))
+            for reports, results in zip(sys.argv[1::2], sys.argv[2::2])]
+
+    print("design         clock       WNS ps      TNS ps  failing  reg2reg WNS ps (slow corner)")
+    for design, run in runs:
+        for clock, (wns, tns, failing, internal) in sorted(run["clocks"].items()):
+            print(f"{design:<14} {clock:<10} {wns:8.1f} {tns:11.1f}  {failing:7d}  {internal:8.1f}")
     print()
-    print("unit          module         cells      area um2")
-    for unit, (module, cells, area) in units.items():
-        print(f"{unit:<13} {module:<13} {cells:7d} {area:12.1f}")
-    print(f"{'total':<27} {total[0]:7d} {total[1]:12.1f}")
+    print("design         level                 module                  cells      area um2")
+    for design, run in runs:
+        for unit, (module, cells, area) in run["units"].items():
+            print(f"{design:<14} {unit:<21} {module:<21} {cells:7d} {area:13.1f}")
+        print(f"{design:<14} {'total':<43} {run['total'][0]:7d} {run['total'][1]:13.1f}")
     print()
-    print("macro                count")
-    for macro, count in macros.items():
-        print(f"{macro:<20} {count:5d}")
+    print("design         macro                count")
+    for design, run in runs:
+        for macro, count in run["macros"].items():
+            print(f"{design:<14} {macro:<20} {count:5d}")
     print()
-    print("worst paths per unit (ps)")
-    for unit, unit_paths in paths.items():
-        for slack, start, end in unit_paths:
-            print(f"{unit:<13} {slack:8.1f}  {start} -> {end}")
-    print(f"\nfull paths: {reports / 'synth_paths.rpt'}")
+    for title, key in (("worst paths (ps)", "paths"), ("worst register to register paths (ps)", "internal")):
+        print(title)
+        for design, run in runs:
+            ranked = sorted((path for paths in run[key].values() for path in paths))
+            for slack, start, end in ranked[:PATHS_SHOWN]:
+                print(f"{design:<14} {slack:8.1f}  {start} -> {end}")
+        print()
+    print("full paths: synth_paths.rpt beside each timing report")
 
 
 if __name__ == "__main__":

@@ -59,7 +59,7 @@ foreach inst [$top getInsts] {
 }
 set total_macros [dict create]
 lassign [count_module $top $dbu total_macros] total_cells total_area
-puts $report [format "unit top prs_top cells %d area %.1f" $top_cells $top_area]
+puts $report [format "unit top %s cells %d area %.1f" $::env(DESIGN_NAME) $top_cells $top_area]
 puts $report [format "total cells %d area %.1f" $total_cells $total_area]
 
 puts $report "section macros"
@@ -91,8 +91,15 @@ foreach clock [lsort $clock_names] {
   foreach path_end $failing {
     set total [expr { $total + [$path_end slack] }]
   }
-  puts $report [format "clock %s wns %.1f tns %.1f failing %d" $clock \
-    [expr { $worst_slack * 1e12 }] [expr { $total * 1e12 }] [llength $failing]]
+  # register to register alone, which the port budgets of a unit run do not touch
+  set internal [find_timing_paths -path_delay max -scenes $scene -from [all_registers -clock_pins] \
+    -to [get_clocks $clock] -group_path_count 1 -endpoint_path_count 1]
+  if { [llength $internal] == 0 } {
+    error "no register to register path ends at $clock"
+  }
+  puts $report [format "clock %s wns %.1f tns %.1f failing %d reg2reg %.1f" $clock \
+    [expr { $worst_slack * 1e12 }] [expr { $total * 1e12 }] [llength $failing] \
+    [expr { [[lindex $internal 0] slack] * 1e12 }]]
 }
 
 # worst paths per unit, by endpoint
@@ -123,10 +130,18 @@ foreach unit [concat $units top] {
     puts $report [format "path %s slack %.1f from %s to %s" $unit [expr { [$path_end slack] * 1e12 }] \
       [startpoint_name $path_end] [endpoint_name $path_end]]
   }
+  set internal [find_timing_paths -path_delay max -scenes $scene -from [all_registers -clock_pins] \
+    -to [dict get $endpoints $unit] -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
+  foreach path_end $internal {
+    puts $report [format "internal %s slack %.1f from %s to %s" $unit [expr { [$path_end slack] * 1e12 }] \
+      [startpoint_name $path_end] [endpoint_name $path_end]]
+  }
   puts $paths_file "unit $unit"
   close $paths_file
   report_checks -path_delay max -scenes $scene -to [dict get $endpoints $unit] \
     -group_path_count 1 -fields {fanout} -digits 1 >> $paths_path
+  report_checks -path_delay max -scenes $scene -from [all_registers -clock_pins] \
+    -to [dict get $endpoints $unit] -group_path_count 1 -fields {fanout} -digits 1 >> $paths_path
   set paths_file [open $paths_path a]
 }
 close $paths_file
