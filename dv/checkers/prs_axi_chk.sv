@@ -59,6 +59,11 @@ module prs_axi_chk
     input logic          [        AXI_ID_W-1:0]              m_axi_rid,
     input logic                                              m_axi_rlast,
     // grants inside the unit
+    // arbitration settings as registered inside the unit
+    input prs_axi_port_cfg_t [        RD_PORTS-1:0]              rd_port_cfg,
+    input prs_axi_port_cfg_t [        WR_PORTS-1:0]              wr_port_cfg,
+    input logic              [                 4:0]              cube_reserve,
+    input logic              [                 4:0]              capture_limit,
     input logic                                              rd_grant_valid,
     input logic          [                 1:0]              rd_grant_port,
     input logic          [        AXI_ID_W-1:0]              rd_grant_id,
@@ -225,7 +230,7 @@ module prs_axi_chk
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         rd_grant_valid && rd_grant_port == 2'(port) |->
         rd_held[port] < limit_of(
-        regs_axi_cfg.rd_port[port].limit
+        rd_port_cfg[port].limit
     ));
   end
 
@@ -253,7 +258,7 @@ module prs_axi_chk
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
         wr_grant_valid && wr_grant_port == 2'(port) |->
         wr_held[port] < limit_of(
-        regs_axi_cfg.wr_port[port].limit
+        wr_port_cfg[port].limit
     ));
   end
 
@@ -326,13 +331,13 @@ module prs_axi_chk
   a_capture_dfft_limit :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       seq_axi_capture && wr_grant_valid && wr_grant_port == 2'(WR_PORT_DFFT) |->
-      wr_held[WR_PORT_DFFT] < HELD_W'(regs_axi_cfg.dfft_capture_limit));
+      wr_held[WR_PORT_DFFT] < HELD_W'(capture_limit));
 
   a_capture_reserve :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       seq_axi_capture && wr_grant_valid && wr_grant_port != 2'(WR_PORT_CUBE) |->
       HELD_W'(AXI_NUM_IDS) - wr_owned_total - 1'b1 + wr_held[WR_PORT_CUBE] >=
-      HELD_W'(regs_axi_cfg.cube_reserve));
+      HELD_W'(cube_reserve));
 
   // every burst's data is buffered when its address is granted
   logic [WR_PORTS-1:0][BEATS_W-1:0] beats_in_q;
@@ -491,8 +496,8 @@ module prs_axi_chk
   // given the ring port's reset limit of 4 or less
   logic ring_limit_small;
 
-  assign ring_limit_small = regs_axi_cfg.wr_port[WR_PORT_POST].limit != '0 &&
-      regs_axi_cfg.wr_port[WR_PORT_POST].limit <= 5'd4;
+  assign ring_limit_small = wr_port_cfg[WR_PORT_POST].limit != '0 &&
+      wr_port_cfg[WR_PORT_POST].limit <= 5'd4;
 
   a_entry_free :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

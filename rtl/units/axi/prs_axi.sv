@@ -89,6 +89,27 @@ module prs_axi
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
+  // arbitration settings are registered at the port, because each one feeds a limit compare
+  // and the arbiter in the cycle that grants a request
+  prs_axi_port_cfg_t [RD_PORTS-1:0] rd_port_cfg_q;
+  prs_axi_port_cfg_t [WR_PORTS-1:0] wr_port_cfg_q;
+  logic              [         4:0] cube_reserve_q;
+  logic              [         4:0] capture_limit_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      rd_port_cfg_q   <= '0;
+      wr_port_cfg_q   <= '0;
+      cube_reserve_q  <= '0;
+      capture_limit_q <= '0;
+    end else begin
+      rd_port_cfg_q   <= regs_axi_cfg.rd_port;
+      wr_port_cfg_q   <= regs_axi_cfg.wr_port;
+      cube_reserve_q  <= regs_axi_cfg.cube_reserve;
+      capture_limit_q <= regs_axi_cfg.dfft_capture_limit;
+    end
+  end
+
   // in-flight table, write requesters ahead of readers
   logic [SOURCES-1:0] source_valid;
   logic [SOURCES-1:0][FRAME_W-1:0] source_frame;
@@ -140,7 +161,7 @@ module prs_axi
       .req_axi_rd        (req_axi_rd),
       .axi_req_rdat_valid(axi_req_rdat_valid),
       .axi_req_rdat      (axi_req_rdat),
-      .rd_port_cfg       (regs_axi_cfg.rd_port),
+      .rd_port_cfg       (rd_port_cfg_q),
       .rd_hit            (source_hit[SOURCES-1:WR_PORTS]),
       .rd_entry          (source_entry[SOURCES-1:WR_PORTS]),
       .rd_rel_valid      (rel_valid[0]),
@@ -189,9 +210,9 @@ module prs_axi
       .req_axi_wdat      (req_axi_wdat),
       .axi_req_wrsp_valid(axi_req_wrsp_valid),
       .axi_req_wrsp      (axi_req_wrsp),
-      .wr_port_cfg       (regs_axi_cfg.wr_port),
-      .cube_reserve      (regs_axi_cfg.cube_reserve),
-      .dfft_capture_limit(regs_axi_cfg.dfft_capture_limit),
+      .wr_port_cfg       (wr_port_cfg_q),
+      .cube_reserve      (cube_reserve_q),
+      .dfft_capture_limit(capture_limit_q),
       .seq_axi_capture   (seq_axi_capture),
       .wr_hit            (source_hit[WR_PORTS-1:0]),
       .wr_entry          (source_entry[WR_PORTS-1:0]),
