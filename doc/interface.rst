@@ -565,7 +565,7 @@ For each frame in frame-number order, ``prs_post`` reserves one record for the
 frame record, writes the detection records after it as they come, writes the
 frame record last, and publishes the new head only after every write of the
 frame has its response. Space is checked when each record is reserved,
-against the tail of that cycle. A detection that does not fit is dropped and
+against the ``RING_TAIL`` value of the cycle before. A detection that does not fit is dropped and
 counted, and the frame record carries the ring-overflow flag. When even the
 frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number

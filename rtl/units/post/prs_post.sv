@@ -71,14 +71,30 @@ module prs_post
     return sum[16] ? 16'hffff : sum[15:0];
   endfunction
 
-  // ring settings, a new base or size restarts the ring at index 0
-  logic      [AXI_ADDR_W-1:0] ring_base_q;
-  logic      [  RING_IDX_W:0] ring_size_q;
-  logic                       cfg_changed;
-  ring_ptr_t                  tail;
+  // ring settings are registered at the port, because the ready and reservation logic behind
+  // them leaves no room for a register file path in the same cycle
+  logic      [AXI_ADDR_W-1:0] port_base_q;
+  logic      [  RING_IDX_W:0] port_size_q;
+  ring_ptr_t                  tail_q;
 
-  assign cfg_changed = (regs_post_cfg.ring_base != ring_base_q) || (regs_post_cfg.ring_size != ring_size_q);
-  assign tail = regs_post_cfg.ring_tail;
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      port_base_q <= '0;
+      port_size_q <= '0;
+      tail_q      <= '0;
+    end else begin
+      port_base_q <= regs_post_cfg.ring_base;
+      port_size_q <= regs_post_cfg.ring_size;
+      tail_q      <= regs_post_cfg.ring_tail;
+    end
+  end
+
+  // ring settings, a new base or size restarts the ring at index 0
+  logic [AXI_ADDR_W-1:0] ring_base_q;
+  logic [  RING_IDX_W:0] ring_size_q;
+  logic                  cfg_changed;
+
+  assign cfg_changed = (port_base_q != ring_base_q) || (port_size_q != ring_size_q);
 
   // frame state
   typedef enum logic [2:0] {
@@ -162,7 +178,7 @@ module prs_post
   assign in_sof       = angle_post_data.det.kind == KIND_SOF;
   assign in_eof       = !in_data && !in_sof;
   assign buffer_space = (seq_q - sent) < SEQ_W'(BUF_RECORDS);
-  assign fits         = ring_used(resv_q, tail, ring_size_q) < ring_size_q;
+  assign fits         = ring_used(resv_q, tail_q, ring_size_q) < ring_size_q;
 
   assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN);
   assign seq_hit = seq_post_abort.valid && (seq_post_abort.frame == frame_tag_q.frame);
@@ -309,8 +325,8 @@ module prs_post
       unique case (state_q)
         FRM_IDLE: begin
           if (cfg_changed) begin
-            ring_base_q    <= regs_post_cfg.ring_base;
-            ring_size_q    <= regs_post_cfg.ring_size;
+            ring_base_q    <= port_base_q;
+            ring_size_q    <= port_size_q;
             resv_q         <= '0;
             post_regs_head <= '0;
           end else if (in_fire && in_sof) begin
