@@ -3,7 +3,8 @@ SYNTH_CORES ?= 3
 SYNTH_UNITS = prs_ingress prs_dfe prs_rfft prs_cube_wr prs_dfft prs_cfar prs_angle prs_post prs_axi \
   prs_seq prs_safe_regs
 SYNTH_RUNS ?= $(SYNTH_UNITS)
-SYNTH_FLOW = TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+# the flow runs serially, because its two-target synthesis rule would run twice at once under -j
+SYNTH_FLOW = TMPDIR=/tmp $(MAKE) -j 1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_WORK)) NUM_CORES=1
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7
