@@ -14,7 +14,7 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .axi_req_wrsp_valid(axi_req_wrsp_valid),
     .axi_req_wrsp      (axi_req_wrsp),
     .regs_axi_cfg      (regs_axi_cfg),
-    .seq_axi_capture   (seq_axi_capture),
+    .seq_axi_capture   (capture_q),
     .axi_seq_err_valid (axi_seq_err_valid),
     .axi_regs_err      (axi_regs_err),
     .m_axi_awvalid     (m_axi_awvalid),

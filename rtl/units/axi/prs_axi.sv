@@ -89,12 +89,14 @@ module prs_axi
   assign m_axi_arcache = 4'b0011;
   assign m_axi_arprot  = 3'b000;
 
-  // arbitration settings are registered at the port, because each one feeds a limit compare
-  // and the arbiter in the cycle that grants a request
+  // arbitration settings and the capture flag are registered at the port, because each one
+  // feeds a limit compare and the arbiter in the cycle that grants a request. The capture flag
+  // may lag by a cycle, since the first capture write comes through the whole capture pipeline.
   prs_axi_port_cfg_t [RD_PORTS-1:0] rd_port_cfg_q;
   prs_axi_port_cfg_t [WR_PORTS-1:0] wr_port_cfg_q;
   logic              [         4:0] cube_reserve_q;
   logic              [         4:0] capture_limit_q;
+  logic                             capture_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -102,11 +104,13 @@ module prs_axi
       wr_port_cfg_q   <= '0;
       cube_reserve_q  <= '0;
       capture_limit_q <= '0;
+      capture_q       <= 1'b0;
     end else begin
       rd_port_cfg_q   <= regs_axi_cfg.rd_port;
       wr_port_cfg_q   <= regs_axi_cfg.wr_port;
       cube_reserve_q  <= regs_axi_cfg.cube_reserve;
       capture_limit_q <= regs_axi_cfg.dfft_capture_limit;
+      capture_q       <= seq_axi_capture;
     end
   end
 
@@ -213,7 +217,7 @@ module prs_axi
       .wr_port_cfg       (wr_port_cfg_q),
       .cube_reserve      (cube_reserve_q),
       .dfft_capture_limit(capture_limit_q),
-      .seq_axi_capture   (seq_axi_capture),
+      .seq_axi_capture   (capture_q),
       .wr_hit            (source_hit[WR_PORTS-1:0]),
       .wr_entry          (source_entry[WR_PORTS-1:0]),
       .wr_rel_valid      (rel_valid[1]),

@@ -33,6 +33,7 @@ module prs_axi_inflight
   logic [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] count_dec;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [INFLIGHT_ENTRIES-1:0] requested;
+  logic [SOURCES-1:0][INFLIGHT_ENTRIES-1:0] match;
   logic [INFLIGHT_ENTRIES-1:0] keep_fresh;
   logic [INFLIGHT_ENTRIES-1:0] entry_update;
   logic alloc_valid;
@@ -46,7 +47,8 @@ module prs_axi_inflight
     requested = '0;
     for (int source = 0; source < SOURCES; source++) begin
       for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
-        if (valid_q[entry] && frame_q[entry] == req_frame[source]) begin
+        match[source][entry] = valid_q[entry] && frame_q[entry] == req_frame[source];
+        if (match[source][entry]) begin
           req_hit[source]   = 1'b1;
           req_entry[source] = ENTRY_W'(entry);
           if (req_valid[source]) begin
@@ -80,7 +82,8 @@ module prs_axi_inflight
     alloc_valid = found_source && found_entry;
   end
 
-  // counts
+  // counts; an accepted request always hit, and valid entries hold distinct frames, so the match
+  // itself picks the entry, and the encoded entry is not decoded again on this path
   always_comb begin
     for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
       logic [COUNT_W-1:0] increment;
@@ -88,9 +91,7 @@ module prs_axi_inflight
       increment = '0;
       decrement = '0;
       for (int source = 0; source < SOURCES; source++) begin
-        if (req_accept[source] && req_entry[source] == ENTRY_W'(entry)) begin
-          increment = increment + COUNT_W'(1);
-        end
+        increment = increment + COUNT_W'(req_accept[source] && match[source][entry]);
       end
       for (int release_index = 0; release_index < RELEASES; release_index++) begin
         if (rel_valid[release_index] && rel_entry[release_index] == ENTRY_W'(entry)) begin
