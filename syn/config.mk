@@ -6,8 +6,12 @@ export DESIGN_NICKNAME = $(PRS_UNIT)
 
 PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-# sources in file-list order, nested lists expanded
-PRS_EXPAND := expand() { while read -r first second; do case "x$$first" in x|x//*) ;; x-f) expand < "$$second" ;; *) echo "$(PRS_ROOT)/$$first" ;; esac; done; }; cd $(PRS_ROOT) && expand < rtl/prs_top.f
+# sources in file-list order, nested lists expanded. A unit run reads the shared packages and
+# primitives and its own list only, so another unit's change does not start it again.
+PRS_LIST = rtl/units/$(patsubst prs_%,%,$(PRS_UNIT))/$(PRS_UNIT).f
+PRS_EXPAND := expand() { while read -r first second; do case "x$$first" in x|x//*) ;; x-f) expand < "$$second" ;; *) echo "$(PRS_ROOT)/$$first" ;; esac; done; }; \
+  cd $(PRS_ROOT) && if [ $(PRS_UNIT) = prs_top ]; then expand < rtl/prs_top.f; \
+  else grep -v "^-f rtl/units/\|^rtl/prs_top.sv" rtl/prs_top.f | expand; expand < $(PRS_LIST); fi
 export VERILOG_FILES := $(shell bash -c '$(PRS_EXPAND)')
 export SDC_FILE = $(PRS_ROOT)/syn/constraints.sdc
 
