@@ -19,7 +19,8 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 # one delay-driven ABC map pass against the clock period. The stock speed script repeats its
-# mapping rounds and did not finish the whole block in 1.5 hours on one core.
+# mapping rounds and did not finish the whole block in 1.5 hours on one core; with one pass the
+# whole block (4.7 million cells) still takes about 90 minutes.
 export ABC_AREA = 1
 export OPENROAD_HIERARCHICAL = 1
 

@@ -11,7 +11,8 @@ SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7
 
 .PHONY: synth synth-flow-home $(addprefix synth-,$(SYNTH_UNITS) prs_top)
 
-# every unit alone as top, side by side, then one summary
+# every unit alone as top, side by side, then one summary. The whole block (synth-prs_top) is
+# kept for larger machines, because its timing run (4.7 million cells) was killed on 24 GB.
 synth: synth-flow-home
 	$(MAKE) --no-print-directory -j $(SYNTH_CORES) $(addprefix synth-,$(SYNTH_RUNS))
 	$(PYTHON) syn/synth_summary.py $(foreach run,$(SYNTH_RUNS),$(SYNTH_REPORTS)/$(run)/base \
