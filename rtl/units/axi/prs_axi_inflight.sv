@@ -83,15 +83,22 @@ module prs_axi_inflight
   end
 
   // counts; an accepted request always hit, and valid entries hold distinct frames, so the match
-  // itself picks the entry, and the encoded entry is not decoded again on this path
+  // itself picks the entry, and the encoded entry is not decoded again on this path. Releases
+  // are taken off first and never exceed the count, so an entry stays busy exactly when the
+  // rest is not zero or a request was accepted, and the accepts meet one add only.
+  logic [INFLIGHT_ENTRIES-1:0][COUNT_W-1:0] count_rest;
+  logic [INFLIGHT_ENTRIES-1:0] accepted;
+
   always_comb begin
     for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
       logic [COUNT_W-1:0] increment;
       logic [COUNT_W-1:0] decrement;
       increment = '0;
       decrement = '0;
+      accepted[entry] = 1'b0;
       for (int source = 0; source < SOURCES; source++) begin
         increment = increment + COUNT_W'(req_accept[source] && match[source][entry]);
+        accepted[entry] = accepted[entry] || (req_accept[source] && match[source][entry]);
       end
       for (int release_index = 0; release_index < RELEASES; release_index++) begin
         if (rel_valid[release_index] && rel_entry[release_index] == ENTRY_W'(entry)) begin
@@ -100,9 +107,10 @@ module prs_axi_inflight
       end
       count_inc[entry] = increment;
       count_dec[entry] = decrement;
-      count_next[entry] = count_q[entry] + increment - decrement;
+      count_rest[entry] = count_q[entry] - decrement;
+      count_next[entry] = count_rest[entry] + increment;
       // an entry made for a waiting request lives on while that request is still offered
-      keep_fresh[entry] = fresh_q[entry] && requested[entry] && (increment == '0);
+      keep_fresh[entry] = fresh_q[entry] && requested[entry] && !accepted[entry];
       entry_update[entry] = valid_q[entry] || (alloc_valid && alloc_entry == ENTRY_W'(entry));
     end
   end
@@ -117,7 +125,7 @@ module prs_axi_inflight
         fresh_q[entry] <= 1'b0;
         count_q[entry] <= '0;
       end else if (entry_update[entry]) begin
-        valid_q[entry] <= allocate || count_next[entry] != '0 || keep_fresh[entry];
+        valid_q[entry] <= allocate || count_rest[entry] != '0 || accepted[entry] || keep_fresh[entry];
         fresh_q[entry] <= allocate || keep_fresh[entry];
         count_q[entry] <= allocate ? '0 : count_next[entry];
       end
