@@ -84,7 +84,8 @@ foreach clock [lsort $clock_names] {
   if { [llength $worst] == 0 } {
     error "no constrained path ends at $clock"
   }
-  set worst_slack [[lindex $worst 0] slack]
+  # one path comes back per path group, the clock's own and those of the crossing
+  set worst_slack [lindex [lsort -real [lmap path_end $worst { $path_end slack }]] 0]
   set failing [find_timing_paths -path_delay max -scenes $scene -to [get_clocks $clock] \
     -group_path_count 1000000 -endpoint_path_count 1 -slack_max 0]
   set total 0.0
@@ -99,7 +100,7 @@ foreach clock [lsort $clock_names] {
   }
   puts $report [format "clock %s wns %.1f tns %.1f failing %d reg2reg %.1f" $clock \
     [expr { $worst_slack * 1e12 }] [expr { $total * 1e12 }] [llength $failing] \
-    [expr { [[lindex $internal 0] slack] * 1e12 }]]
+    [expr { [lindex [lsort -real [lmap path_end $internal { $path_end slack }]] 0] * 1e12 }]]
 }
 
 # worst paths per unit, by endpoint
