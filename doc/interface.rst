@@ -1341,7 +1341,8 @@ The arbiter grants the highest priority among requesters below their limit,
 round robin within a priority. While a frame is being captured, write port 1
 holds at most ``dfft_capture_limit`` IDs, and write IDs beyond those held by
 port 0 are only granted to other ports while at least the reserve remains
-free for port 0.
+free for port 0. The arbiter applies a change of these settings, and the start
+or end of a capture, one cycle after it is made.
 
 Register writes with ``CTRL.ENABLE`` set to CUBE*, HALF_SIZE, RING_LO,
 RING_HI and RING_SIZE get ``PSLVERR`` and no change. A RING_SIZE write that is
