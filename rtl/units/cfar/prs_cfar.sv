@@ -114,10 +114,16 @@ module prs_cfar
   logic folded_room;
   logic unfolded_room;
 
+  logic [RANGE_W:0] folded_limit;
+  logic [RANGE_W:0] unfolded_limit;
+
+  // the limits are formed before the input bin arrives, so ready waits for one compare only;
+  // the reach is at most 15, below LINE_BANKS, so the limit never wraps
   assign range_reach = 5'(prof_q.rg_guard) + (5'd1 << prof_q.rg_train_log2);
-  assign folded_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) + (RANGE_W + 1)'(range_reach) <
-      eval_line + (RANGE_W + 1)'(LINE_BANKS);
-  assign unfolded_room = !ddm || (RANGE_W + 1)'(dfft_cfar_data.range_bin) < eval_line + (RANGE_W + 1)'(UNFOLDED_LINES);
+  assign folded_limit = eval_line + (RANGE_W + 1)'(LINE_BANKS) - (RANGE_W + 1)'(range_reach);
+  assign unfolded_limit = eval_line + (RANGE_W + 1)'(UNFOLDED_LINES);
+  assign folded_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) < folded_limit;
+  assign unfolded_room = !ddm || (RANGE_W + 1)'(dfft_cfar_data.range_bin) < unfolded_limit;
   assign data_room = folded_room && unfolded_room;
 
   always_comb begin
