@@ -287,7 +287,8 @@ reads one word per cycle and the table load copies 992 words. The steering
 matrix is read with up to eight 16-beat bursts in flight, returned beats may
 arrive in any order, and the CRC takes one beat (eight words) per cycle in
 address order, so the matrix check takes about one cycle per beat plus the
-memory latency.
+memory latency. An error response to one of these reads rejects the commit
+with ``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is
@@ -1511,7 +1512,9 @@ address of the first failing read not named by an earlier report. A failing
 word that holds no sample, such as one written while the lines advance
 between chirps, is reported when it is read, without a frame, and aborts no
 frame. The samples of a chirp cut short by an abort are discarded, so a
-failing read that reaches only them can go unreported.
+failing read that reaches only them can go unreported. At 1,024 points every
+line holds samples. Below that, which lines a size uses is free, and a line
+that the size does not use holds no sample.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
