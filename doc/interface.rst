@@ -588,7 +588,7 @@ For each frame in frame-number order, ``prs_post`` reserves one record for the
 frame record, writes the detection records after it as they come, writes the
 frame record last, and publishes the new head only after every write of the
 frame has its response. Space is checked when each record is reserved,
-against the tail of that cycle. A detection that does not fit is dropped and
+against the ``RING_TAIL`` value of the cycle before. A detection that does not fit is dropped and
 counted, and the frame record carries the ring-overflow flag. When even the
 frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number
@@ -1374,7 +1374,8 @@ The arbiter grants the highest priority among requesters below their limit,
 round robin within a priority. While a frame is being captured, write port 1
 holds at most ``dfft_capture_limit`` IDs, and write IDs beyond those held by
 port 0 are only granted to other ports while at least the reserve remains
-free for port 0.
+free for port 0. The arbiter applies a change of these settings, and the start
+or end of a capture, one cycle after it is made.
 
 Register writes with ``CTRL.ENABLE`` set to CUBE*, HALF_SIZE, RING_LO,
 RING_HI and RING_SIZE get ``PSLVERR`` and no change. A RING_SIZE write that is

@@ -1,17 +1,27 @@
 export PLATFORM    = asap7
-export DESIGN_NAME = prs_top
-export DESIGN_NICKNAME ?= prs_top
+# the whole block, or one unit alone as top under the same rules
+PRS_UNIT ?= prs_top
+export DESIGN_NAME = $(PRS_UNIT)
+export DESIGN_NICKNAME = $(PRS_UNIT)
 
 PRS_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
-# sources in file-list order, nested lists expanded
-PRS_EXPAND := expand() { while read -r first second; do case "x$$first" in x|x//*) ;; x-f) expand < "$$second" ;; *) echo "$(PRS_ROOT)/$$first" ;; esac; done; }; cd $(PRS_ROOT) && expand < rtl/prs_top.f
+# sources in file-list order, nested lists expanded. A unit run reads the shared packages and
+# primitives and its own list only, so another unit's change does not start it again.
+PRS_LIST = rtl/units/$(patsubst prs_%,%,$(PRS_UNIT))/$(PRS_UNIT).f
+PRS_EXPAND := expand() { while read -r first second; do case "x$$first" in x|x//*) ;; x-f) expand < "$$second" ;; *) echo "$(PRS_ROOT)/$$first" ;; esac; done; }; \
+  cd $(PRS_ROOT) && if [ $(PRS_UNIT) = prs_top ]; then expand < rtl/prs_top.f; \
+  else grep -v "^-f rtl/units/\|^rtl/prs_top.sv" rtl/prs_top.f | expand; expand < $(PRS_LIST); fi
 export VERILOG_FILES := $(shell bash -c '$(PRS_EXPAND)')
 export SDC_FILE = $(PRS_ROOT)/syn/constraints.sdc
 
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
+# one delay-driven ABC map pass against the clock period. The stock speed script repeats its
+# mapping rounds and did not finish the whole block in 1.5 hours on one core; with one pass the
+# whole block (4.7 million cells) still takes about 90 minutes.
+export ABC_AREA = 1
 export OPENROAD_HIERARCHICAL = 1
 
 # memory macros, mapped by the RAM wrappers in rtl/prim
