@@ -1507,12 +1507,14 @@ that ECC_LAST shows, uncorrectable reports first.
 
 ``err_minor`` rises with the first minor error and stays high until an
 ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
-ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts and outputs
-change two cycles after a unit presents its report. A clear acts in the
-cycle of its access phase and removes the reports presented up to two cycles
-before it. A report presented in the cycle before the access phase, or
-later, is kept: it is counted after the clear, becomes the first error and
-raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
+ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts, the
+ERR_*, ECC_LAST and AXI_ERRORS registers and the outputs change three cycles
+after a unit presents its report, because the sum over all reports of a
+cycle is an adder tree over two registered stages. A clear acts in the cycle
+of its access phase and removes the reports presented up to three cycles
+before it. A report presented in one of the two cycles before the access
+phase, or later, is kept: it is counted after the clear, becomes the first
+error and raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
 that count with the same timing.
 
 ECC and error injection

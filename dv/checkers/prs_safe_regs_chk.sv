@@ -85,6 +85,10 @@ module prs_safe_regs_chk
   logic [15:0] major_q;
   logic [15:0] corr_q;
   logic [15:0] uncorr_q;
+  logic [15:0] minor_2q;
+  logic [15:0] major_2q;
+  logic [15:0] corr_2q;
+  logic [15:0] uncorr_2q;
   logic [31:0] minor_ref_q;
   logic [31:0] major_ref_q;
   logic [31:0] corr_ref_q;
@@ -117,6 +121,10 @@ module prs_safe_regs_chk
       major_q      <= '0;
       corr_q       <= '0;
       uncorr_q     <= '0;
+      minor_2q     <= '0;
+      major_2q     <= '0;
+      corr_2q      <= '0;
+      uncorr_2q    <= '0;
       minor_ref_q  <= '0;
       major_ref_q  <= '0;
       corr_ref_q   <= '0;
@@ -126,10 +134,14 @@ module prs_safe_regs_chk
       major_q      <= major_now;
       corr_q       <= corr_now;
       uncorr_q     <= uncorr_now;
-      minor_ref_q  <= (clear_minor ? '0 : minor_ref_q) + 32'(minor_q);
-      major_ref_q  <= (clear_major ? '0 : major_ref_q) + 32'(major_q);
-      corr_ref_q   <= (clear_ecc_corr ? '0 : corr_ref_q) + 32'(corr_q);
-      uncorr_ref_q <= (clear_ecc_uncorr ? '0 : uncorr_ref_q) + 32'(uncorr_q);
+      minor_2q     <= minor_q;
+      major_2q     <= major_q;
+      corr_2q      <= corr_q;
+      uncorr_2q    <= uncorr_q;
+      minor_ref_q  <= (clear_minor ? '0 : minor_ref_q) + 32'(minor_2q);
+      major_ref_q  <= (clear_major ? '0 : major_ref_q) + 32'(major_2q);
+      corr_ref_q   <= (clear_ecc_corr ? '0 : corr_ref_q) + 32'(corr_2q);
+      uncorr_ref_q <= (clear_ecc_uncorr ? '0 : uncorr_ref_q) + 32'(uncorr_2q);
     end
   end
 

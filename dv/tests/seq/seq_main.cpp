@@ -1287,11 +1287,11 @@ int main(int argc, char **argv) {
     check(rd(PRS_ERR_LAST_MINOR) == entry(PRS_RSN_DET_MAX, 0x604), "last minor is the latest");
 
     // a clear with an event presented a few cycles around its access phase
-    for (int offset = -3; offset <= 2; ++offset) {
+    for (int offset = -4; offset <= 2; ++offset) {
       log_err(0, minor, PRS_RSN_DET_FIFO, 0x6ff);
       steps(8);
       check(top->err_minor == 1, "err_minor set before the clear");
-      unsigned frame = 0x700 + unsigned(offset + 3);
+      unsigned frame = 0x700 + unsigned(offset + 4);
       for (int index = 0; index < 9; ++index) {
         if (index == 3) {
           top->apb_psel = 1;
@@ -1311,7 +1311,7 @@ int main(int argc, char **argv) {
         step();
       }
       steps(2);
-      bool kept = offset >= -1;
+      bool kept = offset >= -2;
       unsigned count = rd(PRS_ERR_MINOR_COUNT);
       check(count == (kept ? 1u : 0u), "event %d cycles from the clear: minor count %u", offset, count);
       check(top->err_minor == (kept ? 1 : 0), "event %d cycles from the clear: err_minor %u", offset, top->err_minor);

@@ -28,9 +28,52 @@ module prs_safe_regs_log
 
   localparam int unsigned EVENTS = ERR_SRCS + 1 + 2 * ECC_SRCS;
   localparam int unsigned NUM_W = $clog2(EVENTS * (1 << ECC_COUNT_W) + 1);
+  localparam int unsigned GROUP = 4;
+  localparam int unsigned GROUPS = (EVENTS + GROUP - 1) / GROUP;
+  localparam int unsigned ECC_GROUPS = (ECC_SRCS + GROUP - 1) / GROUP;
+  localparam int unsigned TREE = 1 << $clog2(GROUPS);
+  localparam int unsigned ECC_TREE = 1 << $clog2(ECC_GROUPS);
+  localparam int unsigned WEIGHT_W = ECC_COUNT_W;
+  localparam int unsigned PART_W = $clog2(GROUP * ((1 << WEIGHT_W) - 1) + 1);
 
   prs_err_evt_t [EVENTS-1:0]            events;
   logic         [EVENTS-1:0][NUM_W-1:0] weight;
+  logic [GROUP*GROUPS-1:0][WEIGHT_W-1:0] minor_weight;
+  logic [GROUP*GROUPS-1:0][WEIGHT_W-1:0] major_weight;
+  logic [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] corr_weight;
+  logic [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] uncorr_weight;
+  logic [GROUPS-1:0][PART_W-1:0] minor_part;
+  logic [GROUPS-1:0][PART_W-1:0] major_part;
+  logic [GROUPS-1:0] minor_hit;
+  logic [GROUPS-1:0] major_hit;
+  logic [GROUPS-1:0][31:0] minor_first;
+  logic [GROUPS-1:0][31:0] major_first;
+  logic [ECC_GROUPS-1:0][PART_W-1:0] corr_part;
+  logic [ECC_GROUPS-1:0][PART_W-1:0] uncorr_part;
+  logic [ECC_GROUPS-1:0] corr_hit;
+  logic [ECC_GROUPS-1:0] uncorr_hit;
+  logic [ECC_GROUPS-1:0][31:0] corr_first;
+  logic [ECC_GROUPS-1:0][31:0] uncorr_first;
+  logic axi_hit;
+
+  logic [GROUPS-1:0][PART_W-1:0] minor_part_q;
+  logic [GROUPS-1:0][PART_W-1:0] major_part_q;
+  logic [GROUPS-1:0] minor_hit_q;
+  logic [GROUPS-1:0] major_hit_q;
+  logic [GROUPS-1:0][31:0] minor_first_q;
+  logic [GROUPS-1:0][31:0] major_first_q;
+  logic [ECC_GROUPS-1:0][PART_W-1:0] corr_part_q;
+  logic [ECC_GROUPS-1:0][PART_W-1:0] uncorr_part_q;
+  logic [ECC_GROUPS-1:0] corr_hit_q;
+  logic [ECC_GROUPS-1:0] uncorr_hit_q;
+  logic [ECC_GROUPS-1:0][31:0] corr_first_q;
+  logic [ECC_GROUPS-1:0][31:0] uncorr_first_q;
+  logic axi_hit_q;
+
+  logic [TREE-1:0][NUM_W-1:0] minor_tree;
+  logic [TREE-1:0][NUM_W-1:0] major_tree;
+  logic [ECC_TREE-1:0][NUM_W-1:0] corr_tree;
+  logic [ECC_TREE-1:0][NUM_W-1:0] uncorr_tree;
   logic         [ NUM_W-1:0]            minor_n;
   logic         [ NUM_W-1:0]            major_n;
   logic                                 minor_any;
@@ -133,63 +176,177 @@ module prs_safe_regs_log
     end
   end
 
-  // stage 1: counts and the first event of each severity, lowest source first
+  // stage 1: masked weights, summed and picked in groups of four
   always_comb begin
-    minor_n    = '0;
-    major_n    = '0;
-    minor_any  = 1'b0;
-    major_any  = 1'b0;
-    minor_pick = '0;
-    major_pick = '0;
-    for (int index = EVENTS - 1; index >= 0; index--) begin
+    minor_weight = '0;
+    major_weight = '0;
+    corr_weight  = '0;
+    uncorr_weight = '0;
+    for (int index = 0; index < EVENTS; index++) begin
       if (events[index].valid && events[index].sev == SEV_MINOR) begin
-        minor_n    = minor_n + weight[index];
-        minor_any  = 1'b1;
-        minor_pick = {events[index].frame, 11'd0, events[index].reason};
+        minor_weight[index] = WEIGHT_W'(weight[index]);
       end
       if (events[index].valid && events[index].sev == SEV_MAJOR) begin
-        major_n    = major_n + weight[index];
-        major_any  = 1'b1;
-        major_pick = {events[index].frame, 11'd0, events[index].reason};
+        major_weight[index] = WEIGHT_W'(weight[index]);
+      end
+    end
+    for (int source = 0; source < ECC_SRCS; source++) begin
+      corr_weight[source] = WEIGHT_W'(weight[ERR_SRCS+1+ECC_SRCS+source]);
+      if (all_regs_ecc_evt[source].uncorr) begin
+        uncorr_weight[source] = WEIGHT_W'(weight[ERR_SRCS+1+source]);
       end
     end
   end
 
   always_comb begin
-    corr_n   = '0;
-    uncorr_n = '0;
-    ecc_any  = 1'b0;
+    for (int group = 0; group < GROUPS; group++) begin
+      minor_part[group] = (PART_W'(minor_weight[GROUP*group]) + PART_W'(minor_weight[GROUP*group+1]))
+          + (PART_W'(minor_weight[GROUP*group+2]) + PART_W'(minor_weight[GROUP*group+3]));
+      major_part[group] = (PART_W'(major_weight[GROUP*group]) + PART_W'(major_weight[GROUP*group+1]))
+          + (PART_W'(major_weight[GROUP*group+2]) + PART_W'(major_weight[GROUP*group+3]));
+      minor_hit[group] = 1'b0;
+      major_hit[group] = 1'b0;
+      minor_first[group] = '0;
+      major_first[group] = '0;
+      for (int member = GROUP - 1; member >= 0; member--) begin
+        if (GROUP * group + member < EVENTS) begin
+          if (events[GROUP*group+member].valid && events[GROUP*group+member].sev == SEV_MINOR) begin
+            minor_hit[group] = 1'b1;
+            minor_first[group] = {
+              events[GROUP*group+member].frame, 11'd0, events[GROUP*group+member].reason
+            };
+          end
+          if (events[GROUP*group+member].valid && events[GROUP*group+member].sev == SEV_MAJOR) begin
+            major_hit[group] = 1'b1;
+            major_first[group] = {
+              events[GROUP*group+member].frame, 11'd0, events[GROUP*group+member].reason
+            };
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int group = 0; group < ECC_GROUPS; group++) begin
+      corr_part[group] = (PART_W'(corr_weight[GROUP*group]) + PART_W'(corr_weight[GROUP*group+1]))
+          + (PART_W'(corr_weight[GROUP*group+2]) + PART_W'(corr_weight[GROUP*group+3]));
+      uncorr_part[group] = (PART_W'(uncorr_weight[GROUP*group])
+          + PART_W'(uncorr_weight[GROUP*group+1])) + (PART_W'(uncorr_weight[GROUP*group+2])
+          + PART_W'(uncorr_weight[GROUP*group+3]));
+      corr_hit[group] = 1'b0;
+      uncorr_hit[group] = 1'b0;
+      corr_first[group] = '0;
+      uncorr_first[group] = '0;
+      for (int member = GROUP - 1; member >= 0; member--) begin
+        if (GROUP * group + member < ECC_SRCS) begin
+          // ram, instance and address only
+          /* verilator lint_off UNUSEDSIGNAL */
+          prs_ecc_evt_t evt;
+          /* verilator lint_on UNUSEDSIGNAL */
+          evt = all_regs_ecc_evt[GROUP*group+member];
+          if (events[ERR_SRCS+1+ECC_SRCS+GROUP*group+member].valid) begin
+            corr_hit[group] = 1'b1;
+            corr_first[group] = {evt.addr, 1'b0, evt.inst, 1'b0, 3'd0, evt.ram};
+          end
+          if (evt.uncorr) begin
+            uncorr_hit[group] = 1'b1;
+            uncorr_first[group] = {evt.addr, 1'b0, evt.inst, 1'b1, 3'd0, evt.ram};
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    axi_hit = all_regs_err[ERR_SRC_AXI].valid && all_regs_err[ERR_SRC_AXI].reason == RSN_AXI_RESP;
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      minor_part_q   <= '0;
+      major_part_q   <= '0;
+      minor_hit_q    <= '0;
+      major_hit_q    <= '0;
+      minor_first_q  <= '0;
+      major_first_q  <= '0;
+      corr_part_q    <= '0;
+      uncorr_part_q  <= '0;
+      corr_hit_q     <= '0;
+      uncorr_hit_q   <= '0;
+      corr_first_q   <= '0;
+      uncorr_first_q <= '0;
+      axi_hit_q      <= 1'b0;
+    end else begin
+      minor_part_q   <= minor_part;
+      major_part_q   <= major_part;
+      minor_hit_q    <= minor_hit;
+      major_hit_q    <= major_hit;
+      minor_first_q  <= minor_first;
+      major_first_q  <= major_first;
+      corr_part_q    <= corr_part;
+      uncorr_part_q  <= uncorr_part;
+      corr_hit_q     <= corr_hit;
+      uncorr_hit_q   <= uncorr_hit;
+      corr_first_q   <= corr_first;
+      uncorr_first_q <= uncorr_first;
+      axi_hit_q      <= axi_hit;
+    end
+  end
+
+  // stage 2: group sums as balanced trees, and the first group with an event, lowest first
+  always_comb begin
+    minor_tree = '0;
+    major_tree = '0;
+    for (int group = 0; group < GROUPS; group++) begin
+      minor_tree[group] = NUM_W'(minor_part_q[group]);
+      major_tree[group] = NUM_W'(major_part_q[group]);
+    end
+    for (int span = 1; span < TREE; span *= 2) begin
+      for (int node = 0; node + span < TREE; node += 2 * span) begin
+        minor_tree[node] = minor_tree[node] + minor_tree[node+span];
+        major_tree[node] = major_tree[node] + major_tree[node+span];
+      end
+    end
+    minor_n    = minor_tree[0];
+    major_n    = major_tree[0];
+    minor_any  = |minor_hit_q;
+    major_any  = |major_hit_q;
+    minor_pick = '0;
+    major_pick = '0;
+    for (int group = GROUPS - 1; group >= 0; group--) begin
+      if (minor_hit_q[group]) minor_pick = minor_first_q[group];
+      if (major_hit_q[group]) major_pick = major_first_q[group];
+    end
+  end
+
+  always_comb begin
+    corr_tree   = '0;
+    uncorr_tree = '0;
+    for (int group = 0; group < ECC_GROUPS; group++) begin
+      corr_tree[group]   = NUM_W'(corr_part_q[group]);
+      uncorr_tree[group] = NUM_W'(uncorr_part_q[group]);
+    end
+    for (int span = 1; span < ECC_TREE; span *= 2) begin
+      for (int node = 0; node + span < ECC_TREE; node += 2 * span) begin
+        corr_tree[node]   = corr_tree[node] + corr_tree[node+span];
+        uncorr_tree[node] = uncorr_tree[node] + uncorr_tree[node+span];
+      end
+    end
+    corr_n   = corr_tree[0];
+    uncorr_n = uncorr_tree[0];
+    ecc_any  = |corr_hit_q || |uncorr_hit_q;
     ecc_pick = '0;
-    for (int source = ECC_SRCS - 1; source >= 0; source--) begin
-      // ram, instance and address only
-      /* verilator lint_off UNUSEDSIGNAL */
-      prs_ecc_evt_t evt;
-      /* verilator lint_on UNUSEDSIGNAL */
-      evt = all_regs_ecc_evt[source];
-      if (events[ERR_SRCS+1+ECC_SRCS+source].valid) begin
-        corr_n   = corr_n + weight[ERR_SRCS+1+ECC_SRCS+source];
-        ecc_any  = 1'b1;
-        ecc_pick = {evt.addr, 1'b0, evt.inst, 1'b0, 3'd0, evt.ram};
-      end
+    for (int group = ECC_GROUPS - 1; group >= 0; group--) begin
+      if (corr_hit_q[group]) ecc_pick = corr_first_q[group];
     end
-    for (int source = ECC_SRCS - 1; source >= 0; source--) begin
-      /* verilator lint_off UNUSEDSIGNAL */
-      prs_ecc_evt_t evt;
-      /* verilator lint_on UNUSEDSIGNAL */
-      evt = all_regs_ecc_evt[source];
-      if (evt.uncorr) begin
-        uncorr_n = uncorr_n + weight[ERR_SRCS+1+source];
-        ecc_any  = 1'b1;
-        ecc_pick = {evt.addr, 1'b0, evt.inst, 1'b1, 3'd0, evt.ram};
-      end
+    for (int group = ECC_GROUPS - 1; group >= 0; group--) begin
+      if (uncorr_hit_q[group]) ecc_pick = uncorr_first_q[group];
     end
   end
 
   always_comb begin
-    axi_n = '0;
-    if (all_regs_err[ERR_SRC_AXI].valid && all_regs_err[ERR_SRC_AXI].reason == RSN_AXI_RESP) begin
-      axi_n = NUM_W'(1);
-    end
+    axi_n = NUM_W'(axi_hit_q);
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -220,7 +377,7 @@ module prs_safe_regs_log
     end
   end
 
-  // stage 2: counters, last events and the error pair; a new error wins over a clear
+  // stage 3: counters, last events and the error pair; a new error wins over a clear
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       minor_count_q <= '0;
