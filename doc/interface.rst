@@ -115,9 +115,12 @@ APB4 slave (``core_clk``)
 
 16-bit byte address ``apb_paddr``, 32-bit data. Byte strobes ``apb_pstrb``
 other than 1111 on a register write are treated as 1111. ``apb_pprot`` is
-ignored. Registers answer with no wait state. The shadow window may insert
-wait states. ``apb_pslverr`` is set for the cases listed in the register
-map and for an address that maps to nothing (reads then return 0).
+ignored. A register write completes with no wait state. A register read
+takes one wait state (``apb_pready`` is low in the first cycle of the access
+phase) because its data and ``apb_pslverr`` are registered before they
+reach the port. The shadow window may insert wait states. ``apb_pslverr``
+is set for the cases listed in the register map and for an address that
+maps to nothing (reads then return 0).
 
 Interrupts and error pair (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

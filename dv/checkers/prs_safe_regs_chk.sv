@@ -46,9 +46,17 @@ module prs_safe_regs_chk
       apb_pwrite
   ));
 
-  a_register_no_wait :
+  a_register_write_no_wait :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      apb_psel && apb_penable && !apb_paddr[APB_ADDR_W-1] |-> apb_pready);
+      apb_psel && apb_penable && apb_pwrite && !apb_paddr[APB_ADDR_W-1] |-> apb_pready);
+
+  a_register_read_one_wait :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      apb_psel && apb_penable && !apb_pwrite && !apb_paddr[APB_ADDR_W-1] && !apb_pready |=> apb_pready);
+
+  a_register_read_waits :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      apb_psel && !apb_penable && !apb_pwrite && !apb_paddr[APB_ADDR_W-1] |=> !apb_pready);
 
   a_shadow_forwarded :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

@@ -116,6 +116,7 @@ module prs_safe_regs
   logic                               shadow_hit;
   logic                               reg_access;
   logic                               reg_write;
+  logic                               reg_read;
   logic              [APB_ADDR_W-1:0] addr;
   logic                               mapped;
   logic                               locked;
@@ -125,6 +126,9 @@ module prs_safe_regs
   logic                               write_ok;
   logic              [          31:0] rdata;
 
+  logic                               read_wait_q;
+  logic              [          31:0] read_data_q;
+  logic                               read_err_q;
   logic                               enable_q;
   logic              [          19:0] cube0_lo_q;
   logic              [           7:0] cube0_hi_q;
@@ -203,6 +207,7 @@ module prs_safe_regs
       && (size_bits != '0) && ((size_bits & (size_bits - 1'b1)) == '0);
   assign reg_err = !mapped || (apb_pwrite && (locked || (addr == A_RING_SIZE && !size_legal)));
   assign reg_write = reg_access & apb_pwrite;
+  assign reg_read = reg_access & ~apb_pwrite;
   assign write_ok = reg_write & ~reg_err;
 
   // read data
@@ -290,9 +295,29 @@ module prs_safe_regs
   assign regs_seq_shadow.word = apb_paddr[12:2];
   assign regs_seq_shadow.wdata = apb_pwdata;
 
-  assign apb_pready = shadow_hit ? seq_regs_shadow_ready : 1'b1;
-  assign apb_prdata  = shadow_hit ? seq_regs_shadow_rsp.rdata : (reg_access && !apb_pwrite && mapped) ? rdata : '0;
-  assign apb_pslverr = shadow_hit ? (seq_regs_shadow_ready & seq_regs_shadow_rsp.err) : (reg_access & reg_err);
+  // a register read waits one cycle, so the read mux ends in a flop instead of at the port
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      read_wait_q <= 1'b0;
+    end else begin
+      read_wait_q <= reg_read & ~read_wait_q;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      read_data_q <= '0;
+      read_err_q  <= 1'b0;
+    end else if (reg_read && !read_wait_q) begin
+      read_data_q <= mapped ? rdata : '0;
+      read_err_q  <= reg_err;
+    end
+  end
+
+  assign apb_pready = shadow_hit ? seq_regs_shadow_ready : !(reg_read && !read_wait_q);
+  assign apb_prdata = shadow_hit ? seq_regs_shadow_rsp.rdata : read_wait_q ? read_data_q : '0;
+  assign apb_pslverr = shadow_hit ? (seq_regs_shadow_ready & seq_regs_shadow_rsp.err)
+      : read_wait_q ? read_err_q : (reg_write & reg_err);
 
   assign busy_slot_valid = access & shadow_hit & apb_pwrite & seq_regs_shadow_ready & seq_regs_shadow_rsp.err;
 
