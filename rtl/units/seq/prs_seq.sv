@@ -71,6 +71,8 @@ module prs_seq
 
   localparam int unsigned ERR_SOURCES = 6;
 
+  logic                                            ing_evt_valid_q;
+  prs_ing_evt_t                                    ing_evt_q;
   prs_slot_state_e [   NUM_SLOTS-1:0]              slot_state;
   logic            [   NUM_SLOTS-1:0]              slot_idle;
   logic                                            running_valid;
@@ -189,8 +191,8 @@ module prs_seq
       .start_frame         (start_frame),
       .start_slot          (start_slot),
       .next_frame          (next_frame),
-      .ing_seq_evt_valid   (ing_seq_evt_valid),
-      .ing_seq_evt         (ing_seq_evt),
+      .ing_seq_evt_valid   (ing_evt_valid_q),
+      .ing_seq_evt         (ing_evt_q),
       .dfe_seq_stats_valid (dfe_seq_stats_valid),
       .dfe_seq_stats_tag   (dfe_seq_stats_tag),
       .dfe_seq_stats       (dfe_seq_stats),
@@ -268,6 +270,23 @@ module prs_seq
       .repair_cfg     (repair_cfg),
       .overflow       (repair_overflow)
   );
+
+  // ingress events are taken a cycle late so that no port feeds the frame and commit logic directly
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ing_evt_valid_q <= 1'b0;
+    end else begin
+      ing_evt_valid_q <= ing_seq_evt_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ing_evt_q <= '0;
+    end else if (ing_seq_evt_valid) begin
+      ing_evt_q <= ing_seq_evt;
+    end
+  end
 
   // configuration bus; a repair and a load word never return in one cycle
   always_ff @(posedge core_clk or negedge core_rst_n) begin
