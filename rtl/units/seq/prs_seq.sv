@@ -73,6 +73,7 @@ module prs_seq
 
   logic                                            ing_evt_valid_q;
   prs_ing_evt_t                                    ing_evt_q;
+  prs_ecc_evt_t    [    ECC_SRCS-1:0]              ecc_evt_q;
   prs_slot_state_e [   NUM_SLOTS-1:0]              slot_state;
   logic            [   NUM_SLOTS-1:0]              slot_idle;
   logic                                            running_valid;
@@ -210,7 +211,7 @@ module prs_seq
       .axi_seq_inflight    (axi_seq_inflight),
       .axi_seq_err_valid   (axi_seq_err_valid),
       .axi_seq_err_tag     (axi_seq_err_tag),
-      .all_seq_ecc_evt     (all_seq_ecc_evt),
+      .all_seq_ecc_evt     (ecc_evt_q),
       .seq_all_abort       (seq_all_abort),
       .seq_all_half        (seq_all_half),
       .drop_valid          (drop_valid),
@@ -271,7 +272,8 @@ module prs_seq
       .overflow       (repair_overflow)
   );
 
-  // ingress events are taken a cycle late so that no port feeds the frame and commit logic directly
+  // ingress and ecc events reach the frame logic one cycle late to keep the ports off the frame and
+  // commit paths. The repair queue takes ecc reports as they arrive.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ing_evt_valid_q <= 1'b0;
@@ -285,6 +287,14 @@ module prs_seq
       ing_evt_q <= '0;
     end else if (ing_seq_evt_valid) begin
       ing_evt_q <= ing_seq_evt;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ecc_evt_q <= '0;
+    end else begin
+      ecc_evt_q <= all_seq_ecc_evt;
     end
   end
 
