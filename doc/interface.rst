@@ -981,7 +981,11 @@ frame is processed normally.
 Abort broadcast
    ``prs_seq`` takes the first abort of a frame and marks the frame's cube
    half aborted with the reason. In the next cycle it broadcasts the frame
-   number and reason once on ``prs_abort_t``. ``prs_ingress``,
+   number and reason once on ``prs_abort_t``. Abort requests, ingress
+   events, ECC reports and frame closes from other units are registered
+   once on entry. The half state therefore shows such an abort two cycles
+   after the unit presents it, and an abort and a close of one frame keep
+   the order in which they were presented. ``prs_ingress``,
    ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
    the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
    instead, because they must also see aborts of frames they have not

@@ -74,6 +74,12 @@ module prs_seq
   logic                                            ing_evt_valid_q;
   prs_ing_evt_t                                    ing_evt_q;
   prs_ecc_evt_t    [    ECC_SRCS-1:0]              ecc_evt_q;
+  logic                                            axi_err_valid_q;
+  prs_tag_t                                        axi_err_tag_q;
+  logic                                            angle_abort_req_q;
+  prs_tag_t                                        angle_abort_tag_q;
+  logic                                            post_close_valid_q;
+  prs_close_t                                      post_close_q;
   prs_slot_state_e [   NUM_SLOTS-1:0]              slot_state;
   logic            [   NUM_SLOTS-1:0]              slot_idle;
   logic                                            running_valid;
@@ -140,8 +146,8 @@ module prs_seq
       .start_take           (start_take),
       .start_frame          (start_frame),
       .start_slot           (start_slot),
-      .close_valid          (post_seq_close_valid),
-      .close_slot           (post_seq_close.tag.slot),
+      .close_valid          (post_close_valid_q),
+      .close_slot           (post_close_q.tag.slot),
       .slot_state           (slot_state),
       .running_valid        (running_valid),
       .running_slot         (running_slot),
@@ -204,13 +210,13 @@ module prs_seq
       .seq_dfft_job_valid  (seq_dfft_job_valid),
       .dfft_seq_job_ready  (dfft_seq_job_ready),
       .seq_dfft_job        (seq_dfft_job),
-      .angle_seq_abort_req (angle_seq_abort_req),
-      .angle_seq_abort_tag (angle_seq_abort_tag),
-      .post_seq_close_valid(post_seq_close_valid),
-      .post_seq_close      (post_seq_close),
+      .angle_seq_abort_req (angle_abort_req_q),
+      .angle_seq_abort_tag (angle_abort_tag_q),
+      .post_seq_close_valid(post_close_valid_q),
+      .post_seq_close      (post_close_q),
       .axi_seq_inflight    (axi_seq_inflight),
-      .axi_seq_err_valid   (axi_seq_err_valid),
-      .axi_seq_err_tag     (axi_seq_err_tag),
+      .axi_seq_err_valid   (axi_err_valid_q),
+      .axi_seq_err_tag     (axi_err_tag_q),
       .all_seq_ecc_evt     (ecc_evt_q),
       .seq_all_abort       (seq_all_abort),
       .seq_all_half        (seq_all_half),
@@ -272,8 +278,9 @@ module prs_seq
       .overflow       (repair_overflow)
   );
 
-  // ingress and ecc events reach the frame logic one cycle late to keep the ports off the frame and
-  // commit paths. The repair queue takes ecc reports as they arrive.
+  // abort requests, ecc reports and closes reach the frame logic one cycle late to keep the ports off
+  // the frame and commit paths. They are delayed alike, so an abort and a close of one frame keep
+  // their order. The repair queue takes ecc reports as they arrive.
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ing_evt_valid_q <= 1'b0;
@@ -295,6 +302,42 @@ module prs_seq
       ecc_evt_q <= '0;
     end else begin
       ecc_evt_q <= all_seq_ecc_evt;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      axi_err_valid_q    <= 1'b0;
+      angle_abort_req_q  <= 1'b0;
+      post_close_valid_q <= 1'b0;
+    end else begin
+      axi_err_valid_q    <= axi_seq_err_valid;
+      angle_abort_req_q  <= angle_seq_abort_req;
+      post_close_valid_q <= post_seq_close_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      axi_err_tag_q <= '0;
+    end else if (axi_seq_err_valid) begin
+      axi_err_tag_q <= axi_seq_err_tag;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      angle_abort_tag_q <= '0;
+    end else if (angle_seq_abort_req) begin
+      angle_abort_tag_q <= angle_seq_abort_tag;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      post_close_q <= '0;
+    end else if (post_seq_close_valid) begin
+      post_close_q <= post_seq_close;
     end
   end
 
