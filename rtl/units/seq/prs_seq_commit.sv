@@ -109,6 +109,8 @@ module prs_seq_commit
   logic                                             steer_err;
   logic                                             steer_beat_valid;
   logic             [      AXI_DATA_W-1:0]          steer_beat;
+  logic                                             steer_beat_valid_q;
+  logic             [      AXI_DATA_W-1:0]          steer_beat_q;
   logic             [       CHIRP_W:0]              steer_beats;
   prs_tag_t                                         steer_tag;
 
@@ -181,7 +183,7 @@ module prs_seq_commit
 
   // engine
   assign check_done = (phase_q == PH_CHECK) && (wait_q == 3'(CHECK_WAIT));
-  assign steer_done = (phase_q == PH_STEER) && !steer_kick_q && !steer_busy;
+  assign steer_done = (phase_q == PH_STEER) && !steer_kick_q && !steer_busy && !steer_beat_valid_q;
   assign load_done  = (phase_q == PH_LOAD_DRAIN) && (wait_q == 3'd2);
   assign arm_late   = cmt_q.at_frame && cmt_frame_diff[FRAME_W-1];
 
@@ -337,11 +339,29 @@ module prs_seq_commit
       .crc_out(crc_word_next)
   );
 
+  // matrix beats are registered before the crc because the buffer read and its decode take most of
+  // the cycle
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      steer_beat_valid_q <= 1'b0;
+    end else begin
+      steer_beat_valid_q <= steer_beat_valid;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      steer_beat_q <= '0;
+    end else if (steer_beat_valid) begin
+      steer_beat_q <= steer_beat;
+    end
+  end
+
   prs_seq_crc #(
       .WORDS(AXI_DATA_W / 32)
   ) u_crc_beat (
       .crc_in (crc_q),
-      .data   (steer_beat),
+      .data   (steer_beat_q),
       .crc_out(crc_beat_next)
   );
 
@@ -352,7 +372,7 @@ module prs_seq_commit
       crc_q <= '1;
     end else if (word_valid_q) begin
       crc_q <= crc_word_next;
-    end else if (steer_beat_valid) begin
+    end else if (steer_beat_valid_q) begin
       crc_q <= crc_beat_next;
     end
   end
