@@ -955,10 +955,14 @@ Abort broadcast
    ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
    the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
    instead, because they must also see aborts of frames they have not
-   started yet. A capture overrun is reported with the end of capture, so it
-   marks the half and the job aborted without a broadcast. An abort of a
-   frame that ``prs_post`` has closed, or of a frame that holds no cube half,
-   is logged and changes no frame.
+   started yet. ``prs_cube_wr`` reports a capture overrun as a capture done
+   with status aborted as soon as no burst of the frame is offered at its
+   write request port. The report can come before the frame's end marker and
+   its last write responses. It marks the half and the job aborted without a
+   broadcast, and the half is released once no burst of the frame is in
+   flight. A frame start between the report and the release takes the half
+   over. An abort of a frame that ``prs_post`` has closed, or of a frame
+   that holds no cube half, is logged and changes no frame.
 
 Cube half state
    ``prs_seq`` drives the state of both halves on ``seq_all_half``, one

@@ -12,6 +12,8 @@ bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
     .wdat_ready      (axi_cube_wdat_ready),
     .wdat            (cube_axi_wdat),
     .wrsp_valid      (axi_cube_wrsp_valid),
+    .done_valid      (cube_seq_done_valid),
+    .done            (cube_seq_done),
     .is_data         (is_data),
     .beat_push       (beat_push),
     .overflow        (drop),

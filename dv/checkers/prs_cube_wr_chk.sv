@@ -14,6 +14,8 @@ module prs_cube_wr_chk
     input logic              wdat_ready,
     input prs_wr_dat_t       wdat,
     input logic              wrsp_valid,
+    input logic              done_valid,
+    input prs_cap_done_t     done,
     input logic              is_data,
     input logic              beat_push,
     input logic              overflow,
@@ -145,6 +147,28 @@ module prs_cube_wr_chk
 
   response_after_request :
   assert property (@(posedge clk) disable iff (!rst_n) wrsp_valid |-> responses_q != requests_q);
+
+  // a frame is reported done once and offers no burst after that
+  logic               done_seen_q;
+  logic [FRAME_W-1:0] done_frame_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_seen_q  <= 1'b0;
+      done_frame_q <= '0;
+    end else if (done_valid) begin
+      done_seen_q  <= 1'b1;
+      done_frame_q <= done.tag.frame;
+    end
+  end
+
+  done_not_repeated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> !(done_seen_q && done.tag.frame == done_frame_q));
+
+  no_request_after_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_valid |-> !(done_seen_q && wr.tag.frame == done_frame_q));
 
   // peak fill of the elastic buffer, reported at the end of a run
   logic [7:0] peak_q;

@@ -49,6 +49,7 @@ module prs_cube_wr
     prs_reason_e      reason;
     logic [EXP_W-1:0] max_exp;
     logic             closed;
+    logic             reported;
     logic [7:0]       pending;
   } frame_t;
 
@@ -527,6 +528,33 @@ module prs_cube_wr
   assign frame_done = frame_head_q != frame_tail_q && frames_q[head_idx].closed
       && frames_q[head_idx].pending == '0 && !(exp_push && exp_hold_idx_q == head_idx);
 
+  // report an overrun once no burst of the frame is offered, ahead of its end marker, because
+  // prs_seq learns of it no other way and must mark the half before the next frame start. the
+  // bursts still queued are skipped, so prs_axi already counts every write the half can receive.
+  logic [FRAMES-1:0] overrun_ready;
+  logic [FRAME_IDX_W-1:0] report_idx;
+  logic report_any;
+  logic done_send;
+  logic report_send;
+
+  always_comb begin
+    report_any = 1'b0;
+    report_idx = '0;
+    for (int entry = FRAMES - 1; entry >= 0; entry--) begin
+      overrun_ready[entry] = frame_used_q[entry] && frames_q[entry].status == FST_ABORTED
+          && frames_q[entry].reason == RSN_CAPTURE_OVR && !frames_q[entry].reported
+          && !(cube_axi_wr_valid && req_head.frame_idx == FRAME_IDX_W'(entry))
+          && !(frame_done && head_idx == FRAME_IDX_W'(entry));
+      if (overrun_ready[entry]) begin
+        report_any = 1'b1;
+        report_idx = FRAME_IDX_W'(entry);
+      end
+    end
+  end
+
+  assign done_send   = frame_done && !frames_q[head_idx].reported;
+  assign report_send = report_any && !done_send;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       frame_head_q <= '0;
@@ -552,6 +580,9 @@ module prs_cube_wr
           pending = pending - 1'b1;
         end
         frames_q[entry].pending <= pending;
+        if (report_send && report_idx == FRAME_IDX_W'(entry)) begin
+          frames_q[entry].reported <= 1'b1;
+        end
         if (seq_cube_abort.valid && frame_used_q[entry]
             && frames_q[entry].tag.frame == seq_cube_abort.frame
             && frames_q[entry].status != FST_ABORTED) begin
@@ -587,6 +618,7 @@ module prs_cube_wr
             reason: late_hit ? late_reason_q : RSN_NONE,
             max_exp: '0,
             closed: 1'b0,
+            reported: 1'b0,
             pending: '0
         };
         frame_used_q[frame_tail_q[FRAME_IDX_W-1:0]] <= 1'b1;
@@ -604,13 +636,20 @@ module prs_cube_wr
       cube_seq_done_valid <= 1'b0;
       cube_seq_done       <= '0;
     end else begin
-      cube_seq_done_valid <= frame_done;
-      if (frame_done) begin
+      cube_seq_done_valid <= done_send || report_send;
+      if (done_send) begin
         cube_seq_done <= '{
             tag: frames_q[head_idx].tag,
             status: frames_q[head_idx].status,
             reason: frames_q[head_idx].reason,
             max_exp: frames_q[head_idx].max_exp
+        };
+      end else if (report_send) begin
+        cube_seq_done <= '{
+            tag: frames_q[report_idx].tag,
+            status: FST_ABORTED,
+            reason: RSN_CAPTURE_OVR,
+            max_exp: frames_q[report_idx].max_exp
         };
       end
     end
