@@ -43,9 +43,10 @@ First review
      - A double-bit error in a working table reloaded the whole slot, which
        was too slow for the next frame and wrote tables that were being read.
      - serious
-     - Only the failing word is rewritten from the shadow image, within 64
-       cycles. This is the one write allowed into a region in use.
-     - ``test-seq`` (repair within 64 cycles), ``test-top-ecc_table_iq``, ``test-top-ecc_table_windows``, ``test-top-ecc_table_cal``
+     - Only the failing word, or the row of words the unit reads with it, is
+       rewritten from the shadow image, within 160 cycles. This is the one
+       write allowed into a region in use.
+     - ``test-seq`` (repair within 160 cycles, 35 words reported in 3 cycles), ``test-top-ecc_table_iq``, ``test-top-ecc_table_windows``, ``test-top-ecc_table_cal``
    * - 4
      - With the ring too full for a frame record the ring writer waited, and
        halves stayed owned, so the whole path hung until the host acted.
@@ -59,14 +60,14 @@ First review
        input pushed it out, so a last frame never completed.
      - serious
      - Every unit drains a frame on its end marker without new input.
-     - ``test-top-drain``, ``test-rfft``, ``test-e2e-ring_single``
+     - ``test-top-drain``, ``test-rfft`` (drain with the next chirp open), ``test-top-gap_midchirp``, ``test-e2e-ring_single``
    * - 6
      - An aborted frame's half was released twice, the second time while a
        later frame owned it, so a later capture overwrote a live cube.
      - serious
      - Each half records its owning frame, and a release naming another frame
        is ignored.
-     - ``test-seq`` (release naming another frame), ``test-top-framing``
+     - ``test-seq`` (release naming another frame), ``test-top-framing``, ``test-top-abort_capture``, ``test-top-abort_overrun``
    * - 7
      - A half was freed when the record was published, before the last
        write-back responses of the frame had arrived.
@@ -80,7 +81,7 @@ First review
      - The specification states the frame-timing rule and each profile's
        processing time. Drops carry their reason, and tests that claim no drop
        keep the rule.
-     - ``test-seq`` (drops with their reason), ``test-switch-short`` and ``make switching`` (no drop at the rule), ``test-top-timing_rule`` (a known failure with decimation 4)
+     - ``test-seq`` (drops with their reason), ``test-switch-short`` and ``make switching`` (no drop at the rule), ``test-top-timing_rule``
    * - 9
      - 1,024 range bins with 12-transmitter TDM zero-padded from 17 loops to
        32 needs more Doppler cycles than one frame lasts.
@@ -127,7 +128,7 @@ First review
        that closes every cycle.
      - minor
      - Split accumulators with a registered carry.
-     - ``make synth``, no full-design run completed yet
+     - ``make synth`` (per unit), see the known issues for the units not timed
    * - 16
      - OS-CFAR over a full 2D window cannot select every four cycles.
      - minor
@@ -269,4 +270,51 @@ built. Each was fixed and has its test.
      - serious
      - Such an abort is logged and otherwise ignored.
      - ``test-seq`` (abort sources in every frame state)
-
+   * - 32
+     - An uncorrectable read in a range FFT delay line was reported without
+       the frame of the chirp it corrupted, so no frame was aborted and the
+       corrupt frame was published as good.
+     - serious
+     - Each sample carries a poison bit through the stages and the reorder
+       buffer, and the unit reports the error with the frame of the chirp
+       when that chirp leaves.
+     - ``test-rfft`` (injection across frame boundaries), ``test-top-ecc_data_rfft``, ``test-top-ecc_front``, ``test-top-ecc_front_delay``, ``make ecc-rfft-1024``
+   * - 33
+     - The range FFT delay lines moved within a chirp only on new input. A
+       frame stopping in mid-chirp held the previous frame, and at decimation
+       4 the last chirps of a frame left at the next frame's sample rate, so
+       frames at the frame-timing rule finished late.
+     - serious
+     - The delay lines are queues with their own push and pop. A finished
+       entry leaves on any cycle and a first half waits only for its pair.
+     - ``test-rfft`` (drain with the next chirp open), ``test-top-gap_midchirp``, ``test-top-timing_rule``
+   * - 34
+     - An ``AT_FRAME`` commit whose frame started in the cycle its loading
+       ended was armed for a frame already started, and the slot stayed
+       armed for good, blocking every later commit.
+     - serious
+     - That frame counts as passed and the commit is rejected with
+       ``COMMIT_FRAME``.
+     - ``test-seq`` (frame start two cycles either side of the end of loading)
+   * - 35
+     - The sequencer kept one waiting error per source and one waiting table
+       repair, so events close together could be lost.
+     - minor
+     - Queues of eight entries sized from the worst case, with overflow
+       assertions. A frame start waits while more than one report is queued.
+     - ``test-seq`` (35 words in 3 cycles, rejection and drop in one cycle)
+   * - 36
+     - The frame-timing rule took the Doppler write-back during capture at
+       0.508 beats per cycle, but the write IDs it shares with the capture
+       tiles give about 0.37, so ``make latency`` exceeded the rule's bound.
+     - minor
+     - The write-back term follows the IDs left by capture at the frame's
+       decimation.
+     - ``make latency``, ``test-top-timing_rule``
+   * - 37
+     - ``s_axis_tready`` could be high while a reset was asserted, before the
+       first clock edge, when a flop behind a reset synchronizer powered up
+       low and saw no reset edge.
+     - minor
+     - ``s_axis_tready`` is gated by the ingress reset.
+     - ``test-top-ready_powerup``, ``make switching`` (ready in reset)

@@ -88,6 +88,7 @@ class Matrix {
   std::vector<uint16_t> victims;
   std::map<uint16_t, uint64_t> abort_cycle;
   std::map<uint16_t, uint64_t> released;   // end of a hold on the frame's responses
+  std::map<uint16_t, uint64_t> port_open;  // end of a hold on AWREADY and WREADY
   unsigned good = 0;
   unsigned axi_errors = 0;
   uint64_t next_scene = 0;
@@ -284,8 +285,9 @@ class Matrix {
       env.check(log->in_flight(victim) == 0, name + ": no burst of aborted frame " + std::to_string(victim) + " in flight (" +
                                                  std::to_string(log->in_flight(victim)) + ")");
       if (!abort_cycle.count(victim)) continue;
-      // requests offered before the abort may wait for IDs that held responses keep
-      const uint64_t from = std::max(abort_cycle[victim], released[victim]);
+      // requests offered before the abort may wait for IDs that held responses keep, and bursts that prs_axi
+      // took before the abort leave only when AWREADY returns
+      const uint64_t from = std::max({abort_cycle[victim], released[victim], port_open[victim]});
       uint64_t late = 0;
       std::string detail;
       for (const PortBurst &burst : log->bursts[victim])
@@ -293,8 +295,9 @@ class Matrix {
           detail += std::string(", ") + traffic_name(burst.kind) + " " + hex(burst.addr) + " at " + std::to_string(burst.issued);
       env.check(late == 0, name + ": no burst of aborted frame " + std::to_string(victim) +
                                " other than ring writes issued more than 2,000 cycles after its abort at " +
-                               std::to_string(abort_cycle[victim]) + " or the release of held responses at " +
-                               std::to_string(released[victim]) + " (" + std::to_string(late) + detail + ")");
+                               std::to_string(abort_cycle[victim]) + ", the release of held responses at " +
+                               std::to_string(released[victim]) + " or the end of the write-port hold at " +
+                               std::to_string(port_open[victim]) + " (" + std::to_string(late) + detail + ")");
     }
     uint64_t slowest = 0;
     for (const auto &entry : log->bursts) {
@@ -426,6 +429,7 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
     if (cell.source == Source::Overrun) {
       env.axi.cfg.hold_from = env.core_cycle + 2500;
       env.axi.cfg.hold_until = env.core_cycle + 9500;
+      m.port_open[victim] = env.axi.cfg.hold_until;
     }
     if (cell.source == Source::Ecc) {
       env.check(m.run([&] { return m.log->count(victim, Traffic::Capture) > 0; }, 100000),
