@@ -115,9 +115,12 @@ APB4 slave (``core_clk``)
 
 16-bit byte address ``apb_paddr``, 32-bit data. Byte strobes ``apb_pstrb``
 other than 1111 on a register write are treated as 1111. ``apb_pprot`` is
-ignored. Registers answer with no wait state. The shadow window may insert
-wait states. ``apb_pslverr`` is set for the cases listed in the register
-map and for an address that maps to nothing (reads then return 0).
+ignored. A register write completes with no wait state. A register read
+takes one wait state (``apb_pready`` is low in the first cycle of the access
+phase) because its data and ``apb_pslverr`` are registered before they
+reach the port. The shadow window may insert wait states. ``apb_pslverr``
+is set for the cases listed in the register map and for an address that
+maps to nothing (reads then return 0).
 
 Interrupts and error pair (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -978,7 +981,11 @@ frame is processed normally.
 Abort broadcast
    ``prs_seq`` takes the first abort of a frame and marks the frame's cube
    half aborted with the reason. In the next cycle it broadcasts the frame
-   number and reason once on ``prs_abort_t``. ``prs_ingress``,
+   number and reason once on ``prs_abort_t``. Abort requests, ingress
+   events, ECC reports and frame closes from other units are registered
+   once on entry. The half state therefore shows such an abort two cycles
+   after the unit presents it, and an abort and a close of one frame keep
+   the order in which they were presented. ``prs_ingress``,
    ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
    the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
    instead, because they must also see aborts of frames they have not
@@ -1511,12 +1518,14 @@ that ECC_LAST shows, uncorrectable reports first.
 
 ``err_minor`` rises with the first minor error and stays high until an
 ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
-ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts and outputs
-change two cycles after a unit presents its report. A clear acts in the
-cycle of its access phase and removes the reports presented up to two cycles
-before it. A report presented in the cycle before the access phase, or
-later, is kept: it is counted after the clear, becomes the first error and
-raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
+ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts, the
+ERR_*, ECC_LAST and AXI_ERRORS registers and the outputs change three cycles
+after a unit presents its report, because the sum over all reports of a
+cycle is an adder tree over two registered stages. A clear acts in the cycle
+of its access phase and removes the reports presented up to three cycles
+before it. A report presented in one of the two cycles before the access
+phase, or later, is kept: it is counted after the clear, becomes the first
+error and raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
 that count with the same timing.
 
 ECC and error injection
