@@ -14,29 +14,19 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``test-top-ecc_front``, ``test-top-ecc_front_delay``,
-       ``test-top-ecc_data_rfft``
-     - An uncorrectable read in a range FFT delay line (``RFFT_DLY``) is
-       counted and logged as major, but ``prs_rfft`` reports it without the
-       tag of the chirp it corrupts, so no frame is aborted and the frame is
-       published as good. A poison bit carried with the samples through the
-       FFT stages and the reorder buffer would name the frame.
-   * - ``test-top-gap_midchirp``
-     - A frame that stops 60 beats into a chirp (chirp timeout off) keeps the
-       frame before it in the capture path. The cube writer stops at 352 of
-       544 tiles until input resumes, instead of draining within 4,200 + 4
-       *R* cycles. A pause at a chirp boundary drains correctly.
-   * - ``test-top-timing_rule``
-     - With decimation 4 and frames spaced exactly at the frame-timing rule,
-       the frames processed while the next one is captured finish 45,311 and
-       45,334 cycles after capture against a bound of 33,520. Decimation 1
-       and 2 keep the bound.
    * - ``test-top-inflight``
-     - The case asks for four frames holding bursts and a fifth requesting.
-       From the ports only two frames could be made to hold bursts (ring
-       responses and the write-back held), so the case fails its own set-up
-       check. The eight-entry table and its assertion are covered by
-       ``test-axi`` (held frames).
+     - The case asks for four frames holding AXI bursts and a fifth
+       requesting. The ports cannot build it under the specification's own
+       rules: a frame whose write-back is held never writes its record, the
+       frames without a half behind it are recorded in frame order and so
+       never write theirs, a third frame can capture only after a half owner
+       has released with no burst in flight, and ``prs_post`` issues one
+       frame's ring writes at a time. Only two frames held bursts, so the case
+       fails its own set-up check. ``test-top-inflight_worst`` builds the
+       worst case the ports allow (capture of *N* + 1, Doppler and gathers of
+       *N*, the ring write of *N* - 1 and a commit check) and passes. The
+       eight-entry table and its assertion are covered by ``test-axi`` (held
+       frames).
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -117,16 +107,30 @@ Weaknesses
 
    * - Item
      - Detail
-   * - Two bad table words at once
-     - When one unit reports two uncorrectable table words in the same
-       cycle, only the first is named and repaired. The second is repaired
-       when it fails again, which can abort one more frame.
-       ``prs_seq_repair`` also drops a different word that arrives while one
-       repair waits.
-   * - Sequencer error queue
-     - ``prs_seq_errq`` keeps one waiting event per sequencer source. It
-       relies on those sources firing far apart, which the ``err_overflow``
-       assertion checks, and is not lossless by construction.
+   * - Capture overrun with the port stalled
+     - ``prs_cube_wr`` reports an overrun frame to ``prs_seq`` once none of
+       its bursts is offered at the write port. If the port stays stalled
+       past the next frame start, the report waits for the burst already
+       offered, and the next frame is dropped with ``NO_HALF``. An abort
+       request from ``prs_cube_wr`` to ``prs_seq`` at the first overflow, as
+       the other abort sources have, would close this.
+   * - Range FFT delay-line errors
+     - A failing delay-line word takes its valid, start and size bits from
+       the same line of the neighbouring pipeline, so the same word failing
+       in two neighbouring pipelines at once can still put the chirps out of
+       shape. A failing read that reaches only samples of a chirp cut short
+       by an abort can go unreported. Each unit reports one frame tag per
+       cycle, so a window or reorder-buffer error in the cycle of a poisoned
+       chirp's report hides one of the two.
+   * - Doppler window repair
+     - The Doppler window RAM is merged after the 16 corner-turn RAMs. A
+       window word that fails in the cycle of a corner-turn error is
+       reported as the corner-turn error, so it is repaired only when it
+       fails again.
+   * - Sequencer queues
+     - The error and repair queues of ``prs_seq`` are sized from their worst
+       case and guarded by overflow assertions in every test, but no test
+       fills either queue to its limit.
    * - Steering reorder buffer
      - The 128-beat buffer of the commit-time steering check has no RAM
        identifier, so a corrected error is not counted and an uncorrectable
@@ -138,9 +142,14 @@ Weaknesses
    * - Late AXI error on a Doppler write
      - An error response that arrives after ``prs_post`` has closed the frame
        is logged, and the published record stays good.
-   * - ``prs_post`` pending abort
-     - No test reaches the pending-abort path of ``prs_post``, because
-       ``prs_angle`` marks the end marker itself in every case tried.
+   * - Frame-timing rule
+     - The write-back term during capture uses the time a write ID is held
+       with the reference memory (about 200 cycles), so the rule depends on
+       the memory's latency. The Doppler term alone is slightly optimistic
+       (1,081,600 cycles measured against 1,074,700 in ``make latency``); the
+       bound *T* holds because beam batches overlap the Doppler work. The
+       gather time *G* of a batch is given only approximately, so tests of
+       the rule use an estimate.
    * - DDM gather rate
      - A DDM gather reads 2-beat bursts, so it is latency-bound. Below about
        22 beams the gather time *G* of a batch exceeds *beams* x *V*, and the
@@ -155,12 +164,33 @@ Weaknesses
    * - OS-CFAR on the Doppler arm
      - A 32-cell rank network (496 comparators) replaces the sorted insertion
        array of the architecture. The result is exact, the area larger.
-   * - Gather time in the frame-timing rule
-     - The specification gives the gather time *G* of a batch only
-       approximately, so tests of the rule use an estimate.
-   * - Reserved RAM identifiers
-     - ``prs_pkg`` and the register header still define identifiers 18 and
-       19, which the specification lists as reserved.
+   * - Ring writes
+     - ``prs_post`` starts a frame's record write only after the previous
+       frame's ring write has its response. The specification allows several
+       frames to hold ring writes at once but does not require it.
+   * - Reorder buffer rate
+     - The range FFT reorder buffer holds two 1,024-point chirps. Three
+       1,024-point chirps back to back at one vector per cycle overwrite it.
+       The ports give at most about 0.56 vectors per cycle, so only the unit
+       testbench could reach it.
+   * - Reserved RAM identifier 5
+     - ``prs_pkg`` still defines identifier 5 (``RAM_BAND``), which the
+       specification lists as reserved. The register header no longer names
+       it.
+   * - Power-up in the testbench
+     - The harness samples the ports before the first clock edge. From some
+       random initial states the AXI valids, an interrupt and the error pair
+       read 1 there, and the FIFO checker's Gray-code step fires at the first
+       ingress edge. ``test-top-ready_powerup`` switches the checkers off for
+       the first four core cycles for that reason.
+   * - Safety test coverage
+     - No test injects a double-bit error into ``ANGLE_VEC`` or
+       ``ANGLE_ACC`` instances 1 to 30, ``DFFT_DLY`` 0 to 3, 8 and 10, or
+       ``CFAR_BAND`` instances other than 0, 7, 10 and 13. The table repair
+       bound, the watermark's promptness and the four-cycle limit for a unit
+       to stop offering bursts after an abort are not visible at the ports
+       and are not checked there. The abort cases require the aborted
+       frame's bursts to stop within 2,000 cycles, a limit of the testbench.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.
