@@ -503,8 +503,11 @@ void Run::resolve(int id, bool active, uint16_t first) {
       env.check(false, frame_text(k) + " kept the old profile although the " + who + " was armed before it started");
     const int taken = takes ? c.profile : p.base_profile;
     const unsigned slot = takes ? c.slot : p.base_slot;
-    if (p.taken != taken && bench.jobs[k].ring_done)
-      env.check(false, frame_text(k) + ": profile known only after the frame was recorded");
+    // a frame recorded before the commit settled was checked against the running profile
+    const int checked = p.taken >= 0 ? p.taken : p.base_profile;
+    if (checked != taken && bench.jobs[k].ring_done)
+      env.check(false, frame_text(k) + ": recorded and checked against " + name_of(checked) +
+                           " before the commit settled, but it took " + name_of(taken));
     p.taken = taken;
     bench.jobs[k].slot = slot;
     bench.jobs[k].setup = &setup_of(taken);
