@@ -318,3 +318,12 @@ built. Each was fixed and has its test.
      - minor
      - ``s_axis_tready`` is gated by the ingress reset.
      - ``test-top-ready_powerup``, ``make switching`` (ready in reset)
+   * - 38
+     - A frame aborted by a capture overrun was reported to ``prs_seq`` only
+       with its end of capture, after the next frame had started, so the
+       next frame found no free half and was dropped.
+     - serious
+     - ``prs_cube_wr`` reports the overrun frame as soon as none of its
+       bursts is offered at the write port. An abort request at the first
+       overflow is not built (listed).
+     - ``test-top-abort_overrun``, ``test-top-overrun``

@@ -27,6 +27,17 @@ Failing tests
        *N*, the ring write of *N* - 1 and a commit check) and passes. The
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
+   * - ``test-top-ecc_cfar_band_double``
+     - A double-bit injection into ``CFAR_BAND`` instance 10 is taken (the
+       arm bit clears) while the victim frame is in the CFAR unit, but no
+       uncorrectable read follows within the case's 6 victim frames, nor
+       within 10 when the case was run with more tries. Instances 0 and 7
+       abort their victim with ``ECC_DATA`` and the next frame is exact, and
+       the single-bit case reaches all 16 instances. The case passed when it
+       was written, before the last changes to ``prs_cfar`` and the
+       sequencer's register timing; whether the word is no longer read by
+       any detection of these scenes or its read is not reported has not
+       been analysed.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -41,36 +52,41 @@ Runs outside CI
 
    * - Run
      - Status
-   * - ``make latency``
-     - 1,282,635 cycles (2.231 ms), within the 2.5 ms limit, both frames
-       exact. The run exits non-zero because the frame's processing time of
-       1,282,640 cycles exceeds the specification's bound *T* of 1,249,316
-       cycles. The Doppler write-back term for a frame captured alongside is
-       optimistic.
    * - ``make switching``
-     - 1,000 TDM frames over six profiles with 685 commits, 1,384
-       rejections and 31 aborts, but 2 mismatches. One seed showed an
-       ``AT_FRAME`` commit rejected with ``COMMIT_FRAME`` whose slot stayed
-       in CHECKING, and one seed showed ``s_axis_tready`` low for 10 cycles
-       that was not localised. The DDM profile was left out of that run,
-       because DDM frames were aborted at capture until the ingress chirp
-       count was fixed, and the run has not been repeated since.
+     - 1,002 frames over seven profiles (TDM and DDM, 128 and 1,024 points)
+       with no frame lost and no mismatch. One check failed in seed 2: frame
+       39, aborted by an injected ECC error, was recorded before a commit
+       racing its start had settled, and the harness flagged every such
+       frame. The frame had been checked against the profile it ran with, so
+       the check was narrowed to fail only when a frame was checked against
+       a profile it did not take. The 1,002-frame run has not been repeated
+       with the narrowed check, only ``test-switch-short``. The run was made
+       on the tree before the last timing changes to ``prs_post``,
+       ``prs_axi``, ``prs_seq`` and ``prs_safe_regs`` and the early overrun
+       report of ``prs_cube_wr``. Its frame spacing uses a Doppler
+       write-back rate of 0.508 beats per cycle, faster than the corrected
+       frame-timing rule allows, so its frames come closer together than the
+       rule requires.
    * - ``make synth``
-     - The flow is set up, but no full-design run has completed on this
-       machine (synthesis needs well over 1.5 hours on one core), so the
-       design-wide slack, total negative slack, cell counts, area and macros
-       are not measured. Unit-level runs outside any make target showed two
-       Doppler paths still failing at the slow corner: the reader's window
-       multiply (-211 ps) and the read address adder driving the AXI request
-       port (-624 ps). The range FFT paths found there (ECC selection, window
-       multiply, delay-line write) were pipelined and not re-timed as a whole.
-   * - ``make fullrate``
-     - Met on the requirements' profile (see README).
-   * - ``make accuracy``
-     - The accuracy figure (549 of 549) was measured on the tree before the
-       last change to the Doppler writer, which affects only stopped jobs,
-       and has not been repeated since. Seed 5 fails on ``s_axis_tready``
-       (see below).
+     - Each unit is synthesized and timed alone. ``prs_axi`` fails by
+       45.4 ps (TNS -291.0 ps, 14 endpoints) on two input paths: the write
+       request to the in-flight count output, and the read request straight
+       to ``axi_req_rd_ready``. Registering the request inputs would hide
+       accepted bursts from the in-flight count that releases a half, so it
+       needs a redesign. ``prs_angle`` synthesizes (1,451,916 cells) but its
+       timing run did not finish; a partial run showed a lane RAM read into
+       the ECC merge at -14.5 ps. The ``prs_dfft`` figure (+36.7 ps) comes
+       from the same flow run by hand on the unit, not from the make target.
+       The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
+       measured before their last small changes (the ingress ready gate and
+       the early overrun report). The whole block synthesizes, but its
+       timing run was stopped by lack of memory (24 GB), so paths between
+       units are timed only against the 35 % port budgets. Only the slow
+       corner is reported, and hold is not checked before placement.
+   * - ``make ecc-rfft-1024`` and ``make abort-sweep``
+     - Longer versions of the range FFT delay-line injection (1,024 points)
+       and of the abort matrix (seeds 2 to 9, every cell). Both passed when
+       they were added, on trees before the last merges.
 
 Targets not met or not measured
 -------------------------------
@@ -81,23 +97,14 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
-     - Not measured, see ``make synth`` above. Designers flagged the error
-       log's one-stage sum of up to 25 weighted reports and the in-flight
-       table's lookup of 7 requesters against 8 entries. Reads from the RAM
-       wrappers return data after the row select and SECDED decode, about
-       0.85 to 1.35 ns after the clock, so every consumer must register them
-       at once.
-   * - ``s_axis_tready`` never falls
-     - ``make accuracy`` (seed 5, 4 frames of each of four profiles with the
-       busy memory model) and one seed of ``make switching`` saw
-       ``s_axis_tready`` low for 10 cycles. No sample was lost and the
-       frames matched the model, but the requirement is that it never falls.
-       The cause has not been localised. ``make accuracy`` fails on that seed
-       although its accuracy figure is met.
+     - Met in every unit timed by ``make synth`` except ``prs_axi``
+       (-45.4 ps). ``prs_angle`` is not timed and the whole block is not
+       timed (see ``make synth`` above). This is the second attempt at this
+       target, so the misses are listed here with their best figures.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 17 minutes on 8 cores with 94 minutes of processor
-       time, so about 50 minutes are expected on 2 cores. This was not run
-       on 2 cores.
+     - ``.ci/run`` took 18.5 minutes on a shared 8-core machine with 97
+       minutes of processor time, so about 50 to 55 minutes are expected on
+       2 cores. This was not run on 2 cores.
 
 Weaknesses
 ----------

@@ -501,7 +501,9 @@ void reset_edges_case(Bench &b) {
   env.axi.cfg.resp_hold_until = release + 1;
   uint32_t id = 0;
   const bool error = env.apb.read(PRS_ID, id);
-  env.check(!error && id == PRS_ID_VALUE && env.apb.last_wait == 0, "APB read from the first core cycle after the ingress reset");
+  // a register read takes exactly one wait state
+  env.check(!error && id == PRS_ID_VALUE && env.apb.last_wait == 1, "APB read from the first core cycle after the ingress reset (" +
+                                                                        std::to_string(env.apb.last_wait) + " wait states)");
   env.run_core(2);
   env.check(held > 0 && response_cycle == release + 1,
             "a write response held over the ingress reset is taken in the first core cycle after it (" +
