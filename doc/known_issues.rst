@@ -31,13 +31,14 @@ Failing tests
      - A double-bit injection into ``CFAR_BAND`` instance 10 is taken (the
        arm bit clears) while the victim frame is in the CFAR unit, but no
        uncorrectable read follows within the case's 6 victim frames, nor
-       within 10 when the case was run with more tries. Instances 0 and 7
+       within 16 when the case was run with more tries. Instances 0 and 7
        abort their victim with ``ECC_DATA`` and the next frame is exact, and
        the single-bit case reaches all 16 instances. The case passed when it
-       was written, before the last changes to ``prs_cfar`` and the
-       sequencer's register timing; whether the word is no longer read by
-       any detection of these scenes or its read is not reported has not
-       been analysed.
+       was written; on a tree between that one and the final one, instances
+       7 and 10 both missed, so whether a detection reads the injected word
+       depends on timing that the case does not control. Whether instance 10
+       is no longer read by any detection of these scenes or its read is not
+       reported has not been analysed.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -75,9 +76,7 @@ Runs outside CI
        accepted bursts from the in-flight count that releases a half, so it
        needs a redesign. ``prs_angle`` synthesizes (1,451,916 cells) but its
        timing run did not finish; a partial run showed a lane RAM read into
-       the ECC merge at -14.5 ps. The ``prs_dfft`` figure (+36.7 ps) comes
-       from the same flow run by hand on the unit, not from the make target.
-       The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
+       the ECC merge at -14.5 ps. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
        measured before their last small changes (the ingress ready gate and
        the early overrun report). The whole block synthesizes, but its
        timing run was stopped by lack of memory (24 GB), so paths between
