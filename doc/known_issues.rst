@@ -76,7 +76,9 @@ Runs outside CI
        accepted bursts from the in-flight count that releases a half, so it
        needs a redesign. ``prs_angle`` synthesizes (1,451,916 cells) but its
        timing run did not finish; a partial run showed a lane RAM read into
-       the ECC merge at -14.5 ps. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
+       the ECC merge at -14.5 ps. The ``prs_rfft`` and ``prs_dfft`` runs were
+       stopped after their clock and cell sections, so their path lists were
+       not written and ``syn/synth_summary.py`` refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
        measured before their last small changes (the ingress ready gate and
        the early overrun report). The whole block synthesizes, but its
        timing run was stopped by lack of memory (24 GB), so paths between
