@@ -12,7 +12,7 @@ MODEL_DIR := dv/models
 TEST_TARGETS :=
 LINT_FILELISTS :=
 
-.PHONY: all ci lint lint-verilator lint-slang test elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab mutants clean
 
 all: lint test elab
 
@@ -62,11 +62,18 @@ vtop:
 include $(sort $(wildcard dv/tests/*/*.mk))
 include $(sort $(wildcard syn/*.mk))
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 # the fakeram models stand in for the ASAP7 macros in every simulation build
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module prs_top -f $(TOP_FILELIST) $(wildcard $(MODEL_DIR)/*.sv) syn/lint_waivers.vlt
+
+# every RTL file as Verible formats it with the committed flags
+lint-format:
+	@status=0; for file in $(shell find rtl -name '*.sv' | sort); do \
+	  verible-verilog-format --flagfile=syn/verible.flags --verify $$file > /dev/null 2>&1 \
+	    || { echo "lint-format: $$file needs formatting"; status=1; }; \
+	done; [ $$status -eq 0 ] && echo "lint-format: passed"; exit $$status
 
 lint-slang:
 	$(SLANG) --top prs_top -f $(TOP_FILELIST) $(wildcard $(MODEL_DIR)/*.sv) --error-limit 50

@@ -150,8 +150,8 @@ package prs_pkg;
   } prs_cfar_mode_e;
 
   typedef enum logic [1:0] {
-    COMB_MAX  = 2'd0,
-    COMB_MIN  = 2'd1,
+    COMB_MAX = 2'd0,
+    COMB_MIN = 2'd1,
     COMB_MEAN = 2'd2,
     COMB_RANGE_ONLY = 2'd3
   } prs_comb_e;
@@ -211,29 +211,29 @@ package prs_pkg;
   } prs_kind_e;
 
   typedef struct packed {
-    prs_kind_e                  kind;
-    prs_tag_t                   tag;
-    prs_fstat_e                 status;
-    prs_reason_e                reason;
-    logic                       half;
-    logic                       chirp_first;
-    logic                       chirp_last;
-    logic [1:0]                 chan;
-    prs_cplx_t [NUM_LANES-1:0]  smp;
+    prs_kind_e                 kind;
+    prs_tag_t                  tag;
+    prs_fstat_e                status;
+    prs_reason_e               reason;
+    logic                      half;
+    logic                      chirp_first;
+    logic                      chirp_last;
+    logic [1:0]                chan;
+    prs_cplx_t [NUM_LANES-1:0] smp;
   } prs_cap_t;
 
   // range fft output in natural bin order, vectors per bin in chan order
   typedef struct packed {
-    prs_kind_e                  kind;
-    prs_tag_t                   tag;
-    prs_fstat_e                 status;
-    prs_reason_e                reason;
-    logic                       half;
-    logic                       chirp_first;
-    logic                       chirp_last;
-    logic [EXP_W-1:0]           exponent;
-    logic [1:0]                 chan;
-    prs_cplx_t [NUM_LANES-1:0]  smp;
+    prs_kind_e                 kind;
+    prs_tag_t                  tag;
+    prs_fstat_e                status;
+    prs_reason_e               reason;
+    logic                      half;
+    logic                      chirp_first;
+    logic                      chirp_last;
+    logic [EXP_W-1:0]          exponent;
+    logic [1:0]                chan;
+    prs_cplx_t [NUM_LANES-1:0] smp;
   } prs_rng_t;
 
   // per-frame counters carried on the end marker of the capture path
@@ -244,28 +244,28 @@ package prs_pkg;
 
   // job from prs_seq to prs_dfft
   typedef struct packed {
-    prs_tag_t    tag;
-    logic        half;
-    prs_fstat_e  status;
-    prs_reason_e reason;
+    prs_tag_t         tag;
+    logic             half;
+    prs_fstat_e       status;
+    prs_reason_e      reason;
     logic [EXP_W-1:0] max_exp;
-    prs_cap_stats_t stats;
+    prs_cap_stats_t   stats;
   } prs_job_t;
 
   // range-doppler stream, four channels of one (range, doppler) cell per beat
   typedef struct packed {
-    prs_kind_e                  kind;
-    prs_tag_t                   tag;
-    prs_fstat_e                 status;
-    prs_reason_e                reason;
-    logic                       half;
-    logic [RANGE_W-1:0]         range_bin;
-    logic [DOP_W-1:0]           dop_bin;
-    logic [VCH_W-3:0]           vch_group;
-    logic                       cell_last;
-    logic [EXP_W-1:0]           max_exp;
-    prs_cap_stats_t             stats;
-    prs_cplx_t [3:0]            smp;
+    prs_kind_e          kind;
+    prs_tag_t           tag;
+    prs_fstat_e         status;
+    prs_reason_e        reason;
+    logic               half;
+    logic [RANGE_W-1:0] range_bin;
+    logic [DOP_W-1:0]   dop_bin;
+    logic [VCH_W-3:0]   vch_group;
+    logic               cell_last;
+    logic [EXP_W-1:0]   max_exp;
+    prs_cap_stats_t     stats;
+    prs_cplx_t [3:0]    smp;
   } prs_rd_t;
 
   // detection from prs_cfar
@@ -294,15 +294,15 @@ package prs_pkg;
 
   // beamformed detection from prs_angle
   typedef struct packed {
-    prs_det_t           det;
-    logic [7:0]         az;
-    logic [7:0]         el;
-    prs_cplx_t          beam;
-    logic [31:0]        beam_power;
-    logic [31:0]        az_lo;
-    logic [31:0]        az_hi;
-    logic [31:0]        el_lo;
-    logic [31:0]        el_hi;
+    prs_det_t    det;
+    logic [7:0]  az;
+    logic [7:0]  el;
+    prs_cplx_t   beam;
+    logic [31:0] beam_power;
+    logic [31:0] az_lo;
+    logic [31:0] az_hi;
+    logic [31:0] el_lo;
+    logic [31:0] el_hi;
   } prs_beam_t;
 
   // gather watermark published by prs_dfft
@@ -476,17 +476,17 @@ package prs_pkg;
 
   // register settings fanned out by prs_safe_regs
   typedef struct packed {
-    logic                  enable;
-    logic [AXI_ADDR_W-1:0] cube_base0;
-    logic [AXI_ADDR_W-1:0] cube_base1;
-    logic [AXI_ADDR_W-1:0] half_size;
-    logic [AXI_ADDR_W-1:0] ring_base;
-    logic [RING_IDX_W:0]   ring_size;
-    logic [RING_IDX_W:0]   ring_tail;
+    logic                             enable;
+    logic [AXI_ADDR_W-1:0]            cube_base0;
+    logic [AXI_ADDR_W-1:0]            cube_base1;
+    logic [AXI_ADDR_W-1:0]            half_size;
+    logic [AXI_ADDR_W-1:0]            ring_base;
+    logic [RING_IDX_W:0]              ring_size;
+    logic [RING_IDX_W:0]              ring_tail;
     prs_axi_port_cfg_t [RD_PORTS-1:0] rd_port;
     prs_axi_port_cfg_t [WR_PORTS-1:0] wr_port;
-    logic [4:0]            cube_reserve;
-    logic [4:0]            dfft_capture_limit;
+    logic [4:0]                       cube_reserve;
+    logic [4:0]                       dfft_capture_limit;
   } prs_regs_cfg_t;
 
   // commit request from the register file
@@ -529,20 +529,20 @@ package prs_pkg;
   // sequencer status for the register file
   typedef struct packed {
     prs_slot_state_e [NUM_SLOTS-1:0] slot_state;
-    logic               running_valid;
-    logic [SLOT_W-1:0]  running_slot;
-    logic [FRAME_W-1:0] next_frame;
-    logic               capture_busy;
-    logic               process_busy;
+    logic                            running_valid;
+    logic [SLOT_W-1:0]               running_slot;
+    logic [FRAME_W-1:0]              next_frame;
+    logic                            capture_busy;
+    logic                            process_busy;
   } prs_seq_stat_t;
 
   // frame closed by prs_post
   typedef struct packed {
-    prs_tag_t    tag;
-    prs_fstat_e  status;
-    logic        recorded;
+    prs_tag_t         tag;
+    prs_fstat_e       status;
+    logic             recorded;
     logic [DET_W-1:0] det_count;
-    logic [15:0] drop_count;
+    logic [15:0]      drop_count;
   } prs_close_t;
 
   // capture end report from prs_cube_wr

@@ -7,7 +7,7 @@ module prs_cube_wr
     input  prs_rng_t                      rfft_cube_data,
     input  prs_prof_t     [NUM_SLOTS-1:0] seq_cube_prof,
     input  prs_regs_cfg_t                 regs_cube_cfg,
-    input  logic [                   1:0] seq_cube_hold,
+    input  logic          [          1:0] seq_cube_hold,
     input  prs_abort_t                    seq_cube_abort,
     output logic                          cube_axi_wr_valid,
     input  logic                          axi_cube_wr_ready,
@@ -93,10 +93,10 @@ module prs_cube_wr
 
   // an abort can name a frame whose start marker is still in the range fft;
   // keep the latest one and drop that frame's data as soon as it arrives
-  logic               late_valid_q;
-  logic [FRAME_W-1:0] late_frame_q;
-  prs_reason_e        late_reason_q;
-  logic               late_hit;
+  logic                      late_valid_q;
+  logic        [FRAME_W-1:0] late_frame_q;
+  prs_reason_e               late_reason_q;
+  logic                      late_hit;
 
   assign late_hit = is_sof && late_valid_q && late_frame_q == rfft_cube_data.tag.frame;
 
@@ -167,16 +167,16 @@ module prs_cube_wr
       exp_data_q     <= '0;
       exp_strb_q     <= '0;
     end else if (is_sof) begin
-      open_q         <= !frame_table_full;
-      discard_q      <= late_hit;
-      chirp_addr_q   <= sof_base;
-      tile_addr_q    <= sof_base;
-      stride_q       <= AXI_ADDR_W'(sof_prof.chirps) << 8;
-      exp_addr_q     <= sof_base + (AXI_ADDR_W'(sof_prof.chirps) << (5'(sof_prof.range_log2) + 5'd6));
-      chirp_q        <= '0;
+      open_q <= !frame_table_full;
+      discard_q <= late_hit;
+      chirp_addr_q <= sof_base;
+      tile_addr_q <= sof_base;
+      stride_q <= AXI_ADDR_W'(sof_prof.chirps) << 8;
+      exp_addr_q <= sof_base + (AXI_ADDR_W'(sof_prof.chirps) << (5'(sof_prof.range_log2) + 5'd6));
+      chirp_q <= '0;
       beat_in_tile_q <= '0;
-      exp_data_q     <= '0;
-      exp_strb_q     <= '0;
+      exp_data_q <= '0;
+      exp_strb_q <= '0;
     end else if (is_eof) begin
       open_q <= 1'b0;
     end else begin
@@ -471,21 +471,21 @@ module prs_cube_wr
       .DEPTH (BUF_DEPTH),
       .DATA_W(AXI_DATA_W)
   ) u_buffer (
-      .clk       (core_clk),
-      .rst_n     (core_rst_n),
-      .we        (buf_we),
-      .waddr     (buf_waddr),
-      .wdata     (buf_wdata),
-      .re        (buf_re),
-      .raddr     (BUF_ADDR_W'(buf_rd_q)),
-      .rdata     (buf_rdata),
-      .ecc_corr  (buf_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_n),
+      .we(buf_we),
+      .waddr(buf_waddr),
+      .wdata(buf_wdata),
+      .re(buf_re),
+      .raddr(BUF_ADDR_W'(buf_rd_q)),
+      .rdata(buf_rdata),
+      .ecc_corr(buf_corr),
       .ecc_uncorr(buf_uncorr),
-      .ecc_addr  (buf_ecc_addr),
+      .ecc_addr(buf_ecc_addr),
       .inj_arm   (regs_cube_ecc_inj.arm && regs_cube_ecc_inj.ram == RAM_CUBE_BUF &&
                   regs_cube_ecc_inj.inst == '0),
       .inj_double(regs_cube_ecc_inj.double_bit),
-      .inj_done  (buf_inj_done)
+      .inj_done(buf_inj_done)
   );
 
   assign cube_regs_ecc_inj_done = buf_inj_done;

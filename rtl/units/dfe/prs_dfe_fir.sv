@@ -42,13 +42,13 @@ module prs_dfe_fir
   typedef logic signed [ACC_W-1:0] acc_t;
 
   // packed, so the adder tree maps to flops and is never taken for a memory
-  logic      [LEVELS+2:0]              valid_q;
-  prs_cplx_t [  LINE-1:0]              line_q;
-  acc_t      [  LEVELS:0][TERMS-1:0]   sum_i_q;
-  acc_t      [  LEVELS:0][TERMS-1:0]   sum_q_q;
-  prs_cplx_t   [LEVELS+1:0] raw_q;
-  logic signed [ ACC_W-1:0] round_i;
-  logic signed [ ACC_W-1:0] round_q;
+  logic        [LEVELS+2:0]            valid_q;
+  prs_cplx_t   [  LINE-1:0]            line_q;
+  acc_t        [  LEVELS:0][TERMS-1:0] sum_i_q;
+  acc_t        [  LEVELS:0][TERMS-1:0] sum_q_q;
+  prs_cplx_t   [LEVELS+1:0]            raw_q;
+  logic signed [ ACC_W-1:0]            round_i;
+  logic signed [ ACC_W-1:0]            round_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

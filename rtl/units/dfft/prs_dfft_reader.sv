@@ -550,7 +550,8 @@ module prs_dfft_reader
                 && !(p0_valid_q || p1_valid_q || p2_valid_q || p3_valid_q || p4_valid_q || p5_valid_q ||
                   p6_valid_q);
 
-  function automatic logic signed [15:0] align(input logic signed [15:0] value, input logic [3:0] shift);
+  function automatic logic signed [15:0] align(input logic signed [15:0] value,
+                                               input logic [3:0] shift);
     logic signed [16:0] biased;
     if (shift == 0) begin
       return value;

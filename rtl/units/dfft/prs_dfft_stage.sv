@@ -84,8 +84,8 @@ module prs_dfft_stage #(
         if (offset != '0) begin
           index_u = 10'(offset) << (8 - D_LOG);
           index_v = upper_quarter ? 10'(3 * int'(offset)) << (8 - D_LOG) : 10'(offset) << (9 - D_LOG);
-          op_u    = upper_quarter ? OP_TWIDDLE : OP_NONE;
-          op_v    = OP_TWIDDLE;
+          op_u = upper_quarter ? OP_TWIDDLE : OP_NONE;
+          op_v = OP_TWIDDLE;
         end
       end
       default: begin

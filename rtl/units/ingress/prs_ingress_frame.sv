@@ -54,87 +54,87 @@ module prs_ingress_frame
   } work_t;
 
   // prefetch stage
-  logic                           pre_valid_q;
-  logic         [AXIS_DATA_W-1:0] pre_data_q;
-  logic         [AXIS_USER_W-1:0] pre_user_q;
-  logic                           pop;
-  logic                           pop_q;
-  logic                           pre_move;
-  logic                           live_q;
-  logic                           ing_reset_seen;
+  logic                             pre_valid_q;
+  logic         [  AXIS_DATA_W-1:0] pre_data_q;
+  logic         [  AXIS_USER_W-1:0] pre_user_q;
+  logic                             pop;
+  logic                             pop_q;
+  logic                             pre_move;
+  logic                             live_q;
+  logic                             ing_reset_seen;
 
   // beat stage
-  work_t                          work_q;
+  work_t                            work_q;
   logic         [$bits(work_t)-1:0] work_bits;
-  work_t                          work_next;
-  logic                           work_load;
-  logic                           work_room;
-  logic                           wait_q;
-  logic         [AXIS_DATA_W-1:0] beat_data_q;
-  logic                           beat_group_q;
-  logic                           beat_first_q;
-  logic                           beat_last_q;
-  close_t                         close_old_q;
-  close_t                         close_new_q;
+  work_t                            work_next;
+  logic                             work_load;
+  logic                             work_room;
+  logic                             wait_q;
+  logic         [  AXIS_DATA_W-1:0] beat_data_q;
+  logic                             beat_group_q;
+  logic                             beat_first_q;
+  logic                             beat_last_q;
+  close_t                           close_old_q;
+  close_t                           close_new_q;
 
   // decision on the prefetched beat or a pending abort
-  logic                           take_reset;
-  logic                           take_abort;
-  logic                           take_beat;
-  logic                           beat_fs;
-  logic                           beat_cs;
-  logic                           beat_ce;
-  logic                           beat_group;
-  prs_reason_e                    open_reason;
-  prs_reason_e                    first_reason;
-  work_t                          beat_work;
-  close_t                         beat_close_old;
-  close_t                         beat_close_new;
+  logic                             take_reset;
+  logic                             take_abort;
+  logic                             take_beat;
+  logic                             beat_fs;
+  logic                             beat_cs;
+  logic                             beat_ce;
+  logic                             beat_group;
+  prs_reason_e                      open_reason;
+  prs_reason_e                      first_reason;
+  work_t                            beat_work;
+  close_t                           beat_close_old;
+  close_t                           beat_close_new;
 
   // frame state
-  mode_e                          mode_q;
-  mode_e                          mode_next;
-  logic                           mode_load;
-  logic                           after_good_q;
-  logic                           first_fail_q;
-  logic                           in_chirp_q;
-  logic                           expect_group_q;
-  logic         [  INSTANT_W-1:0] instant_q;
-  logic         [   CHIRPS_W-1:0] chirps_q;
-  logic         [  INSTANT_W-1:0] last_instant_q;
-  logic         [   CHIRPS_W-1:0] last_chirp_q;
-  logic                           count_load;
-  logic         [    FRAME_W-1:0] frame_next_q;
-  prs_tag_t                       tag_q;
-  logic                           half_q;
-  logic         [            3:0] prof_range_log2_q;
-  prs_dec_e                       prof_dec_q;
-  logic         [    CHIRP_W-1:0] prof_chirps_q;
-  logic                           prof_loaded_q;
+  mode_e                            mode_q;
+  mode_e                            mode_next;
+  logic                             mode_load;
+  logic                             after_good_q;
+  logic                             first_fail_q;
+  logic                             in_chirp_q;
+  logic                             expect_group_q;
+  logic         [    INSTANT_W-1:0] instant_q;
+  logic         [     CHIRPS_W-1:0] chirps_q;
+  logic         [    INSTANT_W-1:0] last_instant_q;
+  logic         [     CHIRPS_W-1:0] last_chirp_q;
+  logic                             count_load;
+  logic         [      FRAME_W-1:0] frame_next_q;
+  prs_tag_t                         tag_q;
+  logic                             half_q;
+  logic         [              3:0] prof_range_log2_q;
+  prs_dec_e                         prof_dec_q;
+  logic         [      CHIRP_W-1:0] prof_chirps_q;
+  logic                             prof_loaded_q;
 
   // sequencer handshake and abort
-  logic                           req_q;
-  logic                           done_q;
-  logic                           rsp_accept_q;
-  logic         [     SLOT_W-1:0] rsp_slot_q;
-  logic                           rsp_half_q;
-  logic                           resolve;
-  logic                           reset_pend_q;
-  logic                           abort_pend_q;
-  prs_reason_e                    abort_reason_q;
-  logic                           abort_hit;
-  logic                           stray_pend_q;
-  logic                           stray_set;
+  logic                             req_q;
+  logic                             done_q;
+  logic                             rsp_accept_q;
+  logic         [       SLOT_W-1:0] rsp_slot_q;
+  logic                             rsp_half_q;
+  logic                             resolve;
+  logic                             reset_pend_q;
+  logic                             abort_pend_q;
+  prs_reason_e                      abort_reason_q;
+  logic                             abort_hit;
+  logic                             stray_pend_q;
+  logic                             stray_set;
 
   // emission
-  prs_cap_t                       emit_data;
-  logic                           emit_valid;
-  prs_ing_evt_t                   emit_evt;
-  logic                           emit_evt_valid;
-  logic                           emit_log;
-  prs_reason_e                    emit_log_reason;
-  logic         [    FRAME_W-1:0] emit_log_frame;
-  work_t                          work_done;
+  prs_cap_t                         emit_data;
+  logic                             emit_valid;
+  prs_ing_evt_t                     emit_evt;
+  logic                             emit_evt_valid;
+  logic                             emit_log;
+  prs_reason_e                      emit_log_reason;
+  logic         [      FRAME_W-1:0] emit_log_frame;
+  work_t                            work_done;
 
   // prefetch one beat, at most every second cycle
   assign ing_reset_seen = live_q & ~fifo_frame_live;

@@ -174,11 +174,11 @@ module prs_post
   logic                          pending_keep;
   logic         [   FRAME_W-1:0] open_frame;
 
-  assign in_data      = angle_post_data.det.kind == KIND_DATA;
-  assign in_sof       = angle_post_data.det.kind == KIND_SOF;
-  assign in_eof       = !in_data && !in_sof;
+  assign in_data = angle_post_data.det.kind == KIND_DATA;
+  assign in_sof = angle_post_data.det.kind == KIND_SOF;
+  assign in_eof = !in_data && !in_sof;
   assign buffer_space = (seq_q - sent) < SEQ_W'(BUF_RECORDS);
-  assign fits         = ring_used(resv_q, tail_q, ring_size_q) < ring_size_q;
+  assign fits = ring_used(resv_q, tail_q, ring_size_q) < ring_size_q;
 
   assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN);
   assign seq_hit = seq_post_abort.valid && (seq_post_abort.frame == frame_tag_q.frame);
@@ -196,15 +196,19 @@ module prs_post
   assign sof_pending_hit = pending_abort_q.valid && (pending_abort_q.frame == sof_frame);
   assign sof_abort = sof_pending_hit || (seq_post_abort.valid && (seq_post_abort.frame == sof_frame));
   assign sof_reason = sof_pending_hit ? pending_abort_q.reason : seq_post_abort.reason;
-  assign pending_keep = pending_abort_q.valid
-                        && !(sof_fire && !frame_after(pending_abort_q.frame, sof_frame));
+  assign pending_keep = pending_abort_q.valid && !(sof_fire && !frame_after(
+      pending_abort_q.frame, sof_frame
+  ));
   assign open_frame = sof_fire ? sof_frame : frame_tag_q.frame;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       pending_abort_q <= '0;
-    end else if (seq_post_abort.valid && frame_after(seq_post_abort.frame, open_frame)
-                 && !(pending_keep && !frame_after(pending_abort_q.frame, seq_post_abort.frame))) begin
+    end else if (seq_post_abort.valid && frame_after(
+            seq_post_abort.frame, open_frame
+        ) && !(pending_keep && !frame_after(
+            pending_abort_q.frame, seq_post_abort.frame
+        ))) begin
       pending_abort_q <= seq_post_abort;
     end else if (!pending_keep) begin
       pending_abort_q.valid <= 1'b0;
@@ -293,7 +297,7 @@ module prs_post
 
   assign frame_good = (final_status == FST_GOOD) || (final_status == FST_TRUNCATED);
   assign drop_total = add_sat16(eof_q.drop_count, ring_drops_q);
-  assign frame_we = (state_q == FRM_RECORD) && !burst_full;
+  assign frame_we   = (state_q == FRM_RECORD) && !burst_full;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -610,34 +614,34 @@ module prs_post
   end
 
   prs_post_ring u_ring (
-      .core_clk              (core_clk),
-      .core_rst_n            (core_rst_n),
-      .post_ring_we          (record_we),
-      .post_ring_waddr       (out_valid ? out_side.seq : seq_q[SEQ_W-2:0]),
-      .post_ring_wdata       (out_valid ? det_record : frame_record),
-      .ring_post_sent        (sent),
-      .post_ring_burst_valid (burst_push),
-      .post_ring_burst_addr  (burst_push_addr),
-      .post_ring_burst_len   (burst_push_len),
-      .post_ring_burst_tag   (frame_tag_q),
-      .ring_post_burst_full  (burst_full),
-      .post_ring_base_hi     (ring_base_q[AXI_ADDR_W-1:32]),
-      .ring_post_idle        (ring_idle),
-      .post_axi_wr_valid     (post_axi_wr_valid),
-      .axi_post_wr_ready     (axi_post_wr_ready),
-      .post_axi_wr           (post_axi_wr),
-      .post_axi_wdat_valid   (post_axi_wdat_valid),
-      .axi_post_wdat_ready   (axi_post_wdat_ready),
-      .post_axi_wdat         (post_axi_wdat),
-      .axi_post_wrsp_valid   (axi_post_wrsp_valid),
-      .axi_post_wrsp         (axi_post_wrsp),
-      .ring_post_wr_err      (wr_err),
+      .core_clk(core_clk),
+      .core_rst_n(core_rst_n),
+      .post_ring_we(record_we),
+      .post_ring_waddr(out_valid ? out_side.seq : seq_q[SEQ_W-2:0]),
+      .post_ring_wdata(out_valid ? det_record : frame_record),
+      .ring_post_sent(sent),
+      .post_ring_burst_valid(burst_push),
+      .post_ring_burst_addr(burst_push_addr),
+      .post_ring_burst_len(burst_push_len),
+      .post_ring_burst_tag(frame_tag_q),
+      .ring_post_burst_full(burst_full),
+      .post_ring_base_hi(ring_base_q[AXI_ADDR_W-1:32]),
+      .ring_post_idle(ring_idle),
+      .post_axi_wr_valid(post_axi_wr_valid),
+      .axi_post_wr_ready(axi_post_wr_ready),
+      .post_axi_wr(post_axi_wr),
+      .post_axi_wdat_valid(post_axi_wdat_valid),
+      .axi_post_wdat_ready(axi_post_wdat_ready),
+      .post_axi_wdat(post_axi_wdat),
+      .axi_post_wrsp_valid(axi_post_wrsp_valid),
+      .axi_post_wrsp(axi_post_wrsp),
+      .ring_post_wr_err(wr_err),
       .ring_post_wr_err_frame(wr_err_frame),
       .post_ring_inj_arm     (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF) &&
                               (regs_post_ecc_inj.inst == '0)),
-      .post_ring_inj_double  (regs_post_ecc_inj.double_bit),
-      .ring_post_inj_done    (post_regs_ecc_inj_done),
-      .ring_post_ecc_evt     (buf_ecc_evt)
+      .post_ring_inj_double(regs_post_ecc_inj.double_bit),
+      .ring_post_inj_done(post_regs_ecc_inj_done),
+      .ring_post_ecc_evt(buf_ecc_evt)
   );
 
   assign post_regs_ecc_evt = buf_ecc_evt;

@@ -121,7 +121,7 @@ module prs_safe_regs
   logic                               mapped;
   logic                               locked;
   logic                               size_legal;
-  logic [RING_IDX_W-6:0]              size_bits;
+  logic              [RING_IDX_W-6:0] size_bits;
   logic                               reg_err;
   logic                               write_ok;
   logic              [          31:0] rdata;
@@ -214,9 +214,9 @@ module prs_safe_regs
   always_comb begin
     rdata = '0;
     unique case (addr)
-      A_ID:             rdata = ID_VALUE;
-      A_VERSION:        rdata = VERSION_VALUE;
-      A_CTRL:           rdata = {31'd0, enable_q};
+      A_ID: rdata = ID_VALUE;
+      A_VERSION: rdata = VERSION_VALUE;
+      A_CTRL: rdata = {31'd0, enable_q};
       A_STATUS: begin
         rdata[0]     = enable_q;
         rdata[1]     = seq_regs_stat.capture_busy;
@@ -225,19 +225,19 @@ module prs_safe_regs
         rdata[6:5]   = seq_regs_stat.running_slot;
         rdata[31:16] = seq_regs_stat.next_frame;
       end
-      A_CUBE0_LO:       rdata = {cube0_lo_q, 12'd0};
-      A_CUBE0_HI:       rdata = {24'd0, cube0_hi_q};
-      A_CUBE1_LO:       rdata = {cube1_lo_q, 12'd0};
-      A_CUBE1_HI:       rdata = {24'd0, cube1_hi_q};
-      A_HALF_SIZE:      rdata = {half_size_q, 12'd0};
-      A_RING_LO:        rdata = {ring_lo_q, 5'd0};
-      A_RING_HI:        rdata = {24'd0, ring_hi_q};
-      A_RING_SIZE:      rdata = 32'(ring_size_q);
-      A_RING_HEAD:      rdata = {post_regs_head[RING_IDX_W], 11'd0, post_regs_head[RING_IDX_W-1:0]};
-      A_RING_TAIL:      rdata = {ring_tail_q[RING_IDX_W], 11'd0, ring_tail_q[RING_IDX_W-1:0]};
-      A_RING_THRESH:    rdata = 32'(ring_thresh_q);
-      A_COMMIT_CRC:     rdata = commit_crc_q;
-      A_COMMIT_FRAME:   rdata = 32'(commit_frame_q);
+      A_CUBE0_LO: rdata = {cube0_lo_q, 12'd0};
+      A_CUBE0_HI: rdata = {24'd0, cube0_hi_q};
+      A_CUBE1_LO: rdata = {cube1_lo_q, 12'd0};
+      A_CUBE1_HI: rdata = {24'd0, cube1_hi_q};
+      A_HALF_SIZE: rdata = {half_size_q, 12'd0};
+      A_RING_LO: rdata = {ring_lo_q, 5'd0};
+      A_RING_HI: rdata = {24'd0, ring_hi_q};
+      A_RING_SIZE: rdata = 32'(ring_size_q);
+      A_RING_HEAD: rdata = {post_regs_head[RING_IDX_W], 11'd0, post_regs_head[RING_IDX_W-1:0]};
+      A_RING_TAIL: rdata = {ring_tail_q[RING_IDX_W], 11'd0, ring_tail_q[RING_IDX_W-1:0]};
+      A_RING_THRESH: rdata = 32'(ring_thresh_q);
+      A_COMMIT_CRC: rdata = commit_crc_q;
+      A_COMMIT_FRAME: rdata = 32'(commit_frame_q);
       A_COMMIT_STATUS: begin
         rdata[2:0]   = seq_regs_commit_stat.result;
         rdata[8:4]   = seq_regs_commit_stat.reason;
@@ -250,25 +250,25 @@ module prs_safe_regs
           rdata[4*slot+:3] = seq_regs_stat.slot_state[slot];
         end
       end
-      A_FRAME_COUNT:    rdata = frame_count_q;
-      A_IRQ_STATUS:     rdata = {28'd0, irq_status_q[3:2], ring_level_q, irq_status_q[0]};
-      A_IRQ_ENABLE:     rdata = {28'd0, irq_enable_q};
-      A_ERR_MINOR_CNT:  rdata = minor_count;
-      A_ERR_MAJOR_CNT:  rdata = major_count;
+      A_FRAME_COUNT: rdata = frame_count_q;
+      A_IRQ_STATUS: rdata = {28'd0, irq_status_q[3:2], ring_level_q, irq_status_q[0]};
+      A_IRQ_ENABLE: rdata = {28'd0, irq_enable_q};
+      A_ERR_MINOR_CNT: rdata = minor_count;
+      A_ERR_MAJOR_CNT: rdata = major_count;
       A_ERR_LAST_MINOR: rdata = last_minor;
       A_ERR_LAST_MAJOR: rdata = last_major;
       A_ERR_FIRST_MINOR: rdata = first_minor;
       A_ERR_FIRST_MAJOR: rdata = first_major;
-      A_AXI_CAPTURE:    rdata = {19'd0, dfft_limit_q, 3'd0, cube_reserve_q};
-      A_ECC_INJECT:     rdata = {inj_q.arm, 9'd0, inj_q.inst, 7'd0, inj_q.double_bit, 3'd0, inj_q.ram};
-      A_ECC_CORR_CNT:   rdata = ecc_corr_count;
+      A_AXI_CAPTURE: rdata = {19'd0, dfft_limit_q, 3'd0, cube_reserve_q};
+      A_ECC_INJECT: rdata = {inj_q.arm, 9'd0, inj_q.inst, 7'd0, inj_q.double_bit, 3'd0, inj_q.ram};
+      A_ECC_CORR_CNT: rdata = ecc_corr_count;
       A_ECC_UNCORR_CNT: rdata = ecc_uncorr_count;
-      A_ECC_LAST:       rdata = ecc_last;
-      A_FRAMES_DONE:    rdata = frames_done_q;
+      A_ECC_LAST: rdata = ecc_last;
+      A_FRAMES_DONE: rdata = frames_done_q;
       A_FRAMES_ABORTED: rdata = frames_aborted_q;
       A_FRAMES_DROPPED: rdata = frames_dropped_q;
-      A_DET_DROPPED:    rdata = det_dropped_q;
-      A_AXI_ERRORS:     rdata = axi_errors;
+      A_DET_DROPPED: rdata = det_dropped_q;
+      A_AXI_ERRORS: rdata = axi_errors;
       default: begin
         for (int port = 0; port < RD_PORTS; port++) begin
           if (addr == A_AXI_RD_CFG0 + APB_ADDR_W'(4 * port)) begin
@@ -291,8 +291,8 @@ module prs_safe_regs
   // apb answer; the shadow window waits for the sequencer
   assign regs_seq_shadow_valid = access & shadow_hit;
   assign regs_seq_shadow.write = apb_pwrite;
-  assign regs_seq_shadow.slot = apb_paddr[14:13];
-  assign regs_seq_shadow.word = apb_paddr[12:2];
+  assign regs_seq_shadow.slot  = apb_paddr[14:13];
+  assign regs_seq_shadow.word  = apb_paddr[12:2];
   assign regs_seq_shadow.wdata = apb_pwdata;
 
   // a register read waits one cycle, so the read mux ends in a flop instead of at the port

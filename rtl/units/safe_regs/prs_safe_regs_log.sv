@@ -36,83 +36,83 @@ module prs_safe_regs_log
   localparam int unsigned WEIGHT_W = ECC_COUNT_W;
   localparam int unsigned PART_W = $clog2(GROUP * ((1 << WEIGHT_W) - 1) + 1);
 
-  prs_err_evt_t [EVENTS-1:0]            events;
-  logic         [EVENTS-1:0][NUM_W-1:0] weight;
-  logic [GROUP*GROUPS-1:0][WEIGHT_W-1:0] minor_weight;
-  logic [GROUP*GROUPS-1:0][WEIGHT_W-1:0] major_weight;
-  logic [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] corr_weight;
-  logic [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] uncorr_weight;
-  logic [GROUPS-1:0][PART_W-1:0] minor_part;
-  logic [GROUPS-1:0][PART_W-1:0] major_part;
-  logic [GROUPS-1:0] minor_hit;
-  logic [GROUPS-1:0] major_hit;
-  logic [GROUPS-1:0][31:0] minor_first;
-  logic [GROUPS-1:0][31:0] major_first;
-  logic [ECC_GROUPS-1:0][PART_W-1:0] corr_part;
-  logic [ECC_GROUPS-1:0][PART_W-1:0] uncorr_part;
-  logic [ECC_GROUPS-1:0] corr_hit;
-  logic [ECC_GROUPS-1:0] uncorr_hit;
-  logic [ECC_GROUPS-1:0][31:0] corr_first;
-  logic [ECC_GROUPS-1:0][31:0] uncorr_first;
-  logic axi_hit;
+  prs_err_evt_t [          EVENTS-1:0]               events;
+  logic         [          EVENTS-1:0][   NUM_W-1:0] weight;
+  logic         [    GROUP*GROUPS-1:0][WEIGHT_W-1:0] minor_weight;
+  logic         [    GROUP*GROUPS-1:0][WEIGHT_W-1:0] major_weight;
+  logic         [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] corr_weight;
+  logic         [GROUP*ECC_GROUPS-1:0][WEIGHT_W-1:0] uncorr_weight;
+  logic         [          GROUPS-1:0][  PART_W-1:0] minor_part;
+  logic         [          GROUPS-1:0][  PART_W-1:0] major_part;
+  logic         [          GROUPS-1:0]               minor_hit;
+  logic         [          GROUPS-1:0]               major_hit;
+  logic         [          GROUPS-1:0][        31:0] minor_first;
+  logic         [          GROUPS-1:0][        31:0] major_first;
+  logic         [      ECC_GROUPS-1:0][  PART_W-1:0] corr_part;
+  logic         [      ECC_GROUPS-1:0][  PART_W-1:0] uncorr_part;
+  logic         [      ECC_GROUPS-1:0]               corr_hit;
+  logic         [      ECC_GROUPS-1:0]               uncorr_hit;
+  logic         [      ECC_GROUPS-1:0][        31:0] corr_first;
+  logic         [      ECC_GROUPS-1:0][        31:0] uncorr_first;
+  logic                                              axi_hit;
 
-  logic [GROUPS-1:0][PART_W-1:0] minor_part_q;
-  logic [GROUPS-1:0][PART_W-1:0] major_part_q;
-  logic [GROUPS-1:0] minor_hit_q;
-  logic [GROUPS-1:0] major_hit_q;
-  logic [GROUPS-1:0][31:0] minor_first_q;
-  logic [GROUPS-1:0][31:0] major_first_q;
-  logic [ECC_GROUPS-1:0][PART_W-1:0] corr_part_q;
-  logic [ECC_GROUPS-1:0][PART_W-1:0] uncorr_part_q;
-  logic [ECC_GROUPS-1:0] corr_hit_q;
-  logic [ECC_GROUPS-1:0] uncorr_hit_q;
-  logic [ECC_GROUPS-1:0][31:0] corr_first_q;
-  logic [ECC_GROUPS-1:0][31:0] uncorr_first_q;
-  logic axi_hit_q;
+  logic         [          GROUPS-1:0][  PART_W-1:0] minor_part_q;
+  logic         [          GROUPS-1:0][  PART_W-1:0] major_part_q;
+  logic         [          GROUPS-1:0]               minor_hit_q;
+  logic         [          GROUPS-1:0]               major_hit_q;
+  logic         [          GROUPS-1:0][        31:0] minor_first_q;
+  logic         [          GROUPS-1:0][        31:0] major_first_q;
+  logic         [      ECC_GROUPS-1:0][  PART_W-1:0] corr_part_q;
+  logic         [      ECC_GROUPS-1:0][  PART_W-1:0] uncorr_part_q;
+  logic         [      ECC_GROUPS-1:0]               corr_hit_q;
+  logic         [      ECC_GROUPS-1:0]               uncorr_hit_q;
+  logic         [      ECC_GROUPS-1:0][        31:0] corr_first_q;
+  logic         [      ECC_GROUPS-1:0][        31:0] uncorr_first_q;
+  logic                                              axi_hit_q;
 
-  logic [TREE-1:0][NUM_W-1:0] minor_tree;
-  logic [TREE-1:0][NUM_W-1:0] major_tree;
-  logic [ECC_TREE-1:0][NUM_W-1:0] corr_tree;
-  logic [ECC_TREE-1:0][NUM_W-1:0] uncorr_tree;
-  logic         [ NUM_W-1:0]            minor_n;
-  logic         [ NUM_W-1:0]            major_n;
-  logic                                 minor_any;
-  logic                                 major_any;
-  logic         [      31:0]            minor_pick;
-  logic         [      31:0]            major_pick;
-  logic         [ NUM_W-1:0]            corr_n;
-  logic         [ NUM_W-1:0]            uncorr_n;
-  logic                                 ecc_any;
-  logic         [      31:0]            ecc_pick;
-  logic         [ NUM_W-1:0]            axi_n;
+  logic         [            TREE-1:0][   NUM_W-1:0] minor_tree;
+  logic         [            TREE-1:0][   NUM_W-1:0] major_tree;
+  logic         [        ECC_TREE-1:0][   NUM_W-1:0] corr_tree;
+  logic         [        ECC_TREE-1:0][   NUM_W-1:0] uncorr_tree;
+  logic         [           NUM_W-1:0]               minor_n;
+  logic         [           NUM_W-1:0]               major_n;
+  logic                                              minor_any;
+  logic                                              major_any;
+  logic         [                31:0]               minor_pick;
+  logic         [                31:0]               major_pick;
+  logic         [           NUM_W-1:0]               corr_n;
+  logic         [           NUM_W-1:0]               uncorr_n;
+  logic                                              ecc_any;
+  logic         [                31:0]               ecc_pick;
+  logic         [           NUM_W-1:0]               axi_n;
 
-  logic         [ NUM_W-1:0]            minor_n_q;
-  logic         [ NUM_W-1:0]            major_n_q;
-  logic                                 minor_any_q;
-  logic                                 major_any_q;
-  logic         [      31:0]            minor_pick_q;
-  logic         [      31:0]            major_pick_q;
-  logic         [ NUM_W-1:0]            corr_n_q;
-  logic         [ NUM_W-1:0]            uncorr_n_q;
-  logic                                 ecc_any_q;
-  logic         [      31:0]            ecc_pick_q;
-  logic         [ NUM_W-1:0]            axi_n_q;
+  logic         [           NUM_W-1:0]               minor_n_q;
+  logic         [           NUM_W-1:0]               major_n_q;
+  logic                                              minor_any_q;
+  logic                                              major_any_q;
+  logic         [                31:0]               minor_pick_q;
+  logic         [                31:0]               major_pick_q;
+  logic         [           NUM_W-1:0]               corr_n_q;
+  logic         [           NUM_W-1:0]               uncorr_n_q;
+  logic                                              ecc_any_q;
+  logic         [                31:0]               ecc_pick_q;
+  logic         [           NUM_W-1:0]               axi_n_q;
 
-  logic         [      31:0]            minor_count_q;
-  logic         [      31:0]            major_count_q;
-  logic         [      31:0]            last_minor_q;
-  logic         [      31:0]            last_major_q;
-  logic         [      31:0]            first_minor_q;
-  logic         [      31:0]            first_major_q;
-  logic                                 first_minor_held_q;
-  logic                                 first_major_held_q;
-  logic         [      31:0]            corr_count_q;
-  logic         [      31:0]            uncorr_count_q;
-  logic         [      31:0]            ecc_last_q;
-  logic         [      31:0]            axi_errors_q;
-  logic                                 err_minor_q;
-  logic                                 err_major_q;
-  logic                                 logged_q;
+  logic         [                31:0]               minor_count_q;
+  logic         [                31:0]               major_count_q;
+  logic         [                31:0]               last_minor_q;
+  logic         [                31:0]               last_major_q;
+  logic         [                31:0]               first_minor_q;
+  logic         [                31:0]               first_major_q;
+  logic                                              first_minor_held_q;
+  logic                                              first_major_held_q;
+  logic         [                31:0]               corr_count_q;
+  logic         [                31:0]               uncorr_count_q;
+  logic         [                31:0]               ecc_last_q;
+  logic         [                31:0]               axi_errors_q;
+  logic                                              err_minor_q;
+  logic                                              err_major_q;
+  logic                                              logged_q;
 
   function automatic logic [31:0] add_sat(input logic [31:0] count, input logic [NUM_W-1:0] step);
     logic [32:0] sum;
@@ -178,9 +178,9 @@ module prs_safe_regs_log
 
   // stage 1: masked weights, summed and picked in groups of four
   always_comb begin
-    minor_weight = '0;
-    major_weight = '0;
-    corr_weight  = '0;
+    minor_weight  = '0;
+    major_weight  = '0;
+    corr_weight   = '0;
     uncorr_weight = '0;
     for (int index = 0; index < EVENTS; index++) begin
       if (events[index].valid && events[index].sev == SEV_MINOR) begin
@@ -246,11 +246,11 @@ module prs_safe_regs_log
           /* verilator lint_on UNUSEDSIGNAL */
           evt = all_regs_ecc_evt[GROUP*group+member];
           if (events[ERR_SRCS+1+ECC_SRCS+GROUP*group+member].valid) begin
-            corr_hit[group] = 1'b1;
+            corr_hit[group]   = 1'b1;
             corr_first[group] = {evt.addr, 1'b0, evt.inst, 1'b0, 3'd0, evt.ram};
           end
           if (evt.uncorr) begin
-            uncorr_hit[group] = 1'b1;
+            uncorr_hit[group]   = 1'b1;
             uncorr_first[group] = {evt.addr, 1'b0, evt.inst, 1'b1, 3'd0, evt.ram};
           end
         end

@@ -19,10 +19,10 @@ module prs_seq
     output prs_seq_stat_t    seq_regs_stat,
 
     // profiles, table loads and aborts
-    output prs_prof_t   [NUM_SLOTS-1:0] seq_all_prof,
-    output logic                        seq_all_cfg_valid,
-    output prs_cfg_wr_t                 seq_all_cfg,
-    output prs_abort_t                  seq_all_abort,
+    output prs_prof_t   [ NUM_SLOTS-1:0] seq_all_prof,
+    output logic                         seq_all_cfg_valid,
+    output prs_cfg_wr_t                  seq_all_cfg,
+    output prs_abort_t                   seq_all_abort,
     output prs_half_t   [NUM_HALVES-1:0] seq_all_half,
 
     // ingress
@@ -34,12 +34,12 @@ module prs_seq
     input  prs_ing_evt_t                 ing_seq_evt,
 
     // capture path
-    input  logic           dfe_seq_stats_valid,
-    input  prs_tag_t       dfe_seq_stats_tag,
-    input  prs_cap_stats_t dfe_seq_stats,
-    output logic [1:0]     seq_cube_hold,
-    input  logic           cube_seq_done_valid,
-    input  prs_cap_done_t  cube_seq_done,
+    input  logic                 dfe_seq_stats_valid,
+    input  prs_tag_t             dfe_seq_stats_tag,
+    input  prs_cap_stats_t       dfe_seq_stats,
+    output logic           [1:0] seq_cube_hold,
+    input  logic                 cube_seq_done_valid,
+    input  prs_cap_done_t        cube_seq_done,
 
     // processing path
     output logic       seq_dfft_job_valid,

@@ -1,21 +1,21 @@
 module prs_seq_check
   import prs_pkg::*;
 (
-    input  logic                             core_clk,
-    input  logic                             core_rst_n,
-    input  logic                             check_en,
-    input  logic      [          10:0][31:0] scalar,
-    input  logic      [AXI_ADDR_W-1:0]       half_size,
+    input logic                        core_clk,
+    input logic                        core_rst_n,
+    input logic                        check_en,
+    input logic [          10:0][31:0] scalar,
+    input logic [AXI_ADDR_W-1:0]       half_size,
 
     // image words in scan order, for the band table
-    input  logic                             scan_start,
-    input  logic                             word_valid,
-    input  logic      [IMAGE_ADDR_W-1:0]     word_addr,
-    input  logic      [           8:0]       band_shift,
+    input logic                    scan_start,
+    input logic                    word_valid,
+    input logic [IMAGE_ADDR_W-1:0] word_addr,
+    input logic [             8:0] band_shift,
 
-    output logic                             range_ok,
-    output logic                             foot_ok,
-    output prs_prof_t                        prof
+    output logic      range_ok,
+    output logic      foot_ok,
+    output prs_prof_t prof
 );
 
   // results are valid LATENCY cycles after the scalars and half size settle
@@ -25,96 +25,96 @@ module prs_seq_check
   localparam int unsigned BANDS_LOG2_MAX = 4;
   localparam int unsigned BANDS_MAX = 1 << BANDS_LOG2_MAX;
 
-  logic [       3:0] range_log2;
-  logic [       1:0] dec;
-  logic              mimo;
-  logic [       3:0] n_tx;
-  logic [       9:0] loops;
-  logic [       3:0] blank_len;
-  logic [       3:0] dop_log2;
-  logic [       2:0] bands_log2;
-  logic [       2:0] bands_clamp;
-  logic [       3:0] line_log2;
-  logic [      10:0] line_size;
-  logic [       3:0] channel_tx;
-  logic [       1:0] cfar_mode;
-  logic [       2:0] rg_guard;
-  logic [       1:0] rg_train_log2;
-  logic [       2:0] dp_guard;
-  logic [       2:0] dp_train_log2;
-  logic [       3:0] os_k_range;
-  logic [       4:0] os_k_dop;
-  logic [       3:0] int_shift;
-  logic [      10:0] max_dets;
-  logic [       8:0] n_az;
-  logic [       8:0] n_el;
-  logic [       3:0] range_clamp;
-  logic [       3:0] dop_clamp;
-  logic [      10:0] dop_size;
-  logic              field_ok;
-  logic [       7:0] dop_guard_train;
-  logic [       1:0] chirps_pages;
+  logic [               3:0] range_log2;
+  logic [               1:0] dec;
+  logic                      mimo;
+  logic [               3:0] n_tx;
+  logic [               9:0] loops;
+  logic [               3:0] blank_len;
+  logic [               3:0] dop_log2;
+  logic [               2:0] bands_log2;
+  logic [               2:0] bands_clamp;
+  logic [               3:0] line_log2;
+  logic [              10:0] line_size;
+  logic [               3:0] channel_tx;
+  logic [               1:0] cfar_mode;
+  logic [               2:0] rg_guard;
+  logic [               1:0] rg_train_log2;
+  logic [               2:0] dp_guard;
+  logic [               2:0] dp_train_log2;
+  logic [               3:0] os_k_range;
+  logic [               4:0] os_k_dop;
+  logic [               3:0] int_shift;
+  logic [              10:0] max_dets;
+  logic [               8:0] n_az;
+  logic [               8:0] n_el;
+  logic [               3:0] range_clamp;
+  logic [               3:0] dop_clamp;
+  logic [              10:0] dop_size;
+  logic                      field_ok;
+  logic [               7:0] dop_guard_train;
+  logic [               1:0] chirps_pages;
 
-  logic                     band_word;
+  logic                      band_word;
   logic [BANDS_LOG2_MAX-1:0] band_index;
-  logic                     band_legal;
+  logic                      band_legal;
   logic [     BANDS_MAX-1:0] band_used_q;
-  logic                     band_ok_q;
+  logic                      band_ok_q;
 
-  logic              field_ok_q;
-  logic [      12:0] chirps_q;
-  logic [      17:0] beams_q;
-  logic [       3:0] range_clamp_q;
-  logic [       3:0] dop_clamp_q;
-  logic [       3:0] channel_tx_q;
-  logic [       8:0] dop_arm_q;
-  logic [      10:0] line_size_q;
+  logic                      field_ok_q;
+  logic [              12:0] chirps_q;
+  logic [              17:0] beams_q;
+  logic [               3:0] range_clamp_q;
+  logic [               3:0] dop_clamp_q;
+  logic [               3:0] channel_tx_q;
+  logic [               8:0] dop_arm_q;
+  logic [              10:0] line_size_q;
 
-  logic              derived_ok_q;
-  logic [FOOT_W-1:0] cube_bytes_q;
-  logic [FOOT_W-1:0] exp_bytes_q;
-  logic [FOOT_W-1:0] rd_bytes_q;
-  logic              range_ok_q;
-  logic [FOOT_W-1:0] head_bytes_q;
-  logic [FOOT_W-1:0] rd_bytes_2q;
-  logic              range_ok_2q;
-  logic [FOOT_W-1:0] foot_bytes_q;
-  logic              range_ok_3q;
-  logic              foot_ok_q;
-  logic              range_ok_4q;
+  logic                      derived_ok_q;
+  logic [        FOOT_W-1:0] cube_bytes_q;
+  logic [        FOOT_W-1:0] exp_bytes_q;
+  logic [        FOOT_W-1:0] rd_bytes_q;
+  logic                      range_ok_q;
+  logic [        FOOT_W-1:0] head_bytes_q;
+  logic [        FOOT_W-1:0] rd_bytes_2q;
+  logic                      range_ok_2q;
+  logic [        FOOT_W-1:0] foot_bytes_q;
+  logic                      range_ok_3q;
+  logic                      foot_ok_q;
+  logic                      range_ok_4q;
 
   // fields
-  assign range_log2      = scalar[0][3:0];
-  assign dec             = scalar[0][5:4];
-  assign mimo            = scalar[0][8];
-  assign n_tx            = scalar[0][15:12];
-  assign loops           = scalar[0][25:16];
-  assign blank_len       = scalar[1][7:4];
-  assign dop_log2        = scalar[4][3:0];
-  assign bands_log2      = scalar[4][10:8];
-  assign cfar_mode       = scalar[5][1:0];
-  assign rg_guard        = scalar[5][6:4];
-  assign rg_train_log2   = scalar[5][9:8];
-  assign dp_guard        = scalar[5][14:12];
-  assign dp_train_log2   = scalar[5][18:16];
-  assign os_k_range      = scalar[5][23:20];
-  assign os_k_dop        = scalar[5][28:24];
-  assign int_shift       = scalar[6][19:16];
-  assign max_dets        = scalar[6][30:20];
-  assign n_az            = scalar[7][8:0];
-  assign n_el            = scalar[7][24:16];
+  assign range_log2 = scalar[0][3:0];
+  assign dec = scalar[0][5:4];
+  assign mimo = scalar[0][8];
+  assign n_tx = scalar[0][15:12];
+  assign loops = scalar[0][25:16];
+  assign blank_len = scalar[1][7:4];
+  assign dop_log2 = scalar[4][3:0];
+  assign bands_log2 = scalar[4][10:8];
+  assign cfar_mode = scalar[5][1:0];
+  assign rg_guard = scalar[5][6:4];
+  assign rg_train_log2 = scalar[5][9:8];
+  assign dp_guard = scalar[5][14:12];
+  assign dp_train_log2 = scalar[5][18:16];
+  assign os_k_range = scalar[5][23:20];
+  assign os_k_dop = scalar[5][28:24];
+  assign int_shift = scalar[6][19:16];
+  assign max_dets = scalar[6][30:20];
+  assign n_az = scalar[7][8:0];
+  assign n_el = scalar[7][24:16];
 
-  assign range_clamp     = (range_log2 > 4'd10) ? 4'd10 : range_log2;
-  assign dop_clamp       = (dop_log2 > 4'd9) ? 4'd9 : dop_log2;
-  assign dop_size        = 11'd1 << dop_clamp;
-  assign bands_clamp     = (bands_log2 > 3'(BANDS_LOG2_MAX)) ? 3'(BANDS_LOG2_MAX) : bands_log2;
+  assign range_clamp = (range_log2 > 4'd10) ? 4'd10 : range_log2;
+  assign dop_clamp = (dop_log2 > 4'd9) ? 4'd9 : dop_log2;
+  assign dop_size = 11'd1 << dop_clamp;
+  assign bands_clamp = (bands_log2 > 3'(BANDS_LOG2_MAX)) ? 3'(BANDS_LOG2_MAX) : bands_log2;
   assign line_log2       = (mimo != MIMO_DDM) ? dop_clamp
                          : (dop_clamp > 4'(bands_clamp)) ? dop_clamp - 4'(bands_clamp) : 4'd0;
-  assign line_size       = 11'd1 << line_log2;
+  assign line_size = 11'd1 << line_log2;
   // cube channels in units of 16 receivers
-  assign channel_tx      = (mimo == MIMO_DDM) ? 4'd1 : n_tx;
+  assign channel_tx = (mimo == MIMO_DDM) ? 4'd1 : n_tx;
   assign dop_guard_train = 8'(dp_guard) + (8'd1 << dp_train_log2);
-  assign chirps_pages    = 2'((14'(chirps_q) + 14'd4095) >> 12);
+  assign chirps_pages = 2'((14'(chirps_q) + 14'd4095) >> 12);
 
   // single-field ranges
   always_comb begin

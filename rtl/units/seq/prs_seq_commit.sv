@@ -108,9 +108,9 @@ module prs_seq_commit
   logic                                             steer_busy;
   logic                                             steer_err;
   logic                                             steer_beat_valid;
-  logic             [      AXI_DATA_W-1:0]          steer_beat;
+  logic             [  AXI_DATA_W-1:0]              steer_beat;
   logic                                             steer_beat_valid_q;
-  logic             [      AXI_DATA_W-1:0]          steer_beat_q;
+  logic             [  AXI_DATA_W-1:0]              steer_beat_q;
   logic             [       CHIRP_W:0]              steer_beats;
   prs_tag_t                                         steer_tag;
 

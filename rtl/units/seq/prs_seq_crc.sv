@@ -1,5 +1,5 @@
 module prs_seq_crc #(
-    parameter int unsigned WORDS = 1,
+    parameter  int unsigned WORDS  = 1,
     localparam int unsigned DATA_W = 32 * WORDS
 ) (
     input  logic [      31:0] crc_in,
@@ -11,7 +11,8 @@ module prs_seq_crc #(
   localparam int unsigned IN_W = DATA_W + 32;
 
   // reflected crc-32, bytes least significant first, all words in one cycle
-  function automatic logic [31:0] crc_serial(input logic [31:0] crc_start, input logic [DATA_W-1:0] bits);
+  function automatic logic [31:0] crc_serial(input logic [31:0] crc_start,
+                                             input logic [DATA_W-1:0] bits);
     logic [31:0] crc;
     logic feedback;
     crc = crc_start;
@@ -50,7 +51,7 @@ module prs_seq_crc #(
 
   always_comb begin
     for (int output_index = 0; output_index < 32; output_index++) begin
-      crc_out[output_index] = ^(MATRIX[output_index] & {data, crc_in});
+      crc_out[output_index] = ^(MATRIX[output_index] &{data, crc_in});
     end
   end
 

@@ -27,16 +27,16 @@ module prs_seq_frames
     // capture side
     // frames are matched by number; slots and the frame-start event are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic           ing_seq_evt_valid,
-    input  prs_ing_evt_t   ing_seq_evt,
-    input  logic           dfe_seq_stats_valid,
-    input  prs_tag_t       dfe_seq_stats_tag,
+    input  logic                 ing_seq_evt_valid,
+    input  prs_ing_evt_t         ing_seq_evt,
+    input  logic                 dfe_seq_stats_valid,
+    input  prs_tag_t             dfe_seq_stats_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  prs_cap_stats_t dfe_seq_stats,
-    output logic [1:0]     seq_cube_hold,
-    input  logic           cube_seq_done_valid,
-    input  prs_cap_done_t  cube_seq_done,
-    output logic           seq_axi_capture,
+    input  prs_cap_stats_t       dfe_seq_stats,
+    output logic           [1:0] seq_cube_hold,
+    input  logic                 cube_seq_done_valid,
+    input  prs_cap_done_t        cube_seq_done,
+    output logic                 seq_axi_capture,
 
     // processing side
     output logic                                 seq_dfft_job_valid,

@@ -33,32 +33,32 @@ module prs_seq_steer
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_BEATS);
   localparam int unsigned COUNT_W = CHIRP_W + 1;
 
-  logic                                  active_q;
-  logic                                  err_q;
-  prs_tag_t                              tag_q;
-  logic     [    AXI_ADDR_W-1:0]         addr_q;
-  logic     [       COUNT_W-1:0]         issue_left_q;
-  logic     [       COUNT_W-1:0]         consume_left_q;
-  logic     [    BUF_ADDR_W-1:0]         req_ptr_q;
-  logic     [      BUF_ADDR_W:0]         held_q;
-  logic                                  req_valid_q;
-  logic     [     AXI_LEN_W-1:0]         req_len_q;
-  logic     [     BUF_BEATS-1:0]         filled_q;
-  logic     [    BUF_ADDR_W-1:0]         read_ptr_q;
-  logic                                  read_valid_q;
+  logic                      active_q;
+  logic                      err_q;
+  prs_tag_t                  tag_q;
+  logic     [AXI_ADDR_W-1:0] addr_q;
+  logic     [   COUNT_W-1:0] issue_left_q;
+  logic     [   COUNT_W-1:0] consume_left_q;
+  logic     [BUF_ADDR_W-1:0] req_ptr_q;
+  logic     [  BUF_ADDR_W:0] held_q;
+  logic                      req_valid_q;
+  logic     [ AXI_LEN_W-1:0] req_len_q;
+  logic     [ BUF_BEATS-1:0] filled_q;
+  logic     [BUF_ADDR_W-1:0] read_ptr_q;
+  logic                      read_valid_q;
 
-  logic     [     AXI_LEN_W-1:0]         next_len;
-  logic     [      BUF_ADDR_W:0]         next_beats;
-  logic                                  request;
-  logic                                  issue;
-  logic                                  read_en;
-  logic     [    BUF_ADDR_W-1:0]         fill_addr;
-  logic                                  ram_uncorr;
+  logic     [ AXI_LEN_W-1:0] next_len;
+  logic     [  BUF_ADDR_W:0] next_beats;
+  logic                      request;
+  logic                      issue;
+  logic                      read_en;
+  logic     [BUF_ADDR_W-1:0] fill_addr;
+  logic                      ram_uncorr;
   // single-bit errors are corrected in place, and the address is not needed
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  ram_corr;
-  logic     [    BUF_ADDR_W-1:0]         ram_ecc_addr;
-  logic                                  ram_inj_done;
+  logic                      ram_corr;
+  logic     [BUF_ADDR_W-1:0] ram_ecc_addr;
+  logic                      ram_inj_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // bursts of 16 beats (512 bytes) from a 4 KB aligned base never cross a 4 KB boundary
@@ -67,9 +67,9 @@ module prs_seq_steer
   assign next_beats = (BUF_ADDR_W + 1)'(next_len) + 1'b1;
   assign request    = active_q && !req_valid_q && (issue_left_q != '0)
                       && ((held_q + next_beats) <= (BUF_ADDR_W + 1)'(BUF_BEATS));
-  assign issue      = req_valid_q && axi_seq_rd_ready;
-  assign read_en    = active_q && (consume_left_q != '0) && filled_q[read_ptr_q];
-  assign fill_addr  = BUF_ADDR_W'(axi_seq_rdat.offset);
+  assign issue = req_valid_q && axi_seq_rd_ready;
+  assign read_en = active_q && (consume_left_q != '0) && filled_q[read_ptr_q];
+  assign fill_addr = BUF_ADDR_W'(axi_seq_rdat.offset);
 
   // requests; buffer space is reserved when a burst is requested, so every burst in
   // flight has its beats' places in the reorder buffer
