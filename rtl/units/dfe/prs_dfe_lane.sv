@@ -86,9 +86,11 @@ module prs_dfe_lane
   prs_cplx_t                    corr_x_q;
 
   // decimation
+  logic                         hh_keep;
   prs_cplx_t                    hh_y;
   prs_cplx_t                    hh_raw;
   prs_cplx_t                    hp_x;
+  logic                         hp_keep;
   logic                         hp_clear;
   prs_cplx_t                    hp_y;
   prs_cplx_t                    hp_raw;
@@ -313,12 +315,15 @@ module prs_dfe_lane
   end
 
   // decimation, both filters always in the path so every mode has one latency
+  assign hh_keep = step[ST_HH_IN].dec == DEC_4 && step[ST_HH_IN].instant[0];
+
   prs_dfe_fir #(
       .HALFBAND(1'b1)
   ) u_halfband (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(step[ST_HH_IN].valid),
+      .in_keep (hh_keep),
       .in_clear(step[ST_HH_IN].first && step[ST_HH_IN].chan == 2'd0),
       .in_x    (corr_x_q),
       .out_y   (hh_y),
@@ -330,12 +335,21 @@ module prs_dfe_lane
                   & ((step[ST_HP_IN].dec == DEC_4) ? (step[ST_HP_IN].early && step[ST_HP_IN].instant == 2'd1)
                                                    : step[ST_HP_IN].first);
 
+  always_comb begin
+    unique case (step[ST_HP_IN].dec)
+      DEC_2:   hp_keep = step[ST_HP_IN].instant[0];
+      DEC_4:   hp_keep = step[ST_HP_IN].instant == 2'd3;
+      default: hp_keep = 1'b0;
+    endcase
+  end
+
   prs_dfe_fir #(
       .HALFBAND(1'b0)
   ) u_polyphase (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_valid(step[ST_HP_IN].valid),
+      .in_keep (hp_keep),
       .in_clear(hp_clear),
       .in_x    (hp_x),
       .out_y   (hp_y),

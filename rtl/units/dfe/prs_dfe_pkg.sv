@@ -12,25 +12,26 @@ package prs_dfe_pkg;
 
   localparam int STATS_W = 24;
 
-  function automatic int hh_nonzero();
+  // one filter term per nonzero symmetric pair or centre tap
+  function automatic int hh_terms();
     int count = 0;
-    for (int k = 0; k < HH_TAPS; k++) begin
+    for (int k = 0; k < (HH_TAPS + 1) / 2; k++) begin
       if (HH_COEF[k] != 0) count++;
     end
     return count;
   endfunction
 
-  function automatic int hp_nonzero();
+  function automatic int hp_terms();
     int count = 0;
-    for (int k = 0; k < HP_TAPS; k++) begin
+    for (int k = 0; k < (HP_TAPS + 1) / 2; k++) begin
       if (HP_COEF[k] != 0) count++;
     end
     return count;
   endfunction
 
-  // filter latency: line, products, adder tree, rounding
-  localparam int HH_LATENCY = 3 + $clog2(hh_nonzero());
-  localparam int HP_LATENCY = 3 + $clog2(hp_nonzero());
+  // filter latency: line, pre-add, products, adder tree, rounding
+  localparam int HH_LATENCY = 4 + $clog2(hh_terms());
+  localparam int HP_LATENCY = 4 + $clog2(hp_terms());
 
   // pipeline stages after the emission decision
   localparam int ST_BLANK = 1;
