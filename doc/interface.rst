@@ -771,6 +771,15 @@ Decimation
    *k*], 15)) with *x*\ [*n*] = 0 for *n* < 0, so a chirp of 2\ *M* inputs
    gives *M* outputs. The coefficients are in :ref:`dfe-coefficients`.
 
+Each lane filters its four receivers in turn, from one delay line per filter
+in which their samples are interleaved. A filter adds the two inputs of each
+symmetric tap pair ahead of the product and computes only the outputs that
+are kept, at odd input instants of the chirp and, for *h*\ :sub:`p` at *D* =
+4, at input instants 4 *m* + 3. Every sum is kept at 32 bits, which holds any
+sum of 16-bit inputs with these taps, so the result is exactly the formula
+above. A chirp start does not clear the delay line. Inputs from before the
+start are masked to 0 at the pre-add instead.
+
 Range FFT
 ~~~~~~~~~
 
