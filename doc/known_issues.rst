@@ -122,6 +122,18 @@ Weaknesses
        offered, and the next frame is dropped with ``NO_HALF``. An abort
        request from ``prs_cube_wr`` to ``prs_seq`` at the first overflow, as
        the other abort sources have, would close this.
+   * - DFE filter products
+     - Each decimation filter has one constant product per symmetric tap
+       pair and centre tap (15 for *h*\ :sub:`p` and 4 for *h*\ :sub:`h`
+       per lane and component), and loads it only on steps whose output is
+       kept, at most every other step. Sharing one product between two pairs
+       on alternate instants would halve their number, but each shared
+       product would need a coefficient multiplexer and a full 17 x 16
+       multiplier in place of constant signed-digit terms, so it is not
+       expected to be smaller and was not built. That form was not run
+       through ``make synth-prs_dfe``. Steps can also arrive one per cycle (a
+       chirp end drains the look-ahead ring that way), so sharing one product
+       among more pairs would need an elastic buffer ahead of the filters.
    * - Range FFT delay-line errors
      - A failing delay-line word takes its valid, start and size bits from
        the same line of the neighbouring pipeline, so the same word failing
