@@ -164,6 +164,7 @@
 #define PRS_RAM_ANGLE_DSC       22u
 #define PRS_RAM_CFAR_FOLD       23u
 #define PRS_RAM_CFAR_BAND       24u
+#define PRS_RAM_STEER_REO       25u
 
 /* reason codes in COMMIT_STATUS, ERR_LAST_* and frame records */
 #define PRS_RSN_NONE            0u

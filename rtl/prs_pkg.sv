@@ -43,6 +43,8 @@ package prs_pkg;
   localparam int unsigned AXI_BURST_MAX = 16;
   localparam int unsigned BUF_OFFSET_W = 16;
   localparam int unsigned BURST_ID_W = 8;
+  localparam int unsigned STEER_BUF_BEATS = 128;
+  localparam int unsigned STEER_BUF_ADDR_W = $clog2(STEER_BUF_BEATS);
 
   // axi requesters
   localparam int unsigned RD_PORTS = 4;
@@ -378,7 +380,6 @@ package prs_pkg;
     RAM_DWIN      = 5'd2,
     RAM_CAL       = 5'd3,
     RAM_IQ        = 5'd4,
-    RAM_BAND      = 5'd5,
     RAM_RFFT_DLY  = 5'd6,
     RAM_RFFT_REO  = 5'd7,
     RAM_CUBE_BUF  = 5'd8,
@@ -395,7 +396,8 @@ package prs_pkg;
     RAM_ANGLE_STR = 5'd21,
     RAM_ANGLE_DSC = 5'd22,
     RAM_CFAR_FOLD = 5'd23,
-    RAM_CFAR_BAND = 5'd24
+    RAM_CFAR_BAND = 5'd24,
+    RAM_STEER_REO = 5'd25
   } prs_ram_id_e;
 
 

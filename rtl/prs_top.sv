@@ -115,6 +115,8 @@ module prs_top
   logic             [                 1:0] seq_cube_hold;
   logic                                    cube_seq_done_valid;
   prs_cap_done_t                           cube_seq_done;
+  logic                                    cube_seq_abort_req;
+  prs_tag_t                                cube_seq_abort_tag;
 
   // processing path
   logic                                    seq_dfft_job_valid;
@@ -257,6 +259,8 @@ module prs_top
       .axi_cube_wrsp         (axi_req_wrsp[WR_PORT_CUBE]),
       .cube_seq_done_valid   (cube_seq_done_valid),
       .cube_seq_done         (cube_seq_done),
+      .cube_seq_abort_req    (cube_seq_abort_req),
+      .cube_seq_abort_tag    (cube_seq_abort_tag),
       .cube_regs_err         (all_regs_err[ERR_SRC_CUBE]),
       .regs_cube_ecc_inj     (regs_all_ecc_inj),
       .cube_regs_ecc_inj_done(all_regs_ecc_inj_done[ECC_SRC_CUBE]),
@@ -468,6 +472,8 @@ module prs_top
       .seq_cube_hold        (seq_cube_hold),
       .cube_seq_done_valid  (cube_seq_done_valid),
       .cube_seq_done        (cube_seq_done),
+      .cube_seq_abort_req   (cube_seq_abort_req),
+      .cube_seq_abort_tag   (cube_seq_abort_tag),
       .seq_dfft_job_valid   (seq_dfft_job_valid),
       .dfft_seq_job_ready   (dfft_seq_job_ready),
       .seq_dfft_job         (seq_dfft_job),

@@ -103,6 +103,9 @@ std::vector<Abort> aborts;
 std::deque<StartRsp> start_rsps;
 std::vector<uint64_t> rd_addrs;
 unsigned read_error_beats = 0;
+std::vector<unsigned> rdat_offsets;
+bool ecc_noise = false;
+unsigned ecc_noise_cycles = 0;
 bool job_ready_always = true;
 bool job_hold = false;
 bool read_stall = true;
@@ -130,9 +133,21 @@ void drive_models() {
     --outstanding_beats;
     top->rdat_valid = 1;
     top->rdat_offset = b.offset;
+    rdat_offsets.push_back(b.offset);
     top->rdat_err = b.err;
     for (int w = 0; w < 8; ++w) top->rdat_data[w] = mem_word(b.addr + 4 * w);
     beats.erase(beats.begin() + pick);
+  }
+  // a corrected read reported by prs_rfft and by prs_angle in every cycle
+  if (ecc_noise) {
+    top->ext_ecc_corr = 1;
+    top->ext_ecc_corr_count = 1;
+    top->ext_ecc_ram = PRS_RAM_RFFT_REO;
+    top->ext_ecc_tag_valid = 0;
+    top->log_ecc_corr = 1;
+    top->log_ecc_corr_count = 1;
+    top->log_ecc_ram = PRS_RAM_ANGLE_VEC;
+    ++ecc_noise_cycles;
   }
 }
 
@@ -175,6 +190,7 @@ void step() {
   top->stats_valid = 0;
   top->done_valid = 0;
   top->angle_abort = 0;
+  top->cube_abort = 0;
   top->close_valid = 0;
   top->axi_err_valid = 0;
   top->ext_ecc_corr = 0;
@@ -457,6 +473,8 @@ void init_inputs() {
   top->job_ready = 0;
   top->angle_abort = 0;
   top->angle_frame = 0;
+  top->cube_abort = 0;
+  top->cube_abort_frame = 0;
   top->close_valid = 0;
   top->close_frame = 0;
   top->close_slot = 0;
@@ -1494,19 +1512,20 @@ int main(int argc, char **argv) {
     commit_write(0, crc_words(slot_e.image, PRS_IMG_WORDS));
     check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed for the abort cases");
 
-    enum Source { kFraming, kTimeout, kOverrun, kEcc, kAxi, kSteer, kWatchdog, kIngressReset };
+    enum Source { kFraming, kTimeout, kOverrun, kEcc, kAxi, kSteer, kWatchdog, kIngressReset, kOverrunRequest };
     enum State { kCapture, kQueued, kProcess, kClosed };
-    const char *source_names[] = {"framing", "chirp timeout", "capture overrun", "ECC", "AXI error", "steering CRC",
-                                  "watchdog", "ingress reset"};
+    const char *source_names[] = {"framing",  "chirp timeout", "capture overrun report", "ECC", "AXI error",
+                                  "steering CRC", "watchdog", "ingress reset", "capture overrun request"};
     const char *state_names[] = {"capturing", "job queued", "processing", "closed with bursts in flight"};
     const unsigned source_reasons[] = {PRS_RSN_CHIRP_END, PRS_RSN_CHIRP_TIMEOUT, PRS_RSN_CAPTURE_OVR,
                                        PRS_RSN_ECC_DATA, PRS_RSN_AXI_RESP, PRS_RSN_STEER_CRC, PRS_RSN_WATCHDOG,
-                                       PRS_RSN_INGRESS_RESET};
+                                       PRS_RSN_INGRESS_RESET, PRS_RSN_CAPTURE_OVR};
     const std::vector<std::pair<Source, State>> combos = {
         {kFraming, kCapture}, {kTimeout, kCapture}, {kOverrun, kCapture}, {kEcc, kCapture},
         {kEcc, kQueued},      {kEcc, kProcess},     {kEcc, kClosed},      {kAxi, kCapture},
         {kAxi, kQueued},      {kAxi, kProcess},     {kAxi, kClosed},      {kSteer, kProcess},
         {kSteer, kClosed},    {kWatchdog, kQueued}, {kWatchdog, kProcess}, {kIngressReset, kCapture},
+        {kOverrunRequest, kCapture},
     };
     auto job_of = [](unsigned frame) -> const Job * {
       for (const Job &j : jobs)
@@ -1556,6 +1575,7 @@ int main(int argc, char **argv) {
           break;
         case kAxi: top->axi_err_valid = 1; top->axi_err_frame = f; step(); break;
         case kSteer: top->angle_abort = 1; top->angle_frame = f; step(); break;
+        case kOverrunRequest: top->cube_abort = 1; top->cube_abort_frame = f; step(); break;
         case kWatchdog: steps(int(pe.watchdog) + 20); break;
       }
       steps(6);
@@ -1841,6 +1861,189 @@ int main(int argc, char **argv) {
     check((first & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_FRAME && (last & PRS_ERR_REASON_MASK) == PRS_RSN_NO_SLOT &&
               (last >> PRS_ERR_FRAME_SHIFT) == 0,
           "first COMMIT_FRAME, last NO_SLOT of frame 0 (%08x, %08x)", first, last);
+  }
+
+  // a capture overrun while the write port holds one burst of the frame: the abort request marks the
+  // half at once, so the next frame takes that half over and waits for the held burst, while the
+  // other half still belongs to the frame in Doppler processing
+  printf("capture overrun with the write port stalled\n");
+  {
+    half_size_bytes = 0x1000000;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+    Params po;
+    po.steer_base = 0x70000;
+    Slot slot_o = make_slot(po);
+    write_image(0, slot_o.image);
+    commit_write(0, crc_words(slot_o.image, PRS_IMG_WORDS));
+    check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed for the overrun case");
+    aborts.clear();
+    jobs.clear();
+
+    // frame a in Doppler processing with bursts in flight, frame b capturing
+    unsigned fa = next_frame;
+    StartRsp ra = start_frame();
+    evt(fa, false, false, true);
+    cube_done(fa);
+    set_inflight(0, true, fa, 4);
+    unsigned fb = next_frame;
+    StartRsp rb = start_frame();
+    check(ra.accept && rb.accept && ra.half != rb.half, "frames %u and %u hold both halves", fa, fb);
+    set_inflight(1, true, fb, 1);
+
+    // overflow in frame b; its report waits for the burst held at the port
+    top->cube_abort = 1;
+    top->cube_abort_frame = fb;
+    step();
+    step();
+    check(half_is(rb.half, true, fb, true, PRS_RSN_CAPTURE_OVR),
+          "half %u shows frame %u aborted CAPTURE_OVR two cycles after the request", rb.half, fb);
+    steps(3);
+    check(aborts.size() == 1 && aborts[0].frame == fb && aborts[0].reason == PRS_RSN_CAPTURE_OVR,
+          "one broadcast of frame %u with CAPTURE_OVR (%zu seen)", fb, aborts.size());
+    top->evt_aborted = 1;
+    top->evt_reason = PRS_RSN_CAPTURE_OVR;
+    evt(fb, false, false, true);
+
+    // the next frame starts before the report
+    unsigned fc = next_frame;
+    StartRsp rc = start_frame();
+    check(rc.accept && rc.half == rb.half, "frame %u takes half %u of the overrun frame", fc, rb.half);
+    check(top->cube_hold == (1u << rb.half), "writes into half %u held", rb.half);
+    steps(20);
+    check(top->cube_hold == (1u << rb.half), "hold kept until frame %u reports and drains", fb);
+    cube_done(fb, 1, PRS_RSN_CAPTURE_OVR);
+    steps(4);
+    check(top->cube_hold == (1u << rb.half), "hold kept while frame %u has a burst in flight", fb);
+    set_inflight(1, false, 0, 0);
+    steps(3);
+    check(top->cube_hold == 0, "hold released once frame %u drained", fb);
+
+    evt(fc, false, false, true);
+    cube_done(fc);
+    steps(4);
+    bool order_ok = jobs.size() == 3 && jobs[0].frame == fa && jobs[1].frame == fb && jobs[2].frame == fc;
+    check(order_ok, "jobs of frames %u to %u in order (%zu)", fa, fc, jobs.size());
+    if (order_ok) {
+      check(jobs[0].status == 0 && jobs[1].status == 1 && jobs[1].reason == PRS_RSN_CAPTURE_OVR &&
+                jobs[2].status == 0 && jobs[2].half == rb.half,
+            "job %u good, %u aborted CAPTURE_OVR, %u good in half %u", fa, fb, fc, rb.half);
+    }
+    close_frame(fa, 0, 0);
+    close_frame(fb, 0, 1);
+    close_frame(fc, 0, 0);
+    set_inflight(0, false, 0, 0);
+    steps(4);
+    check(top->capture == 0 && half_is(0, false, 0, false, 0) && half_is(1, false, 0, false, 0),
+          "capture idle and both halves free");
+    check(aborts.size() == 1, "no further abort");
+  }
+
+  // the steering-matrix reorder buffer of the commit check (STEER_REO, instance 0); the memory model
+  // returns beats in random order, so the injected word is the first beat returned
+  printf("steering reorder buffer ECC\n");
+  {
+    auto clear_counts = [] {
+      wr(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
+      wr(PRS_ECC_CORR_COUNT, 0);
+      wr(PRS_ECC_UNCORR_COUNT, 0);
+      steps(4);
+    };
+    auto run_frame = [](unsigned slot) {
+      unsigned frame = next_frame;
+      StartRsp r = start_frame();
+      check(r.accept && r.slot == slot, "frame %u runs on slot %u", frame, slot);
+      evt(frame, false, false, true);
+      cube_done(frame);
+      steps(3);
+      close_frame(frame, slot, 0);
+      steps(4);
+    };
+    const uint32_t steer_id = PRS_RAM_STEER_REO;
+    Params ps;
+    ps.n_az = 8;
+    ps.n_el = 2;
+    ps.steer_base = 0x80000;
+    Slot slot_s = make_slot(ps);
+    for (unsigned slot = 1; slot < 4; ++slot) write_image(slot, slot_s.image);
+    const uint32_t seal = crc_words(slot_s.image, PRS_IMG_WORDS);
+    check(expected_reason(slot_s, seal, true, false, false, 0) == 0, "model accepts the image");
+    const unsigned ecc_reason = expected_reason(slot_s, seal, true, false, false, 0, true);
+    check(ecc_reason == PRS_RSN_COMMIT_ECC, "model: an uncorrectable read in the check gives COMMIT_ECC");
+
+    // two bits: the check fails with COMMIT_ECC, counted and logged, and no frame is aborted
+    clear_counts();
+    aborts.clear();
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_ECC_INJECT_INST(0) | steer_id);
+    rdat_offsets.clear();
+    commit_write(2, seal);
+    uint32_t st = wait_commit();
+    steps(4);
+    check(cs_result(st) == PRS_CS_REJECTED && cs_reason(st) == ecc_reason, "double-bit error: rejected %u (%08x)",
+          ecc_reason, st);
+    check(slot_state(2) == PRS_SLOT_IDLE, "slot 2 IDLE after the rejection");
+    check((rd(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "injection taken by the buffer fill");
+    check(rd(PRS_ECC_UNCORR_COUNT) == 1 && rd(PRS_ECC_CORR_COUNT) == 0, "ECC counts 0 corrected, 1 uncorrectable");
+    uint32_t last = rd(PRS_ECC_LAST);
+    const unsigned first_offset = rdat_offsets.empty() ? 0xFFFF : rdat_offsets[0] % 128;
+    check((last & PRS_ECC_RAM_MASK) == steer_id && (last & PRS_ECC_DOUBLE) &&
+              ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 0 &&
+              (last >> PRS_ECC_ADDR_SHIFT) == first_offset,
+          "ECC_LAST names STEER_REO instance 0, uncorrectable, word %u (%08x)", first_offset, last);
+    check(rd(PRS_ERR_MAJOR_COUNT) == 1 && rd(PRS_ERR_LAST_MAJOR) == PRS_RSN_ECC_DATA,
+          "one major error ECC_DATA with frame number 0");
+    check(rd(PRS_ERR_MINOR_COUNT) == 1 && (rd(PRS_ERR_LAST_MINOR) & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_ECC,
+          "one minor error COMMIT_ECC");
+    check(top->err_major == 1 && aborts.empty(), "err_major raised, no abort broadcast");
+
+    // an instance outside the table never takes the injection
+    clear_counts();
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_DOUBLE | PRS_ECC_INJECT_INST(1) | steer_id);
+    commit_write(2, seal);
+    st = wait_commit();
+    check(cs_result(st) == PRS_CS_ARMED, "instance 1: slot 2 armed (%08x)", st);
+    check((rd(PRS_ECC_INJECT) & PRS_ECC_ARM) != 0, "instance 1: injection still armed");
+    check(rd(PRS_ECC_UNCORR_COUNT) == 0 && rd(PRS_ECC_CORR_COUNT) == 0 && rd(PRS_ERR_MAJOR_COUNT) == 0,
+          "instance 1: no ECC event");
+    wr(PRS_ECC_INJECT, 0);
+    run_frame(2);
+
+    // one bit: corrected, counted as minor, and the commit is armed
+    clear_counts();
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_INJECT_INST(0) | steer_id);
+    rdat_offsets.clear();
+    commit_write(3, seal);
+    st = wait_commit();
+    steps(4);
+    check(cs_result(st) == PRS_CS_ARMED, "single-bit error: slot 3 armed (%08x)", st);
+    check((rd(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "injection taken");
+    check(rd(PRS_ECC_CORR_COUNT) == 1 && rd(PRS_ECC_UNCORR_COUNT) == 0, "ECC counts 1 corrected, 0 uncorrectable");
+    last = rd(PRS_ECC_LAST);
+    const unsigned single_offset = rdat_offsets.empty() ? 0xFFFF : rdat_offsets[0] % 128;
+    check((last & PRS_ECC_RAM_MASK) == steer_id && !(last & PRS_ECC_DOUBLE) &&
+              ((last & PRS_ECC_LAST_INST_MASK) >> PRS_ECC_LAST_INST_SHIFT) == 0 &&
+              (last >> PRS_ECC_ADDR_SHIFT) == single_offset,
+          "ECC_LAST names STEER_REO instance 0, corrected, word %u (%08x)", single_offset, last);
+    check(rd(PRS_ERR_MINOR_COUNT) == 1 && (rd(PRS_ERR_LAST_MINOR) & PRS_ERR_REASON_MASK) == PRS_RSN_ECC_CORR &&
+              rd(PRS_ERR_MAJOR_COUNT) == 0,
+          "one minor error ECC_CORR, no major error");
+    run_frame(3);
+
+    // the buffer's corrected read lands in a cycle in which two other units report corrected reads too
+    clear_counts();
+    wr(PRS_ECC_INJECT, PRS_ECC_ARM | PRS_ECC_INJECT_INST(0) | steer_id);
+    ecc_noise_cycles = 0;
+    ecc_noise = true;
+    commit_write(1, seal);
+    st = wait_commit();
+    ecc_noise = false;
+    steps(4);
+    const unsigned expect = 2 * ecc_noise_cycles + 1;
+    check(cs_result(st) == PRS_CS_ARMED, "with reports of other units: slot 1 armed (%08x)", st);
+    check(rd(PRS_ECC_CORR_COUNT) == expect && rd(PRS_ECC_UNCORR_COUNT) == 0,
+          "ECC_CORR_COUNT %u for %u cycles of two units and one buffer read (%u)", expect, ecc_noise_cycles,
+          rd(PRS_ECC_CORR_COUNT));
+    check(rd(PRS_ERR_MINOR_COUNT) == expect, "ERR_MINOR_COUNT %u (%u)", expect, rd(PRS_ERR_MINOR_COUNT));
+    run_frame(1);
   }
 
   top->final();

@@ -47,6 +47,8 @@ module seq_tb
     input  logic [ 1:0] done_status,
     input  logic [ 4:0] done_reason,
     input  logic [ 3:0] done_max_exp,
+    input  logic        cube_abort,
+    input  logic [15:0] cube_abort_frame,
     output logic [1:0]  cube_hold,
     output logic        capture,
 
@@ -163,6 +165,7 @@ module seq_tb
   prs_tag_t                                dfe_seq_stats_tag;
   prs_cap_stats_t                          dfe_seq_stats;
   prs_cap_done_t                           cube_seq_done;
+  prs_tag_t                                cube_seq_abort_tag;
   prs_job_t                                seq_dfft_job;
   prs_tag_t                                angle_seq_abort_tag;
   prs_close_t                              post_seq_close;
@@ -209,6 +212,7 @@ module seq_tb
           max_exp: done_max_exp
       };
   assign angle_seq_abort_tag = '{slot: 2'd0, frame: angle_frame};
+  assign cube_seq_abort_tag = '{slot: 2'd0, frame: cube_abort_frame};
   assign post_seq_close = '{
           tag: '{slot: close_slot, frame: close_frame},
           status: prs_fstat_e'(close_status),
@@ -308,6 +312,8 @@ module seq_tb
       .seq_cube_hold        (cube_hold),
       .cube_seq_done_valid  (done_valid),
       .cube_seq_done        (cube_seq_done),
+      .cube_seq_abort_req   (cube_abort),
+      .cube_seq_abort_tag   (cube_seq_abort_tag),
       .seq_dfft_job_valid   (job_valid),
       .dfft_seq_job_ready   (job_ready),
       .seq_dfft_job         (seq_dfft_job),

@@ -19,6 +19,8 @@ module prs_cube_wr
     input  prs_wr_rsp_t                   axi_cube_wrsp,
     output logic                          cube_seq_done_valid,
     output prs_cap_done_t                 cube_seq_done,
+    output logic                          cube_seq_abort_req,
+    output prs_tag_t                      cube_seq_abort_tag,
     output prs_err_evt_t                  cube_regs_err,
     input  prs_ecc_inj_t                  regs_cube_ecc_inj,
     output logic                          cube_regs_ecc_inj_done,
@@ -661,17 +663,37 @@ module prs_cube_wr
                            regs_cube_cfg, sof_prof, req_head.strb, data_head.addr,
                            axi_cube_wrsp.burst};
 
-  // capture overrun, logged once per frame
+  // capture overrun, logged and sent as an abort request once per frame
+  logic overrun_first;
+
+  assign overrun_first = overflow && !discard_q;
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       cube_regs_err <= '0;
     end else begin
       cube_regs_err <= '{
-          valid: overflow && !discard_q,
+          valid: overrun_first,
           sev: SEV_MINOR,
           reason: RSN_CAPTURE_OVR,
           frame: frames_q[open_idx].tag.frame
       };
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cube_seq_abort_req <= 1'b0;
+    end else begin
+      cube_seq_abort_req <= overrun_first;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cube_seq_abort_tag <= '0;
+    end else if (overrun_first) begin
+      cube_seq_abort_tag <= frames_q[open_idx].tag;
     end
   end
 

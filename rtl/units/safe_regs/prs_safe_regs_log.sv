@@ -158,7 +158,7 @@ module prs_safe_regs_log
           sev: SEV_MAJOR,
           reason:
           (
-          evt.ram inside {RAM_RWIN, RAM_DWIN, RAM_CAL, RAM_IQ, RAM_BAND}
+          evt.ram inside {RAM_RWIN, RAM_DWIN, RAM_CAL, RAM_IQ}
           ) ?
           RSN_ECC_TABLE
           :

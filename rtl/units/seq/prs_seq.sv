@@ -40,6 +40,8 @@ module prs_seq
     output logic           [1:0] seq_cube_hold,
     input  logic                 cube_seq_done_valid,
     input  prs_cap_done_t        cube_seq_done,
+    input  logic                 cube_seq_abort_req,
+    input  prs_tag_t             cube_seq_abort_tag,
 
     // processing path
     output logic       seq_dfft_job_valid,
@@ -70,6 +72,7 @@ module prs_seq
 );
 
   localparam int unsigned ERR_SOURCES = 6;
+  localparam int unsigned ECC_RAMS = NUM_SLOTS + 1;
 
   logic                                            ing_evt_valid_q;
   prs_ing_evt_t                                    ing_evt_q;
@@ -78,6 +81,8 @@ module prs_seq
   prs_tag_t                                        axi_err_tag_q;
   logic                                            angle_abort_req_q;
   prs_tag_t                                        angle_abort_tag_q;
+  logic                                            cube_abort_req_q;
+  prs_tag_t                                        cube_abort_tag_q;
   logic                                            post_close_valid_q;
   prs_close_t                                      post_close_q;
   prs_slot_state_e [   NUM_SLOTS-1:0]              slot_state;
@@ -134,6 +139,18 @@ module prs_seq
   prs_cfg_wr_t                                     repair_cfg;
   logic                                            cfg_valid_q;
   prs_cfg_wr_t                                     cfg_q;
+  logic                                            shadow_inj_done;
+  logic                                            steer_inj_done;
+  logic            [   NUM_SLOTS-1:0]              shadow_ecc_corr;
+  logic            [   NUM_SLOTS-1:0]              shadow_ecc_uncorr;
+  prs_ecc_info_t   [   NUM_SLOTS-1:0]              shadow_ecc_info;
+  logic                                            steer_ecc_corr;
+  logic                                            steer_ecc_uncorr;
+  prs_ecc_info_t                                   steer_ecc_info;
+  logic            [    ECC_RAMS-1:0]              ram_corr;
+  logic            [    ECC_RAMS-1:0]              ram_uncorr;
+  prs_ecc_info_t   [    ECC_RAMS-1:0]              ram_info;
+  prs_ecc_info_t                                   ecc_info;
 
   prs_seq_commit u_commit (
       .core_clk             (core_clk),
@@ -176,7 +193,12 @@ module prs_seq
       .axi_seq_rd_ready     (axi_seq_rd_ready),
       .seq_axi_rd           (seq_axi_rd),
       .axi_seq_rdat_valid   (axi_seq_rdat_valid),
-      .axi_seq_rdat         (axi_seq_rdat)
+      .axi_seq_rdat         (axi_seq_rdat),
+      .regs_seq_ecc_inj     (regs_seq_ecc_inj),
+      .steer_inj_done       (steer_inj_done),
+      .steer_ecc_corr       (steer_ecc_corr),
+      .steer_ecc_uncorr     (steer_ecc_uncorr),
+      .steer_ecc_info       (steer_ecc_info)
   );
 
   prs_seq_frames u_frames (
@@ -206,6 +228,8 @@ module prs_seq
       .seq_cube_hold       (seq_cube_hold),
       .cube_seq_done_valid (cube_seq_done_valid),
       .cube_seq_done       (cube_seq_done),
+      .cube_seq_abort_req  (cube_abort_req_q),
+      .cube_seq_abort_tag  (cube_abort_tag_q),
       .seq_axi_capture     (seq_axi_capture),
       .seq_dfft_job_valid  (seq_dfft_job_valid),
       .dfft_seq_job_ready  (dfft_seq_job_ready),
@@ -259,9 +283,43 @@ module prs_seq
       .seq_regs_shadow_ready(seq_regs_shadow_ready),
       .seq_regs_shadow_rsp  (seq_regs_shadow_rsp),
       .regs_seq_ecc_inj     (regs_seq_ecc_inj),
-      .seq_regs_ecc_inj_done(seq_regs_ecc_inj_done),
-      .seq_regs_ecc_evt     (seq_regs_ecc_evt)
+      .inj_done             (shadow_inj_done),
+      .ecc_corr             (shadow_ecc_corr),
+      .ecc_uncorr           (shadow_ecc_uncorr),
+      .ecc_info             (shadow_ecc_info)
   );
+
+  // ecc report over the slot rams and the steering buffer
+  always_comb begin
+    ram_corr = {steer_ecc_corr, shadow_ecc_corr};
+    ram_uncorr = {steer_ecc_uncorr, shadow_ecc_uncorr};
+    ram_info[NUM_SLOTS-1:0] = shadow_ecc_info;
+    ram_info[NUM_SLOTS] = steer_ecc_info;
+  end
+
+  prs_ecc_merge #(
+      .RAMS   (ECC_RAMS),
+      .INFO_W ($bits(prs_ecc_info_t)),
+      .COUNT_W(ECC_COUNT_W)
+  ) u_ecc_merge (
+      .clk             (core_clk),
+      .rst_n           (core_rst_n),
+      .ram_corr        (ram_corr),
+      .ram_uncorr      (ram_uncorr),
+      .ram_info        (ram_info),
+      .evt_corr        (seq_regs_ecc_evt.corr),
+      .evt_uncorr      (seq_regs_ecc_evt.uncorr),
+      .evt_info        (ecc_info),
+      .evt_corr_count  (seq_regs_ecc_evt.corr_count),
+      .evt_uncorr_count(seq_regs_ecc_evt.uncorr_count)
+  );
+
+  assign seq_regs_ecc_evt.ram       = ecc_info.ram;
+  assign seq_regs_ecc_evt.inst      = ecc_info.inst;
+  assign seq_regs_ecc_evt.addr      = ecc_info.addr;
+  assign seq_regs_ecc_evt.tag_valid = ecc_info.tag_valid;
+  assign seq_regs_ecc_evt.tag       = ecc_info.tag;
+  assign seq_regs_ecc_inj_done      = shadow_inj_done | steer_inj_done;
 
   prs_seq_repair u_repair (
       .core_clk       (core_clk),
@@ -309,10 +367,12 @@ module prs_seq
     if (!core_rst_n) begin
       axi_err_valid_q    <= 1'b0;
       angle_abort_req_q  <= 1'b0;
+      cube_abort_req_q   <= 1'b0;
       post_close_valid_q <= 1'b0;
     end else begin
       axi_err_valid_q    <= axi_seq_err_valid;
       angle_abort_req_q  <= angle_seq_abort_req;
+      cube_abort_req_q   <= cube_seq_abort_req;
       post_close_valid_q <= post_seq_close_valid;
     end
   end
@@ -330,6 +390,14 @@ module prs_seq
       angle_abort_tag_q <= '0;
     end else if (angle_seq_abort_req) begin
       angle_abort_tag_q <= angle_seq_abort_tag;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      cube_abort_tag_q <= '0;
+    end else if (cube_seq_abort_req) begin
+      cube_abort_tag_q <= cube_seq_abort_tag;
     end
   end
 

@@ -55,7 +55,14 @@ module prs_seq_commit
     input  logic        axi_seq_rd_ready,
     output prs_rd_req_t seq_axi_rd,
     input  logic        axi_seq_rdat_valid,
-    input  prs_rd_dat_t axi_seq_rdat
+    input  prs_rd_dat_t axi_seq_rdat,
+
+    // ecc of the steering reorder buffer
+    input  prs_ecc_inj_t  regs_seq_ecc_inj,
+    output logic          steer_inj_done,
+    output logic          steer_ecc_corr,
+    output logic          steer_ecc_uncorr,
+    output prs_ecc_info_t steer_ecc_info
 );
 
   localparam int unsigned SCALAR_USED = 11;
@@ -107,6 +114,7 @@ module prs_seq_commit
   logic                                             steer_kick_q;
   logic                                             steer_busy;
   logic                                             steer_err;
+  logic                                             steer_ecc_err;
   logic                                             steer_beat_valid;
   logic             [  AXI_DATA_W-1:0]              steer_beat;
   logic                                             steer_beat_valid_q;
@@ -201,8 +209,9 @@ module prs_seq_commit
   end
 
   assign check_pass = check_done && (check_reason == RSN_NONE);
-  assign steer_pass = steer_done && !steer_err && (~crc_q == prof_q[cmt_q.slot].steer_crc);
-  assign arm        = load_done && !arm_late;
+  assign steer_pass = steer_done && !steer_err && !steer_ecc_err
+                      && (~crc_q == prof_q[cmt_q.slot].steer_crc);
+  assign arm = load_done && !arm_late;
 
   always_comb begin
     reject_engine = 1'b0;
@@ -212,7 +221,7 @@ module prs_seq_commit
       engine_reason = check_reason;
     end else if (steer_done && !steer_pass) begin
       reject_engine = 1'b1;
-      engine_reason = RSN_COMMIT_STEER;
+      engine_reason = steer_ecc_err ? RSN_COMMIT_ECC : RSN_COMMIT_STEER;
     end else if (load_done && arm_late) begin
       reject_engine = 1'b1;
       engine_reason = RSN_COMMIT_FRAME;
@@ -407,13 +416,19 @@ module prs_seq_commit
       .tag               (steer_tag),
       .busy              (steer_busy),
       .read_err          (steer_err),
+      .ecc_err           (steer_ecc_err),
       .beat_valid        (steer_beat_valid),
       .beat              (steer_beat),
       .seq_axi_rd_valid  (seq_axi_rd_valid),
       .axi_seq_rd_ready  (axi_seq_rd_ready),
       .seq_axi_rd        (seq_axi_rd),
       .axi_seq_rdat_valid(axi_seq_rdat_valid),
-      .axi_seq_rdat      (axi_seq_rdat)
+      .axi_seq_rdat      (axi_seq_rdat),
+      .regs_seq_ecc_inj  (regs_seq_ecc_inj),
+      .inj_done          (steer_inj_done),
+      .ram_corr          (steer_ecc_corr),
+      .ram_uncorr        (steer_ecc_uncorr),
+      .ecc_info          (steer_ecc_info)
   );
 
   // table load words

@@ -37,6 +37,10 @@ module prs_seq_frames
     input  logic                 cube_seq_done_valid,
     input  prs_cap_done_t        cube_seq_done,
     output logic                 seq_axi_capture,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 cube_seq_abort_req,
+    input  prs_tag_t             cube_seq_abort_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // processing side
     output logic                                 seq_dfft_job_valid,
@@ -76,7 +80,8 @@ module prs_seq_frames
   localparam int unsigned REQ_AXI = 1;
   localparam int unsigned REQ_ANGLE = 2;
   localparam int unsigned REQ_ING = 3;
-  localparam int unsigned REQ_ECC = 4;
+  localparam int unsigned REQ_CUBE = 4;
+  localparam int unsigned REQ_ECC = 5;
   localparam int unsigned REQS = REQ_ECC + ECC_SRCS;
 
   typedef struct packed {
@@ -378,11 +383,14 @@ module prs_seq_frames
     req_valid[REQ_ANGLE]    = angle_seq_abort_req;
     req_frame[REQ_ANGLE]    = angle_seq_abort_tag.frame;
     req_reason[REQ_ANGLE]   = RSN_STEER_CRC;
+    req_valid[REQ_CUBE]     = cube_seq_abort_req;
+    req_frame[REQ_CUBE]     = cube_seq_abort_tag.frame;
+    req_reason[REQ_CUBE]    = RSN_CAPTURE_OVR;
     for (int source = 0; source < ECC_SRCS; source++) begin
       req_valid[REQ_ECC+source]  = all_seq_ecc_evt[source].uncorr & all_seq_ecc_evt[source].tag_valid;
       req_frame[REQ_ECC+source] = all_seq_ecc_evt[source].tag.frame;
       req_reason[REQ_ECC+source] = (all_seq_ecc_evt[source].ram inside {RAM_RWIN, RAM_DWIN, RAM_CAL,
-                                                                        RAM_IQ, RAM_BAND})
+                                                                        RAM_IQ})
                                  ? RSN_ECC_TABLE : RSN_ECC_DATA;
     end
   end

@@ -28,10 +28,12 @@ module prs_seq_shadow
     output logic                            seq_regs_shadow_ready,
     output prs_shadow_rsp_t                 seq_regs_shadow_rsp,
 
-    // ecc
-    input  prs_ecc_inj_t regs_seq_ecc_inj,
-    output logic         seq_regs_ecc_inj_done,
-    output prs_ecc_evt_t seq_regs_ecc_evt
+    // ecc, merged with the steering buffer by prs_seq
+    input  prs_ecc_inj_t                  regs_seq_ecc_inj,
+    output logic                          inj_done,
+    output logic          [NUM_SLOTS-1:0] ecc_corr,
+    output logic          [NUM_SLOTS-1:0] ecc_uncorr,
+    output prs_ecc_info_t [NUM_SLOTS-1:0] ecc_info
 );
 
   logic            [NUM_SLOTS-1:0]                   ram_req;
@@ -55,7 +57,6 @@ module prs_seq_shadow
   logic            [   SLOT_W-1:0]                   eng_slot_q;
   logic                                              rep_rvalid_q;
   logic            [   SLOT_W-1:0]                   rep_slot_q;
-  prs_ecc_evt_t                                      ecc_evt;
 
   // port arbitration: repair, then engine, then apb
   assign eng_grant = eng_req & ~rep_req;
@@ -94,7 +95,7 @@ module prs_seq_shadow
     end
   end
 
-  assign seq_regs_ecc_inj_done = |ram_inj_done;
+  assign inj_done = |ram_inj_done;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot
     prs_ram_1p #(
@@ -180,12 +181,9 @@ module prs_seq_shadow
   assign seq_regs_shadow_ready = apb_ready_q;
   assign seq_regs_shadow_rsp   = apb_rsp_q;
 
-  // ecc report, every slot ram counted
-  prs_ecc_info_t [NUM_SLOTS-1:0] ram_info;
-  prs_ecc_info_t                 evt_info;
-
+  // ecc of every slot ram
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_info
-    assign ram_info[slot] = '{
+    assign ecc_info[slot] = '{
             ram: RAM_SHADOW,
             inst: ECC_INST_W'(slot),
             addr: 16'(ram_ecc_addr[slot]),
@@ -194,29 +192,7 @@ module prs_seq_shadow
         };
   end
 
-  prs_ecc_merge #(
-      .RAMS   (NUM_SLOTS),
-      .INFO_W ($bits(prs_ecc_info_t)),
-      .COUNT_W(ECC_COUNT_W)
-  ) u_ecc_merge (
-      .clk             (core_clk),
-      .rst_n           (core_rst_n),
-      .ram_corr        (ram_corr),
-      .ram_uncorr      (ram_uncorr),
-      .ram_info        (ram_info),
-      .evt_corr        (ecc_evt.corr),
-      .evt_uncorr      (ecc_evt.uncorr),
-      .evt_info        (evt_info),
-      .evt_corr_count  (ecc_evt.corr_count),
-      .evt_uncorr_count(ecc_evt.uncorr_count)
-  );
-
-  assign ecc_evt.ram       = evt_info.ram;
-  assign ecc_evt.inst      = evt_info.inst;
-  assign ecc_evt.addr      = evt_info.addr;
-  assign ecc_evt.tag_valid = evt_info.tag_valid;
-  assign ecc_evt.tag       = evt_info.tag;
-
-  assign seq_regs_ecc_evt  = ecc_evt;
+  assign ecc_corr   = ram_corr;
+  assign ecc_uncorr = ram_uncorr;
 
 endmodule

@@ -11,6 +11,7 @@ module prs_seq_steer
     input  prs_tag_t                  tag,
     output logic                      busy,
     output logic                      read_err,
+    output logic                      ecc_err,
 
     // matrix beats in address order
     output logic                  beat_valid,
@@ -23,14 +24,21 @@ module prs_seq_steer
     input  logic        axi_seq_rdat_valid,
     // beats are placed by offset, so the tag and last flag are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  prs_rd_dat_t axi_seq_rdat
+    input  prs_rd_dat_t axi_seq_rdat,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // ecc of the reorder buffer
+    input  prs_ecc_inj_t  regs_seq_ecc_inj,
+    output logic          inj_done,
+    output logic          ram_corr,
+    output logic          ram_uncorr,
+    output prs_ecc_info_t ecc_info
 );
 
   localparam int unsigned BURST_BEATS = AXI_BURST_MAX;
   localparam int unsigned BURST_BYTES = BURST_BEATS * AXI_DATA_W / 8;
-  localparam int unsigned BUF_BEATS = 128;
-  localparam int unsigned BUF_ADDR_W = $clog2(BUF_BEATS);
+  localparam int unsigned BUF_BEATS = STEER_BUF_BEATS;
+  localparam int unsigned BUF_ADDR_W = STEER_BUF_ADDR_W;
   localparam int unsigned COUNT_W = CHIRP_W + 1;
 
   logic                      active_q;
@@ -53,13 +61,9 @@ module prs_seq_steer
   logic                      issue;
   logic                      read_en;
   logic     [BUF_ADDR_W-1:0] fill_addr;
-  logic                      ram_uncorr;
-  // single-bit errors are corrected in place, and the address is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                      ram_corr;
+  logic                      ecc_err_q;
   logic     [BUF_ADDR_W-1:0] ram_ecc_addr;
-  logic                      ram_inj_done;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                      ram_inj_arm;
 
   // bursts of 16 beats (512 bytes) from a 4 KB aligned base never cross a 4 KB boundary
   assign next_len   = (issue_left_q > COUNT_W'(BURST_BEATS)) ? AXI_LEN_W'(BURST_BEATS - 1)
@@ -137,6 +141,9 @@ module prs_seq_steer
     end
   end
 
+  assign ram_inj_arm = regs_seq_ecc_inj.arm && regs_seq_ecc_inj.ram == RAM_STEER_REO
+      && regs_seq_ecc_inj.inst == '0;
+
   prs_ram_1r1w #(
       .DEPTH (BUF_BEATS),
       .DATA_W(AXI_DATA_W)
@@ -152,10 +159,18 @@ module prs_seq_steer
       .ecc_corr  (ram_corr),
       .ecc_uncorr(ram_uncorr),
       .ecc_addr  (ram_ecc_addr),
-      .inj_arm   (1'b0),
-      .inj_double(1'b0),
-      .inj_done  (ram_inj_done)
+      .inj_arm   (ram_inj_arm),
+      .inj_double(regs_seq_ecc_inj.double_bit),
+      .inj_done  (inj_done)
   );
+
+  assign ecc_info = '{
+          ram: RAM_STEER_REO,
+          inst: '0,
+          addr: 16'(ram_ecc_addr),
+          tag_valid: 1'b0,
+          tag: '0
+      };
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -177,13 +192,24 @@ module prs_seq_steer
       err_q <= 1'b0;
     end else if (start) begin
       err_q <= 1'b0;
-    end else if ((axi_seq_rdat_valid && axi_seq_rdat.err) || (read_valid_q && ram_uncorr)) begin
+    end else if (axi_seq_rdat_valid && axi_seq_rdat.err) begin
       err_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ecc_err_q <= 1'b0;
+    end else if (start) begin
+      ecc_err_q <= 1'b0;
+    end else if (ram_uncorr) begin
+      ecc_err_q <= 1'b1;
     end
   end
 
   assign busy              = active_q | read_valid_q;
   assign read_err          = err_q;
+  assign ecc_err           = ecc_err_q;
   assign beat_valid        = read_valid_q;
 
   assign seq_axi_rd_valid  = req_valid_q;
