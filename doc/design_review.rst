@@ -323,7 +323,8 @@ built. Each was fixed and has its test.
        with its end of capture, after the next frame had started, so the
        next frame found no free half and was dropped.
      - serious
-     - ``prs_cube_wr`` reports the overrun frame as soon as none of its
-       bursts is offered at the write port. An abort request at the first
-       overflow is not built (listed).
-     - ``test-top-abort_overrun``, ``test-top-overrun``
+     - ``prs_cube_wr`` requests the abort at the first overflow, like every
+       other abort source, so the half is marked before the next frame start
+       even while the write port holds one of the frame's bursts. It reports
+       the capture done as soon as none of the frame's bursts is offered.
+     - ``test-seq`` (overrun with the write port stalled), ``test-top-abort_overrun``, ``test-top-overrun``

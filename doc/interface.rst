@@ -304,6 +304,10 @@ and the cube footprint. It then reads the steering matrix from SoC memory and
 checks its CRC against word ``STEER_CRC``. The commit is rejected on the
 first failed check, in this order: ``COMMIT_ECC`` (a double-bit error in the
 image), ``COMMIT_CRC``, ``COMMIT_RANGE``, ``COMMIT_FOOT``, ``COMMIT_STEER``.
+The matrix passes through a reorder buffer of 128 beats (``STEER_REO``). An
+uncorrectable read of that buffer rejects the commit with ``COMMIT_ECC``
+instead of ``COMMIT_STEER``, also when the matrix has an error response or a
+CRC mismatch.
 A passed commit moves the slot to LOADING, copies its tables into the units'
 working RAMs over the configuration bus, and moves it to ARMED. The image scan
 reads one word per cycle and the table load copies 992 words. The steering
@@ -989,14 +993,27 @@ Abort broadcast
    ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
    the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
    instead, because they must also see aborts of frames they have not
-   started yet. ``prs_cube_wr`` reports a capture overrun as a capture done
-   with status aborted as soon as no burst of the frame is offered at its
-   write request port. The report can come before the frame's end marker and
-   its last write responses. It marks the half and the job aborted without a
-   broadcast, and the half is released once no burst of the frame is in
-   flight. A frame start between the report and the release takes the half
-   over. An abort of a frame that ``prs_post`` has closed, or of a frame
-   that holds no cube half, is logged and changes no frame.
+   started yet. An abort of a frame that ``prs_post`` has closed, or of a
+   frame that holds no cube half, is logged and changes no frame.
+
+Capture overrun
+   A data beat or exponent beat that finds the beat buffer or the burst
+   queue of ``prs_cube_wr`` full overflows, and the frame's remaining data is
+   discarded. At the first overflow of a frame, ``prs_cube_wr`` logs
+   ``CAPTURE_OVR`` as minor and presents an abort request with that reason
+   to ``prs_seq`` in the next cycle, like the other abort sources. The half
+   state shows the abort two cycles later and the broadcast follows, so the
+   ingress discards the rest of the frame. Queued bursts of the frame are
+   skipped, but a burst already offered at the write request port stays
+   offered until the port takes it. Once no burst of the frame is offered,
+   ``prs_cube_wr`` reports the capture done with status aborted, possibly
+   before the frame's end marker and its last write responses. The half is
+   released when that report has arrived and no burst of the frame is in
+   flight. A frame start before the release takes the half over, and its cube
+   writes wait until the report has arrived and no burst of the overrun frame
+   is in flight. When the frame ahead still owns the other half, as it does
+   while the write port stalls, the next frame therefore captures into the
+   overrun frame's half instead of being dropped with ``NO_HALF``.
 
 Cube half state
    ``prs_seq`` drives the state of both halves on ``seq_all_half``, one
@@ -1022,8 +1039,8 @@ Cube half state
    that takes the half of an aborted frame replaces ``frame``. Frame starts
    and releases wait while an abort is being broadcast, so a broadcast abort
    is shown for at least two cycles before its half is released or taken
-   over. A capture overrun marks only a frame whose job has not been offered
-   yet.
+   over. A capture done with status aborted marks a half that no abort has
+   marked yet, without a broadcast.
 
    A frame is lost when its half is not owned, is owned by another frame, or
    is marked aborted. A lost frame never becomes good again. ``prs_dfft`` and
@@ -1147,7 +1164,8 @@ Drain
 No unit waits for the next frame's data to finish a frame. After the end
 marker of a frame reaches its input, ``prs_rfft`` delivers its last output
 within 4,200 + 4 *R* cycles, and ``prs_cube_wr`` reports the capture done
-once the last write responses have arrived. The bound also holds when the
+once the last write responses have arrived, or after an overrun once no burst
+of the frame is offered. The bound also holds when the
 first chirp of the next frame has started and its input pauses, because the
 results of a complete chirp never wait for samples of a later chirp. ``prs_dfft`` finishes a job,
 ``prs_cfar`` its last range lines and ``prs_angle`` its last batch without
@@ -1498,8 +1516,8 @@ queue therefore never holds more than seven reports, and a report of
      - codes 1 to 10, 16 to 29, and every corrected ECC read as code 30
      - ``err_minor``
    * - major
-     - codes 11 to 15, every uncorrectable ECC read as code 11 (data RAMs
-       and the shadow RAM) or 12 (table RAMs)
+     - codes 11 to 15, every uncorrectable ECC read as code 11 (data and
+       shadow RAMs) or 12 (table RAMs)
      - ``err_major``
 
 ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
@@ -1541,8 +1559,9 @@ error is uncorrectable:
   of the report, ahead of any table load, so the next frame reads the image
   value. A word that is uncorrectable in the shadow image too is not
   rewritten.
-* In the shadow RAM it is counted and logged, and a commit check that reads
-  it rejects the commit with ``COMMIT_ECC``.
+* In a shadow RAM (``SHADOW`` and ``STEER_REO``) it is counted and logged
+  with frame number 0 and aborts no frame. A commit check that reads it
+  rejects the commit with ``COMMIT_ECC``.
 
 When one unit reports uncorrectable reads of a table RAM and of a data RAM in
 the same cycle, all of them take the reason of the RAM the report names.
@@ -1743,10 +1762,19 @@ never takes an injection. The error shows when the word is read.
      - DDM unfolded lines of 16 range bins, word 32 (*r* mod 16) +
        floor(*u* *K* / 16) for range bin *r*
      - data
+   * - 25
+     - ``STEER_REO``
+     - ``prs_seq``
+     - 1
+     - steering-matrix reorder buffer of the commit check, 128 beats, word
+       *b* mod 128 for beat *b* of the matrix
+     - shadow
 
 Identifiers 5, 18 and 19 are reserved and name no RAM. ``CFAR_FOLD`` and
 ``CFAR_BAND`` are written in DDM frames only, so an injection into them
-stays armed through TDM frames.
+stays armed through TDM frames. ``STEER_REO`` is written only by the matrix
+check of a commit, so an injection into it stays armed until a commit passes
+the image checks.
 
 Where requests meet
 ~~~~~~~~~~~~~~~~~~~

@@ -63,8 +63,9 @@ Runs outside CI
        a profile it did not take. The 1,002-frame run has not been repeated
        with the narrowed check, only ``test-switch-short``. The run was made
        on the tree before the last timing changes to ``prs_post``,
-       ``prs_axi``, ``prs_seq`` and ``prs_safe_regs`` and the early overrun
-       report of ``prs_cube_wr``. Its frame spacing uses a Doppler
+       ``prs_axi``, ``prs_seq`` and ``prs_safe_regs``, before the early
+       overrun report and the overrun abort request of ``prs_cube_wr``, and
+       before ``STEER_REO`` was added to ``prs_seq``. Its frame spacing uses a Doppler
        write-back rate of 0.508 beats per cycle, faster than the corrected
        frame-timing rule allows, so its frames come closer together than the
        rule requires.
@@ -80,7 +81,9 @@ Runs outside CI
        stopped after their clock and cell sections, so their path lists were
        not written and ``syn/synth_summary.py`` refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
        measured before their last small changes (the ingress ready gate and
-       the early overrun report). The whole block synthesizes, but its
+       the early overrun report), and ``prs_cube_wr`` and ``prs_seq`` have not
+       been synthesized since the overrun abort request and the ``STEER_REO``
+       ECC report were added. The whole block synthesizes, but its
        timing run was stopped by lack of memory (24 GB), so paths between
        units are timed only against the 35 % port budgets. Only the slow
        corner is reported, and hold is not checked before placement.
@@ -115,13 +118,6 @@ Weaknesses
 
    * - Item
      - Detail
-   * - Capture overrun with the port stalled
-     - ``prs_cube_wr`` reports an overrun frame to ``prs_seq`` once none of
-       its bursts is offered at the write port. If the port stays stalled
-       past the next frame start, the report waits for the burst already
-       offered, and the next frame is dropped with ``NO_HALF``. An abort
-       request from ``prs_cube_wr`` to ``prs_seq`` at the first overflow, as
-       the other abort sources have, would close this.
    * - Range FFT delay-line errors
      - A failing delay-line word takes its valid, start and size bits from
        the same line of the neighbouring pipeline, so the same word failing
@@ -135,14 +131,18 @@ Weaknesses
        window word that fails in the cycle of a corner-turn error is
        reported as the corner-turn error, so it is repaired only when it
        fails again.
+   * - Sequencer ECC report
+     - ``test-seq`` places a corrected ``STEER_REO`` read in a cycle in which
+       two other units report, but no test places reads of a slot RAM and of
+       ``STEER_REO`` in one cycle of the report of ``prs_seq``.
+   * - Steering buffer in the model
+     - The reference model's commit check has no input for an uncorrectable
+       ``STEER_REO`` read, so ``test-seq`` takes the expected ``COMMIT_ECC``
+       from the model's image ECC input.
    * - Sequencer queues
      - The error and repair queues of ``prs_seq`` are sized from their worst
        case and guarded by overflow assertions in every test, but no test
        fills either queue to its limit.
-   * - Steering reorder buffer
-     - The 128-beat buffer of the commit-time steering check has no RAM
-       identifier, so a corrected error is not counted and an uncorrectable
-       one fails the commit with ``COMMIT_STEER``.
    * - Abort reason in ``prs_angle``
      - A frame aborted after its end marker has left ``prs_cfar``, whose half
        is released or taken over before ``prs_angle`` sees its start marker,
@@ -181,10 +181,6 @@ Weaknesses
        1,024-point chirps back to back at one vector per cycle overwrite it.
        The ports give at most about 0.56 vectors per cycle, so only the unit
        testbench could reach it.
-   * - Reserved RAM identifier 5
-     - ``prs_pkg`` still defines identifier 5 (``RAM_BAND``), which the
-       specification lists as reserved. The register header no longer names
-       it.
    * - Power-up in the testbench
      - The harness samples the ports before the first clock edge. From some
        random initial states the AXI valids, an interrupt and the error pair
