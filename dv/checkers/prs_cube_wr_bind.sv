@@ -14,6 +14,8 @@ bind prs_cube_wr prs_cube_wr_chk u_prs_cube_wr_chk (
     .wrsp_valid      (axi_cube_wrsp_valid),
     .done_valid      (cube_seq_done_valid),
     .done            (cube_seq_done),
+    .abort_req       (cube_seq_abort_req),
+    .abort_tag       (cube_seq_abort_tag),
     .is_data         (is_data),
     .beat_push       (beat_push),
     .overflow        (drop),

@@ -16,6 +16,8 @@ module prs_cube_wr_chk
     input logic              wrsp_valid,
     input logic              done_valid,
     input prs_cap_done_t     done,
+    input logic              abort_req,
+    input prs_tag_t          abort_tag,
     input logic              is_data,
     input logic              beat_push,
     input logic              overflow,
@@ -169,6 +171,31 @@ module prs_cube_wr_chk
   no_request_after_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid |-> !(done_seen_q && wr.tag.frame == done_frame_q));
+
+  // the first overrun of a frame requests its abort in the next cycle, and no frame requests twice
+  logic requested_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested_q <= 1'b0;
+    end else if (in_valid && in_data.kind == KIND_SOF) begin
+      requested_q <= 1'b0;
+    end else if (abort_req) begin
+      requested_q <= 1'b1;
+    end
+  end
+
+  overrun_requests_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      overrun && !discard |=> abort_req && abort_tag == $past(
+      tag_q
+  ));
+
+  abort_only_after_overrun :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> $past(overrun && !discard));
+
+  abort_once_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_req |-> !requested_q);
 
   // peak fill of the elastic buffer, reported at the end of a run
   logic [7:0] peak_q;
