@@ -1073,21 +1073,31 @@ Overlap of capture and processing
 
 Bursts in flight
    ``prs_axi`` counts the bursts in flight of each frame in a table of eight
-   frames, which ``prs_seq`` reads to release cube halves. An entry is taken
-   when a requester offers a burst of a frame that holds none, at most one
-   new frame per cycle, and is freed when the frame's count returns to 0.
+   frames, which ``prs_seq`` reads to release cube halves. A burst is counted
+   for its frame from the cycle after its request is accepted. An entry is
+   taken when a requester offers a burst of a frame that holds none, at most
+   one new frame per cycle. It is freed when the frame's count returns to 0
+   while no request of the frame is offered.
+
+   Each request port registers the table lookup of the frame it is offered,
+   and its ready is driven from that register. A request is therefore
+   accepted one cycle after it is first offered at the earliest, and a
+   requester must hold its request unchanged until it is accepted. A port
+   accepts at most one burst every two cycles, which is one beat per cycle
+   for bursts of two beats or more.
+
    The frame-timing rule and the release rule bound the frames that hold
    bursts at once: the two frames that own the cube halves (capture, Doppler
    reads and write-back, gathers, steering-matrix reads and ring writes), an
    aborted frame whose half was handed over while its bursts drain, the
    commit check of ``prs_seq``, and frames recorded without a half, whose
    ring writes are at most the ring port's outstanding limit. With that limit
-   at its reset value of 4 the table holds every case, so it delays the first
-   request of a new frame by at most 2 cycles. A checker asserts that a new
-   frame always finds a free entry. With the ring limit raised above 4, a ring
-   burst of a further frame waits for an entry, which frees as soon as the
-   ring writes of an earlier recorded frame have their responses; it never
-   waits on a frame that is still being processed.
+   at its reset value of 4 the table holds every case, so the first request
+   of a new frame is accepted at most 2 cycles after it is offered. A checker
+   asserts that a new frame always finds a free entry. With the ring limit
+   raised above 4, a ring burst of a further frame waits for an entry, which
+   frees as soon as the ring writes of an earlier recorded frame have their
+   responses; it never waits on a frame that is still being processed.
 
 Internal streams
 ----------------

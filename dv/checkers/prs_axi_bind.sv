@@ -15,6 +15,7 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .axi_req_wrsp      (axi_req_wrsp),
     .regs_axi_cfg      (regs_axi_cfg),
     .seq_axi_capture   (capture_q),
+    .axi_seq_inflight  (axi_seq_inflight),
     .axi_seq_err_valid (axi_seq_err_valid),
     .axi_regs_err      (axi_regs_err),
     .m_axi_awvalid     (m_axi_awvalid),
@@ -70,5 +71,5 @@ bind prs_axi prs_axi_chk u_prs_axi_chk (
     .inflight_inc      (u_inflight.count_inc),
     .inflight_dec      (u_inflight.count_dec),
     .inflight_req_valid(u_inflight.req_valid),
-    .inflight_req_hit  (u_inflight.req_hit)
+    .inflight_req_hit  (u_inflight.lookup_hit)
 );

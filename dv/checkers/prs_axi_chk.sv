@@ -24,6 +24,7 @@ module prs_axi_chk
     input prs_wr_rsp_t   [        WR_PORTS-1:0]              axi_req_wrsp,
     input prs_regs_cfg_t                                     regs_axi_cfg,
     input logic                                              seq_axi_capture,
+    input prs_inflight_t [INFLIGHT_ENTRIES-1:0]              axi_seq_inflight,
     input logic                                              axi_seq_err_valid,
     input prs_err_evt_t                                      axi_regs_err,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -213,6 +214,19 @@ module prs_axi_chk
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       m_axi_awvalid |-> 13'(m_axi_awaddr[11:0]) + (13'(m_axi_awlen) + 13'd1) * 13'd32 <= 13'd4096);
 
+  // an accepted burst counts for its frame from the next cycle, as prs_seq sees the table
+  function automatic logic frame_shown(input logic [FRAME_W-1:0] frame);
+    logic shown;
+    shown = 1'b0;
+    for (int entry = 0; entry < INFLIGHT_ENTRIES; entry++) begin
+      if (axi_seq_inflight[entry].valid && axi_seq_inflight[entry].frame == frame &&
+          axi_seq_inflight[entry].count != '0) begin
+        shown = 1'b1;
+      end
+    end
+    return shown;
+  endfunction
+
   for (genvar port = 0; port < RD_PORTS; port++) begin : g_rd_port
     a_req_4k :
     assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -224,6 +238,18 @@ module prs_axi_chk
         req_axi_rd_valid[port] && !axi_req_rd_ready[port] |=>
         req_axi_rd_valid[port] && $stable(
         req_axi_rd[port]
+    ));
+
+    a_ready_registered :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        axi_req_rd_ready[port] |-> $past(
+        req_axi_rd_valid[port] && !axi_req_rd_ready[port]
+    ));
+
+    a_accept_shown :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        req_axi_rd_valid[port] && axi_req_rd_ready[port] |=> frame_shown(
+        $past(req_axi_rd[port].tag.frame)
     ));
 
     a_limit :
@@ -245,6 +271,18 @@ module prs_axi_chk
         req_axi_wr_valid[port] && !axi_req_wr_ready[port] |=>
         req_axi_wr_valid[port] && $stable(
         req_axi_wr[port]
+    ));
+
+    a_ready_registered :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        axi_req_wr_ready[port] |-> $past(
+        req_axi_wr_valid[port] && !axi_req_wr_ready[port]
+    ));
+
+    a_accept_shown :
+    assert property (@(posedge core_clk) disable iff (!core_rst_n)
+        req_axi_wr_valid[port] && axi_req_wr_ready[port] |=> frame_shown(
+        $past(req_axi_wr[port].tag.frame)
     ));
 
     a_wdat_stable :

@@ -1116,7 +1116,10 @@ int main(int argc, char** argv) {
          0x7},
     };
 
+    // the reset starts high and falls, so that flops with an asynchronous reset see its edge
     bench.top->core_clk = 0;
+    bench.top->core_rst_n = 1;
+    bench.top->eval();
     bench.ph = &phases[0];
     bench.default_cfg();
     bench.reset_all(10);
