@@ -69,21 +69,18 @@ Runs outside CI
        frame-timing rule allows, so its frames come closer together than the
        rule requires.
    * - ``make synth``
-     - Each unit is synthesized and timed alone. ``prs_axi`` fails by
-       45.4 ps (TNS -291.0 ps, 14 endpoints) on two input paths: the write
-       request to the in-flight count output, and the read request straight
-       to ``axi_req_rd_ready``. Registering the request inputs would hide
-       accepted bursts from the in-flight count that releases a half, so it
-       needs a redesign. ``prs_angle`` synthesizes (1,451,916 cells) but its
-       timing run did not finish; a partial run showed a lane RAM read into
-       the ECC merge at -14.5 ps. The ``prs_rfft`` and ``prs_dfft`` runs were
-       stopped after their clock and cell sections, so their path lists were
-       not written and ``syn/synth_summary.py`` refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
-       measured before their last small changes (the ingress ready gate and
-       the early overrun report). The whole block synthesizes, but its
-       timing run was stopped by lack of memory (24 GB), so paths between
-       units are timed only against the 35 % port budgets. Only the slow
-       corner is reported, and hold is not checked before placement.
+     - Each unit is synthesized and timed alone. ``prs_angle`` synthesizes
+       (1,451,916 cells) but its timing run did not finish; a partial run
+       showed a lane RAM read into the ECC merge at -14.5 ps. The ``prs_rfft``
+       and ``prs_dfft`` runs were stopped after their clock and cell sections,
+       so their path lists were not written and ``syn/synth_summary.py``
+       refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and
+       ``prs_cube_wr`` were measured before their last small changes (the
+       ingress ready gate and the early overrun report). The whole block
+       synthesizes, but its timing run was stopped by lack of memory (24 GB),
+       so paths between units are timed only against the 35 % port budgets.
+       Only the slow corner is reported, and hold is not checked before
+       placement.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
@@ -98,10 +95,10 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
-     - Met in every unit timed by ``make synth`` except ``prs_axi``
-       (-45.4 ps). ``prs_angle`` is not timed and the whole block is not
-       timed (see ``make synth`` above). This is the second attempt at this
-       target, so the misses are listed here with their best figures.
+     - Met in every unit timed by ``make synth``. ``prs_angle`` is not timed
+       and the whole block is not timed (see ``make synth`` above). This is
+       the second attempt at this target, so the misses are listed here with
+       their best figures.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 18.5 minutes on a shared 8-core machine with 97
        minutes of processor time, so about 50 to 55 minutes are expected on
@@ -147,6 +144,14 @@ Weaknesses
      - A frame aborted after its end marker has left ``prs_cfar``, whose half
        is released or taken over before ``prs_angle`` sees its start marker,
        is closed as aborted with reason 0. The reason is in the error log.
+   * - AXI request port rate
+     - Each request port of ``prs_axi`` accepts at most one burst every two
+       cycles, because its ready comes from a registered lookup. A single
+       port issuing one-beat bursts back to back would reach 0.5 beats per
+       cycle. The rate of the block's one-beat bursts (chirp exponents, and
+       ring records with a ring burst length of one) has not been measured
+       against this limit, and ``test-axi`` measures throughput with 16-beat
+       bursts only.
    * - Late AXI error on a Doppler write
      - An error response that arrives after ``prs_post`` has closed the frame
        is logged, and the published record stays good.
