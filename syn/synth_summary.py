@@ -15,7 +15,7 @@ PATHS_SHOWN = 6
 LINE_FORMS = {
     "section": re.compile(r"section (\w+)(?: (\w+))?$"),
     "clock": re.compile(r"clock (\w+) wns (-?[\d.]+) tns (-?[\d.]+) failing (\d+) reg2reg (-?[\d.]+)$"),
-    "unit": re.compile(r"unit (\S+) (\S+) cells (\d+) area ([\d.]+)$"),
+    "unit": re.compile(r"unit (\S+) (\S+) cells (\d+) area ([\d.]+) flops (\d+) macros (\d+)$"),
     "total": re.compile(r"total cells (\d+) area ([\d.]+)$"),
     "macro": re.compile(r"macro (\w+) count (\d+)$"),
     "path": re.compile(r"path (\S+) (?:none|slack (-?[\d.]+) from (\S+) to (\S+))$"),
@@ -40,6 +40,52 @@ def writable_memories(memories):
             if int(parameters["WR_PORTS"], 2) > 0 and bits > FLOP_LIMIT_BITS:
                 found.append(f"{module_name}/{cell_name} ({bits} bits)")
     return found
+
+
+def coarse_kinds(memories):
+    """Multipliers, adders, memories and macros per unit, from the design before mapping.
+
+    The first level below the top names the unit. A $macc_v2 counts its products as multipliers,
+    or is one adder when it has none, and every $alu is one adder (comparators included). A
+    memory with a write port is mapped to flops, since larger ones are refused, and one without
+    is a constant table.
+    """
+    modules = json.loads(memories.read_text())["modules"]
+    tops = [name for name, module in modules.items() if "top" in module.get("attributes", {})]
+    if len(tops) != 1:
+        fail(f"no single top module in {memories}")
+    kinds = {}
+
+    def walk(module_name, unit):
+        counts = kinds.setdefault(unit, dict.fromkeys(
+            ("mult", "add", "flop_memories", "flop_memory_bits", "tables", "table_bits", "macros"), 0))
+        for cell_name, cell in modules[module_name].get("cells", {}).items():
+            kind = cell["type"]
+            parameters = cell.get("parameters", {})
+            if kind in modules:
+                walk(kind, cell_name if unit == "top" else unit)
+            elif not kind.startswith("$"):
+                counts["macros"] += 1
+            elif kind == "$mul":
+                counts["mult"] += 1
+            elif kind == "$macc_v2":
+                products = int(parameters["NPRODUCTS"], 2)
+                counts["mult" if products else "add"] += products or 1
+            elif kind in ("$alu", "$add", "$sub"):
+                counts["add"] += 1
+            elif kind in ("$macc", "$mem"):
+                fail(f"cell {module_name}/{cell_name} of type {kind} is not counted")
+            elif kind == "$mem_v2":
+                bits = int(parameters["WIDTH"], 2) * int(parameters["SIZE"], 2)
+                if int(parameters["WR_PORTS"], 2) > 0:
+                    counts["flop_memories"] += 1
+                    counts["flop_memory_bits"] += bits
+                else:
+                    counts["tables"] += 1
+                    counts["table_bits"] += bits
+
+    walk(tops[0], "top")
+    return kinds
 
 
 def read_run(reports, results):
@@ -68,7 +114,8 @@ def read_run(reports, results):
                                              int(match.group(4)), float(match.group(5)))
         elif kind == "unit":
             run["units"][match.group(1)] = (match.group(2), int(match.group(3)),
-                                            float(match.group(4)))
+                                            float(match.group(4)), int(match.group(5)),
+                                            int(match.group(6)))
         elif kind == "total":
             run["total"] = (int(match.group(1)), float(match.group(2)))
         elif kind == "macro":
@@ -96,6 +143,17 @@ def read_run(reports, results):
         fail(f"no cell count for {design}")
     if not run["paths"]:
         fail(f"no timed path in {design}")
+
+    # the design before mapping and the netlist must agree on the units, macros and memory flops
+    run["kinds"] = coarse_kinds(memories)
+    for unit, (_, _, _, flops, macros) in run["units"].items():
+        if unit not in run["kinds"]:
+            fail(f"unit {unit} of {design} is missing before mapping")
+        kinds = run["kinds"][unit]
+        if kinds["macros"] != macros:
+            fail(f"unit {unit} of {design} has {macros} macros, {kinds['macros']} before mapping")
+        if flops < kinds["flop_memory_bits"]:
+            fail(f"unit {unit} of {design} has fewer flops than its flop memories have bits")
     return design, run
 
 
@@ -110,11 +168,19 @@ def main():
         for clock, (wns, tns, failing, internal) in sorted(run["clocks"].items()):
             print(f"{design:<14} {clock:<10} {wns:8.1f} {tns:11.1f}  {failing:7d}  {internal:8.1f}")
     print()
-    print("design         level                 module                  cells      area um2")
+    print("design         level                 module                  cells      area um2  "
+          "mult    add    flops  flop mems  mem bits  tables  table bits  macros")
     for design, run in runs:
-        for unit, (module, cells, area) in run["units"].items():
-            print(f"{design:<14} {unit:<21} {module:<21} {cells:7d} {area:13.1f}")
+        for unit, (module, cells, area, flops, macros) in run["units"].items():
+            kinds = run["kinds"][unit]
+            print(f"{design:<14} {unit:<21} {module:<21} {cells:7d} {area:13.1f}  {kinds['mult']:4d} "
+                  f"{kinds['add']:6d} {flops:8d} {kinds['flop_memories']:10d} "
+                  f"{kinds['flop_memory_bits']:9d} {kinds['tables']:7d} {kinds['table_bits']:11d} "
+                  f"{macros:7d}")
         print(f"{design:<14} {'total':<43} {run['total'][0]:7d} {run['total'][1]:13.1f}")
+    print("mult, add, flop memories and constant tables are counted before mapping (products, those")
+    print("by a constant included, $alu and product-free $macc cells, memories with and without a")
+    print("write port); flops (memory flops included) and macros are counted in the netlist")
     print()
     print("design         macro                count")
     for design, run in runs:

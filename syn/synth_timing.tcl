@@ -15,29 +15,45 @@ proc startpoint_name { path_end } {
   return [get_full_name [[[$path_end path] start_path] pin]]
 }
 
-# cells and area per unit
+# cells, area, flops and macros per unit
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set macro_count [dict create]
 
-proc count_module { module dbu macros_name } {
+proc count_insts { module dbu macros_name } {
   upvar $macros_name macros
   set cells 0
   set area 0.0
+  set flops 0
+  set macro_insts 0
   foreach inst [$module getInsts] {
     set master [$inst getMaster]
     incr cells
     set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
     if { [$master isBlock] } {
+      incr macro_insts
       dict incr macros [$master getName]
+    } elseif { [$master isSequential] } {
+      incr flops
     }
   }
+  return [list $cells $area $flops $macro_insts]
+}
+
+proc count_module { module dbu macros_name } {
+  upvar $macros_name macros
+  set counts [count_insts $module $dbu macros]
   foreach child [$module getChildren] {
-    lassign [count_module [$child getMaster] $dbu macros] child_cells child_area
-    incr cells $child_cells
-    set area [expr { $area + $child_area }]
+    set child_counts [count_module [$child getMaster] $dbu macros]
+    set counts [lmap total $counts part $child_counts { expr { $total + $part } }]
   }
-  return [list $cells $area]
+  return $counts
+}
+
+proc unit_line { name module counts } {
+  lassign $counts cells area flops macro_insts
+  return [format "unit %s %s cells %d area %.1f flops %d macros %d" $name $module $cells $area \
+    $flops $macro_insts]
 }
 
 puts $report "section units"
@@ -46,20 +62,13 @@ set units [list]
 foreach child [$top getChildren] {
   set name [string map {"\\" ""} [$child getName]]
   set module [lindex [split [[$child getMaster] getName] "$"] 0]
-  lassign [count_module [$child getMaster] $dbu macro_count] cells area
   lappend units $name
-  puts $report [format "unit %s %s cells %d area %.1f" $name $module $cells $area]
+  puts $report [unit_line $name $module [count_module [$child getMaster] $dbu macro_count]]
 }
-set top_cells 0
-set top_area 0.0
-foreach inst [$top getInsts] {
-  set master [$inst getMaster]
-  incr top_cells
-  set top_area [expr { $top_area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
-}
+set top_macros [dict create]
+puts $report [unit_line top $::env(DESIGN_NAME) [count_insts $top $dbu top_macros]]
 set total_macros [dict create]
 lassign [count_module $top $dbu total_macros] total_cells total_area
-puts $report [format "unit top %s cells %d area %.1f" $::env(DESIGN_NAME) $top_cells $top_area]
 puts $report [format "total cells %d area %.1f" $total_cells $total_area]
 
 puts $report "section macros"
