@@ -80,7 +80,10 @@ Runs outside CI
        synthesizes, but its timing run was stopped by lack of memory (24 GB),
        so paths between units are timed only against the 35 % port budgets.
        Only the slow corner is reported, and hold is not checked before
-       placement.
+       placement. ``syn/synth_summary.py`` refuses timing reports whose unit
+       lines lack the flop and macro counts, so every unit must be synthesized
+       again before ``make synth`` prints a summary. Only ``prs_axi`` has been
+       run through the current scripts.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
