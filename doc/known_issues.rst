@@ -82,8 +82,9 @@ Runs outside CI
        Only the slow corner is reported, and hold is not checked before
        placement. ``syn/synth_summary.py`` refuses timing reports whose unit
        lines lack the flop and macro counts, so every unit must be synthesized
-       again before ``make synth`` prints a summary. Only ``prs_axi`` has been
-       run through the current scripts.
+       again before ``make synth`` prints a summary. Only ``prs_axi`` and
+       ``prs_dfe`` have been run through the current scripts, so the count of
+       constant tables has not been seen on a unit that holds one.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
