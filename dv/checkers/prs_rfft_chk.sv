@@ -89,10 +89,26 @@ module prs_rfft_chk
   reorder_no_overwrite :
   assert property (@(posedge clk) disable iff (!rst_n) !reorder_overlap);
 
-  // a poisoned chirp is reported as its first vector leaves
+  // a poisoned chirp is reported as its first vector leaves, or a few cycles later when held
+  logic     chirp_seen_q;
+  prs_tag_t chirp_tag_q;
+  logic     chirp_first_now;
+
+  assign chirp_first_now = out_valid && out_data.kind == KIND_DATA && out_data.chirp_first;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chirp_seen_q <= 1'b0;
+      chirp_tag_q  <= '0;
+    end else if (chirp_first_now) begin
+      chirp_seen_q <= 1'b1;
+      chirp_tag_q  <= out_data.tag;
+    end
+  end
+
   delay_report_with_chirp :
   assert property (@(posedge clk) disable iff (!rst_n)
       ecc_evt.uncorr && ecc_evt.ram == RAM_RFFT_DLY && ecc_evt.tag_valid |->
-      out_valid && out_data.kind == KIND_DATA && out_data.chirp_first && ecc_evt.tag == out_data.tag);
+      (chirp_first_now && ecc_evt.tag == out_data.tag) || (chirp_seen_q && ecc_evt.tag == chirp_tag_q));
 
 endmodule

@@ -29,6 +29,11 @@ module prs_rfft_tb
     output logic [127:0] out_smp,
     input  logic         inj_arm,
     input  logic [  5:0] inj_inst,
+    input  logic         inj_pair,
+    input  logic         hold_test,
+    input  logic [ 22:0] hold_corr,
+    input  logic [ 22:0] hold_uncorr,
+    input  logic [ 15:0] hold_frame,
     output logic         inj_done,
     output logic         ecc_corr,
     output logic         ecc_uncorr,
@@ -36,7 +41,9 @@ module prs_rfft_tb
     output logic [  5:0] ecc_inst,
     output logic         ecc_tag_valid,
     output logic [ 15:0] ecc_frame,
-    output logic [  6:0] ecc_uncorr_count
+    output logic [  6:0] ecc_uncorr_count,
+    output logic [  6:0] ecc_corr_count,
+    output logic [ 15:0] ecc_addr
 );
 
   prs_cap_t                     data;
@@ -105,8 +112,70 @@ module prs_rfft_tb
   assign ecc_tag_valid    = ecc.tag_valid;
   assign ecc_frame        = ecc.tag.frame;
   assign ecc_uncorr_count = ecc.uncorr_count;
+  assign ecc_corr_count   = ecc.corr_count;
+  assign ecc_addr         = ecc.addr;
+
+  // With inj_pair set, the same line of the next pipeline is armed as well, so that both words of one
+  // address fail together. The register path arms one instance only.
+  logic [NUM_LANES-1:0][4:0] pair_arm;
+
+  always_comb begin
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      for (int line = 0; line < 5; line++) begin
+        pair_arm[lane][line] = inj_arm && (inj_inst == 6'(lane * 5 + line)
+            || (inj_pair && inj_inst == 6'(((lane + NUM_LANES - 1) % NUM_LANES) * 5 + line)));
+      end
+    end
+  end
+
+  initial force u_dut.delay_inj_arm = pair_arm;
+
+  // With hold_test set, the registered reports ahead of the hold are replaced by the testbench's, so
+  // that reports of several rams meet in one cycle. Each carries hold_frame as its address and the tag
+  // of the last chirp out, which the checker requires of a poisoned-chirp report. Otherwise a copy of
+  // the design's own register drives them.
+  localparam int REPORTS = 23;
+
+  logic          [REPORTS-1:0] report_corr_q;
+  logic          [REPORTS-1:0] report_uncorr_q;
+  prs_ecc_info_t [REPORTS-1:0] report_info_q;
+  prs_ecc_info_t [REPORTS-1:0] hold_info;
+  prs_tag_t                    chirp_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (out_valid && result.kind == KIND_DATA && result.chirp_first) begin
+      chirp_tag_q <= result.tag;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    report_corr_q   <= u_dut.ram_corr;
+    report_uncorr_q <= u_dut.ram_uncorr;
+    for (int index = 0; index < REPORTS; index++) begin
+      if (u_dut.ram_corr[index] || u_dut.ram_uncorr[index]) begin
+        report_info_q[index] <= u_dut.ram_info[index];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int index = 0; index < REPORTS; index++) begin
+      hold_info[index]           = '0;
+      hold_info[index].ram       = index == 0 ? RAM_RWIN : (index == 1 ? RAM_RFFT_REO : RAM_RFFT_DLY);
+      hold_info[index].inst      = index < 3 ? '0 : ECC_INST_W'(index - 3);
+      hold_info[index].tag_valid = index < 3;
+      hold_info[index].addr      = hold_frame;
+      hold_info[index].tag       = chirp_tag_q;
+    end
+  end
+
+  initial begin
+    force u_dut.ram_corr_q = hold_test ? hold_corr : report_corr_q;
+    force u_dut.ram_uncorr_q = hold_test ? hold_uncorr : report_uncorr_q;
+    force u_dut.ram_info_q = hold_test ? hold_info : report_info_q;
+  end
 
   logic unused_result;
-  assign unused_result = ^{result.reason, result.half, ecc.addr, ecc.tag.slot, ecc.corr_count};
+  assign unused_result = ^{result.reason, result.half, ecc.tag.slot};
 
 endmodule

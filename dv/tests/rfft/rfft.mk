@@ -2,7 +2,7 @@ RFFT_BUILD := $(BUILD)/rfft
 RFFT_SIM := $(RFFT_BUILD)/Vprs_rfft_tb
 RFFT_SOURCES := rtl/prim/prs_prim.f rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv rtl/units/rfft/prs_rfft.f \
     $(shell cat rtl/units/rfft/prs_rfft.f) $(wildcard rtl/prim/*.sv) $(wildcard $(MODEL_DIR)/*.sv) \
-    dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
+    dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
     dv/checkers/prs_rfft_chk.sv dv/checkers/prs_rfft_line_chk.sv dv/checkers/prs_rfft_bind.sv \
     dv/tests/rfft/prs_rfft_tb.sv dv/tests/rfft/rfft_main.cpp
 
@@ -12,7 +12,7 @@ $(RFFT_SIM): $(RFFT_SOURCES) $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	    -Wno-fatal -Wno-lint -Wno-style --top-module prs_rfft_tb -Mdir $(RFFT_BUILD) \
 	    -CFLAGS "$(PRS_MODEL_CXXFLAGS) -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv -f rtl/units/rfft/prs_rfft.f \
-	    $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
+	    $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
 	    dv/checkers/prs_rfft_chk.sv dv/checkers/prs_rfft_line_chk.sv dv/checkers/prs_rfft_bind.sv dv/tests/rfft/prs_rfft_tb.sv \
 	    $(CURDIR)/dv/tests/rfft/rfft_main.cpp $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) \
 	    -o Vprs_rfft_tb

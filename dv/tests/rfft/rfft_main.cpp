@@ -76,6 +76,8 @@ std::vector<ToneRecord> tones;
 std::vector<ChirpSpan> spans;
 std::vector<EccReport> uncorr_reports;
 bool injecting = false;
+bool hold_watch = false;
+std::vector<EccReport> hold_reports;
 uint64_t inj_taken_cycle = 0;
 unsigned inj_taken_frame = 0;
 unsigned input_frame = 0;
@@ -126,6 +128,19 @@ void tick() {
     r.frame = dut->ecc_frame;
     r.count = dut->ecc_uncorr_count ? dut->ecc_uncorr_count : 1;
     uncorr_reports.push_back(r);
+  }
+  if (hold_watch && (dut->ecc_corr || dut->ecc_uncorr)) {
+    EccReport r;
+    r.cycle = cycle;
+    r.ram = dut->ecc_ram;
+    r.inst = dut->ecc_uncorr ? 1 : 0;
+    r.tagged = dut->ecc_tag_valid;
+    r.frame = dut->ecc_addr;
+    // a flag without a count is one read, and a corrected flag beside an uncorrectable one without a
+    // count is the same read
+    r.count = (dut->ecc_uncorr ? (dut->ecc_uncorr_count ? dut->ecc_uncorr_count : 1) : 0) * 1000 +
+              (dut->ecc_corr_count ? dut->ecc_corr_count : (dut->ecc_corr && !dut->ecc_uncorr ? 1 : 0));
+    hold_reports.push_back(r);
   }
   if ((dut->ecc_corr || dut->ecc_uncorr) && !injecting) {
     check(false, "unexpected ecc event at cycle " + std::to_string(cycle) + ": ram " + std::to_string(dut->ecc_ram) +
@@ -394,10 +409,11 @@ void reset_lists() {
 enum class Hit { kSample, kNoSample };
 
 void injection_case(const std::string &name, unsigned &frame, unsigned inst, bool in_second_frame,
-                    unsigned chirp, int vector, Hit hit, int cut_after = -1) {
+                    unsigned chirp, int vector, Hit hit, int cut_after = -1, bool pair = false) {
   reset_lists();
   injecting = true;
   inj_taken_cycle = 0;
+  dut->inj_pair = pair;
   const unsigned slot = 1;
   const std::vector<Shape> shapes(9, Shape::kSmall);
   const size_t first_input = inputs.size();
@@ -414,6 +430,7 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
   if (!run_queue(&last_input)) return;
   for (int i = 0; i < 200; ++i) tick();
   injecting = false;
+  dut->inj_pair = 0;
 
   std::vector<unsigned> differing;
   for (const ChirpSpan &span : spans) {
@@ -434,7 +451,10 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
   check(inj_taken_cycle != 0, name + ": injection taken by a write");
   check(others_exact, name + ": markers and output count unchanged");
   check(total == 1 && uncorr_reports.size() == 1, name + ": one uncorrectable report, seen " + std::to_string(total));
-  check(named.ram == 6 && named.inst == inst, name + ": report names RFFT_DLY instance " + std::to_string(inst));
+  // with a pair, the lower of the two instances is the first failing read
+  const unsigned first_inst = pair ? std::min(inst, (inst + 5) % 20) : inst;
+  check(named.ram == 6 && named.inst == first_inst,
+        name + ": report names RFFT_DLY instance " + std::to_string(first_inst));
   if (hit == Hit::kSample) {
     check(differing.size() == 1, name + ": exactly one chirp differs from the model, seen " + std::to_string(differing.size()));
     if (!differing.empty()) {
@@ -452,6 +472,102 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
               first_frame + 1);
 }
 
+// Reports of the window (source 0), the reorder buffer (1) and the poisoned chirps (2) meet each
+// other and the delay-line reports in one cycle. Every report carries the step it was raised in as
+// its address, so each raised report of sources 0 to 2 must be named by exactly one report, in order,
+// and the counts must add up. A forced phase raises one source again while it is held.
+struct Raised {
+  unsigned source;
+  unsigned frame;
+  bool uncorr;
+};
+
+void hold_case(const std::string &name, bool forced) {
+  std::mt19937 gen(forced ? 77 : 55);
+  std::vector<Raised> raised;
+  unsigned raised_corr = 0, raised_uncorr = 0;
+  int last_fire[3] = {-100, -100, -100};
+  hold_reports.clear();
+  injecting = true;
+  hold_watch = true;
+  dut->hold_test = 1;
+  unsigned busy_run = 0;
+  const int steps = forced ? 12 : 3000;
+  for (int step = 0; step < steps + 40; ++step) {
+    uint32_t corr = 0, uncorr = 0;
+    const unsigned frame = (step + 1) & 0xFFFF;
+    if (step < steps) {
+      if (forced) {
+        // uncorrectable: source 0 twice while the delay lines report, then source 1 twice around source 2
+        static const uint32_t pattern[12] = {0x9, 0x9, 0x0, 0x0, 0x12, 0x14, 0x12, 0x0, 0x0, 0x0, 0x0, 0x0};
+        const uint32_t bits = pattern[step];
+        uncorr = bits & 0x7;
+        uncorr |= (bits & 0x8) ? (1u << 3) | (1u << 9) : 0;
+        uncorr |= (bits & 0x10) ? (1u << 5) : 0;
+      } else {
+        // busy runs of at most three cycles, and each source at most once in 16 cycles
+        const bool busy = busy_run < 3 && gen() % 2;
+        busy_run = busy ? busy_run + 1 : 0;
+        if (busy) {
+          for (unsigned line = 3; line < 23; ++line) {
+            if (gen() % 8 == 0) (gen() % 2 ? corr : uncorr) |= 1u << line;
+          }
+          if (!(corr | uncorr)) uncorr |= 1u << (3 + gen() % 20);
+        }
+        for (unsigned source = 0; source < 3; ++source) {
+          if (step - last_fire[source] >= 16 && gen() % 10 == 0) {
+            last_fire[source] = step;
+            (gen() % 2 ? corr : uncorr) |= 1u << source;
+          }
+        }
+      }
+    }
+    for (unsigned source = 0; source < 23; ++source) {
+      if (!((corr | uncorr) >> source & 1)) continue;
+      if (uncorr >> source & 1) ++raised_uncorr; else ++raised_corr;
+      if (source < 3) raised.push_back({source, frame, bool(uncorr >> source & 1)});
+    }
+    dut->hold_corr = corr;
+    dut->hold_uncorr = uncorr;
+    dut->hold_frame = frame;
+    tick();
+  }
+  dut->hold_corr = 0;
+  dut->hold_uncorr = 0;
+  dut->hold_test = 0;
+  for (int i = 0; i < 10; ++i) tick();
+  hold_watch = false;
+  injecting = false;
+
+  unsigned seen_corr = 0, seen_uncorr = 0;
+  for (const EccReport &r : hold_reports) {
+    seen_uncorr += r.count / 1000;
+    seen_corr += r.count % 1000;
+  }
+  check(seen_corr == raised_corr && seen_uncorr == raised_uncorr,
+        name + ": counts " + std::to_string(seen_corr) + " corrected and " + std::to_string(seen_uncorr) +
+            " uncorrectable, raised " + std::to_string(raised_corr) + " and " + std::to_string(raised_uncorr));
+  // each raised report of sources 0 to 2, named once and in order, with its own kind
+  size_t missing = 0, extra = 0;
+  for (unsigned source = 0; source < 3; ++source) {
+    const unsigned ram = source == 0 ? 1 : (source == 1 ? 7 : 6);
+    std::vector<std::pair<unsigned, bool>> want, got;
+    for (const Raised &x : raised)
+      if (x.source == source) want.push_back({x.frame, x.uncorr});
+    for (const EccReport &r : hold_reports)
+      if (r.ram == ram && r.tagged) got.push_back({r.frame, r.inst == 1});
+    if (want != got) {
+      missing += want.size() > got.size() ? want.size() - got.size() : 0;
+      extra += got.size() > want.size() ? got.size() - want.size() : 0;
+      if (want.size() == got.size()) ++missing;
+    }
+  }
+  check(missing == 0 && extra == 0, name + ": every window, reorder and chirp report named once in order (" +
+                                        std::to_string(missing) + " missing, " + std::to_string(extra) + " extra)");
+  std::printf("check %-40s %zu reports of sources 0 to 2 raised, %zu reports out, %u and %u reads counted\n",
+              name.c_str(), raised.size(), hold_reports.size(), seen_corr, seen_uncorr);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -462,6 +578,11 @@ int main(int argc, char **argv) {
   dut->rst_n = 0;
   dut->inj_arm = 0;
   dut->inj_inst = 0;
+  dut->inj_pair = 0;
+  dut->hold_test = 0;
+  dut->hold_corr = 0;
+  dut->hold_uncorr = 0;
+  dut->hold_frame = 0;
   drive_idle();
   for (int i = 0; i < 5; ++i) tick();
   dut->rst_n = 1;
@@ -521,6 +642,16 @@ int main(int argc, char **argv) {
   injection_case("double-bit error at the next frame start", frame, 14, true, 0, 0, Hit::kSample);
   injection_case("double-bit error armed between frames", frame, 15, true, 0, -1, Hit::kSample);
   injection_case("double-bit error in a chirp cut short", frame, 3, false, 8, 60, Hit::kNoSample, 100);
+
+  // the same word in two neighbouring pipelines at once, so the control bits come from a third one
+  injection_case("double-bit pair, pipelines 0 and 1", frame, 0, true, 1, 200, Hit::kSample, -1, true);
+  injection_case("double-bit pair, pipelines 3 and 0", frame, 17, false, 8, 500, Hit::kSample, -1, true);
+  injection_case("double-bit pair at the next frame start", frame, 9, true, 0, 0, Hit::kSample, -1, true);
+  reset_lists();
+
+  // reports of different rams in one cycle
+  hold_case("reports meeting in one cycle", false);
+  hold_case("report raised again while held", true);
   reset_lists();
 
   // drain: one chirp, then no input

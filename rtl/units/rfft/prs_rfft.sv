@@ -258,6 +258,7 @@ module prs_rfft
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_failed;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_valid;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_start;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][1:0] line_size;
@@ -273,6 +274,19 @@ module prs_rfft
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
+    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_failed;
+    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_valid;
+    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_start;
+    logic [NUM_LANES-2:0][DELAY_RAMS-1:0][1:0] peer_size;
+
+    // other pipelines in the order p + 1, p + 2, p + 3
+    for (genvar peer = 0; peer < NUM_LANES - 1; peer++) begin : g_peer
+      assign peer_failed[peer] = line_failed[(lane+peer+1)%NUM_LANES];
+      assign peer_valid[peer]  = line_valid[(lane+peer+1)%NUM_LANES];
+      assign peer_start[peer]  = line_start[(lane+peer+1)%NUM_LANES];
+      assign peer_size[peer]   = line_size[(lane+peer+1)%NUM_LANES];
+    end
+
     prs_rfft_sdf u_sdf (
         .clk              (core_clk),
         .rst_n            (core_rst_n),
@@ -291,12 +305,14 @@ module prs_rfft
         .ecc_uncorr_sample(delay_uncorr_sample[lane]),
         .ecc_uncorr_idle  (delay_uncorr_idle[lane]),
         .ecc_addr         (delay_addr[lane]),
+        .own_failed       (line_failed[lane]),
         .own_valid        (line_valid[lane]),
         .own_start        (line_start[lane]),
         .own_size         (line_size[lane]),
-        .peer_valid       (line_valid[(lane+1)%NUM_LANES]),
-        .peer_start       (line_start[(lane+1)%NUM_LANES]),
-        .peer_size        (line_size[(lane+1)%NUM_LANES]),
+        .peer_failed      (peer_failed),
+        .peer_valid       (peer_valid),
+        .peer_start       (peer_start),
+        .peer_size        (peer_size),
         .inj_arm          (delay_inj_arm[lane]),
         .inj_double       (regs_rfft_ecc_inj.double_bit),
         .inj_done         (delay_inj_done[lane])
@@ -487,6 +503,27 @@ module prs_rfft
     end
   end
 
+  // The window, the reorder buffer and the poisoned chirps name different frames, so one of them
+  // that meets another report waits for a cycle of its own rather than be hidden.
+  logic          [ECC_RAMS-1:0] report_corr;
+  logic          [ECC_RAMS-1:0] report_uncorr;
+  prs_ecc_info_t [ECC_RAMS-1:0] report_info;
+
+  prs_ecc_hold #(
+      .RAMS  (ECC_RAMS),
+      .HELD  (3),
+      .INFO_W($bits(prs_ecc_info_t))
+  ) u_ecc_hold (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_corr   (ram_corr_q),
+      .in_uncorr (ram_uncorr_q),
+      .in_info   (ram_info_q),
+      .out_corr  (report_corr),
+      .out_uncorr(report_uncorr),
+      .out_info  (report_info)
+  );
+
   prs_ecc_merge #(
       .RAMS   (ECC_RAMS),
       .INFO_W ($bits(prs_ecc_info_t)),
@@ -494,9 +531,9 @@ module prs_rfft
   ) u_ecc_merge (
       .clk             (core_clk),
       .rst_n           (core_rst_n),
-      .ram_corr        (ram_corr_q),
-      .ram_uncorr      (ram_uncorr_q),
-      .ram_info        (ram_info_q),
+      .ram_corr        (report_corr),
+      .ram_uncorr      (report_uncorr),
+      .ram_info        (report_info),
       .evt_corr        (rfft_regs_ecc_evt.corr),
       .evt_uncorr      (rfft_regs_ecc_evt.uncorr),
       .evt_info        (evt_info),

@@ -1,37 +1,40 @@
 module prs_rfft_stage #(
     parameter  int SLOT  = 1,
     parameter  int IN_W  = 16,
+    parameter  int PEERS = 3,
     localparam int OUT_W = IN_W + 1,
     localparam int DEPTH = 1 << (12 - SLOT)
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    in_valid,
-    input  logic                    in_start,
-    input  logic                    in_poison,
-    input  logic        [      1:0] in_size,
-    input  logic signed [ IN_W-1:0] in_i,
-    input  logic signed [ IN_W-1:0] in_q,
-    output logic                    out_valid_q,
-    output logic                    out_start_q,
-    output logic                    out_poison_q,
-    output logic        [      1:0] out_size_q,
-    output logic signed [OUT_W-1:0] out_i_q,
-    output logic signed [OUT_W-1:0] out_q_q,
-    output logic                    ecc_corr,
-    output logic                    ecc_uncorr_sample,
-    output logic                    ecc_uncorr_idle,
-    output logic        [     15:0] ecc_addr,
-    // head control of this line and of the same line in the next pipeline
-    output logic                    own_valid,
-    output logic                    own_start,
-    output logic        [      1:0] own_size,
-    input  logic                    peer_valid,
-    input  logic                    peer_start,
-    input  logic        [      1:0] peer_size,
-    input  logic                    inj_arm,
-    input  logic                    inj_double,
-    output logic                    inj_done
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         in_valid,
+    input  logic                         in_start,
+    input  logic                         in_poison,
+    input  logic        [      1:0]      in_size,
+    input  logic signed [ IN_W-1:0]      in_i,
+    input  logic signed [ IN_W-1:0]      in_q,
+    output logic                         out_valid_q,
+    output logic                         out_start_q,
+    output logic                         out_poison_q,
+    output logic        [      1:0]      out_size_q,
+    output logic signed [OUT_W-1:0]      out_i_q,
+    output logic signed [OUT_W-1:0]      out_q_q,
+    output logic                         ecc_corr,
+    output logic                         ecc_uncorr_sample,
+    output logic                         ecc_uncorr_idle,
+    output logic        [     15:0]      ecc_addr,
+    // head control of this line and of the same line in the other pipelines, next one first
+    output logic                         own_failed,
+    output logic                         own_valid,
+    output logic                         own_start,
+    output logic        [      1:0]      own_size,
+    input  logic        [PEERS-1:0]      peer_failed,
+    input  logic        [PEERS-1:0]      peer_valid,
+    input  logic        [PEERS-1:0]      peer_start,
+    input  logic        [PEERS-1:0][1:0] peer_size,
+    input  logic                         inj_arm,
+    input  logic                         inj_double,
+    output logic                         inj_done
 );
 
   localparam int POS_W = 13;
@@ -115,16 +118,22 @@ module prs_rfft_stage #(
   assign operand_q = rotate ? -OUT_W'(in_i) : OUT_W'(in_q);
 
   // The pipelines move in step and store the same control bits, so a word that failed its
-  // check takes valid, start and size from the neighbouring pipeline and the chirp keeps its shape.
+  // check takes valid, start and size from the first other pipeline whose word passed, and the
+  // chirp keeps its shape.
   always_comb begin
     head = head_raw;
     if (head_failed) begin
-      head.valid = peer_valid;
-      head.start = peer_start;
-      head.size  = peer_size;
+      for (int peer = PEERS - 1; peer >= 0; peer--) begin
+        if (!peer_failed[peer]) begin
+          head.valid = peer_valid[peer];
+          head.start = peer_start[peer];
+          head.size  = peer_size[peer];
+        end
+      end
     end
   end
 
+  assign own_failed = head_failed;
   assign own_valid = head_raw.valid;
   assign own_start = head_raw.start;
   assign own_size = head_raw.size;
