@@ -231,6 +231,7 @@ struct Frame {
   int offer_abort_after = -1;       // seq abort this many cycles after the start marker is offered
   bool offer_abort_done = false;
   int hold_link = -1;               // the link to prs_post is held this many cycles from the queueing
+  int release_after = -1;           // its half is released this many cycles after its abort is broadcast
   bool half_taken = false;
   // expectations
   std::vector<prs::BeamResult> beams;
@@ -279,8 +280,9 @@ uint64_t gather_start = 0;
 unsigned gather_mode = 0;
 uint64_t gather_max[2] = {0, 0};
 
-// scheduled seq aborts
+// scheduled seq aborts, and releases of the halves of aborted frames
 std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
+std::deque<std::pair<uint64_t, unsigned>> releases;
 
 // cube halves as the sequencer exports them: a frame takes its half when it is queued, or when its
 // abort before that is broadcast; the half is marked with the broadcast
@@ -645,7 +647,14 @@ void tick() {
     Frame *aborted = frame_by_number(aborts.front().second.first);
     if (aborted != nullptr && aborted->early_abort_after >= 0 && !aborted->started) take_half(*aborted);
     mark_half(aborts.front().second.first, aborts.front().second.second);
+    if (aborted != nullptr && aborted->release_after >= 0)
+      releases.push_back({cycle + unsigned(aborted->release_after), aborted->frame});
     aborts.pop_front();
+  }
+  if (!releases.empty() && releases.front().first <= cycle) {
+    for (Half &h : halves)
+      if (h.owned && h.frame == releases.front().second) h.owned = false;
+    releases.pop_front();
   }
   dut->half_owned = unsigned(halves[0].owned) | (unsigned(halves[1].owned) << 1);
   dut->half_aborted = unsigned(halves[0].aborted) | (unsigned(halves[1].aborted) << 1);
@@ -992,6 +1001,12 @@ int main(int argc, char **argv) {
     f.early_abort_of = 2; f.early_reason = kReasonChirpEnd; f.eof_status = prs::kAborted;
     f.eof_reason = kReasonChirpEnd; }
   add(0, 6);
+  // the next frame is aborted after its end marker has left prs_cfar, so that marker is good, and its
+  // half is released before prs_angle sees its start marker; the frame must close with its own reason
+  add(1, 40);
+  { Frame &f = add(0, 12); f.early_abort_after = 300; f.early_abort_of = 1; f.early_reason = kReasonChirpEnd;
+    f.release_after = 20; }
+  add(0, 5);
   // with the link to prs_post held, a frame of one detection fills the output queue and two dropped
   // frames the token queue, so the start marker of the next frame waits at the input. That frame is
   // aborted, its half passes to the frame after it, which is aborted too, and the first keeps the

@@ -58,6 +58,7 @@ module prs_angle_batch
   logic                         closed_q;
   logic                         offer_lost_q;
   prs_reason_e                  offer_reason_q;
+  prs_abort_t  [NUM_HALVES-1:0] half_abort_q;
 
   logic                         in_fire;
   logic                         in_data;
@@ -74,6 +75,7 @@ module prs_angle_batch
   logic                         sof_owner;
   logic                         sof_hit;
   logic                         sof_lost;
+  logic                         sof_recorded;
   prs_reason_e                  sof_reason;
 
   assign in_data = cfar_angle_data.kind == KIND_DATA;
@@ -83,8 +85,7 @@ module prs_angle_batch
   assign batch_full = count_q == (ANGLE_LANE_W + 1)'(ANGLE_LANES);
   assign in_abort_now = abort_hit(angle_batch_half, angle_batch_local_abort, in_tag_q.frame);
 
-  // a start marker is looked up in its half while it is offered and when it is taken. A frame whose
-  // half has already passed to another frame ends with the reason of its end marker, or none.
+  // a start marker is looked up in its half while it is offered and when it is taken
   assign sof_watch = cfar_angle_valid && in_sof && (cfar_angle_data.status == FST_GOOD);
   assign sof_owner = angle_batch_half[cfar_angle_data.half].owned
                      && (angle_batch_half[cfar_angle_data.half].frame == cfar_angle_data.tag.frame);
@@ -92,8 +93,28 @@ module prs_angle_batch
       angle_batch_half[cfar_angle_data.half], cfar_angle_data.tag.frame
   );
   assign sof_lost = offer_lost_q || sof_hit;
+  assign sof_recorded = half_abort_q[cfar_angle_data.half].valid
+                        && (half_abort_q[cfar_angle_data.half].frame == cfar_angle_data.tag.frame);
   assign sof_reason = offer_lost_q ? offer_reason_q
-                    : sof_owner ? angle_batch_half[cfar_angle_data.half].reason : RSN_NONE;
+                    : sof_owner ? angle_batch_half[cfar_angle_data.half].reason
+                    : sof_recorded ? half_abort_q[cfar_angle_data.half].reason : RSN_NONE;
+
+  // Each half keeps the frame and reason of its last aborted owner. A frame aborted after its end
+  // marker left prs_cfar can lose its half before its start marker arrives here, and only this
+  // record then holds its reason.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      half_abort_q <= '0;
+    end else begin
+      for (int half = 0; half < NUM_HALVES; half++) begin
+        if (angle_batch_half[half].owned && angle_batch_half[half].aborted) begin
+          half_abort_q[half].valid  <= 1'b1;
+          half_abort_q[half].frame  <= angle_batch_half[half].frame;
+          half_abort_q[half].reason <= angle_batch_half[half].reason;
+        end
+      end
+    end
+  end
 
   always_comb begin
     angle_cfar_ready = 1'b0;
