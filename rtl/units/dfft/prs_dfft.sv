@@ -491,7 +491,7 @@ module prs_dfft
       .inj_done(wbuf_inj_done)
   );
 
-  // ecc events, one per cycle, uncorrectable first
+  // ecc events, one per cycle, uncorrectable first, the window table ahead of the data rams
   localparam int ECC_SOURCES = 16 + 1 + 36 + 8 + 1;
 
   logic [ECC_SOURCES-1:0] source_corr;
@@ -501,18 +501,18 @@ module prs_dfft
   logic [ECC_SOURCES-1:0][15:0] source_addr;
 
   always_comb begin
+    source_corr[0]   = win_ecc_corr;
+    source_uncorr[0] = win_ecc_uncorr;
+    source_ram[0]    = RAM_DWIN;
+    source_inst[0]   = '0;
+    source_addr[0]   = {5'd0, win_ecc_addr[9:8], 1'b0, win_ecc_addr[7:0]};
     for (int i = 0; i < 16; i++) begin
-      source_corr[i]   = ct_ecc_corr[i];
-      source_uncorr[i] = ct_ecc_uncorr[i];
-      source_ram[i]    = RAM_DFFT_CT;
-      source_inst[i]   = ECC_INST_W'(i);
-      source_addr[i]   = 16'(ct_ecc_addr[i]);
+      source_corr[1+i]   = ct_ecc_corr[i];
+      source_uncorr[1+i] = ct_ecc_uncorr[i];
+      source_ram[1+i]    = RAM_DFFT_CT;
+      source_inst[1+i]   = ECC_INST_W'(i);
+      source_addr[1+i]   = 16'(ct_ecc_addr[i]);
     end
-    source_corr[16]   = win_ecc_corr;
-    source_uncorr[16] = win_ecc_uncorr;
-    source_ram[16]    = RAM_DWIN;
-    source_inst[16]   = '0;
-    source_addr[16]   = {5'd0, win_ecc_addr[9:8], 1'b0, win_ecc_addr[7:0]};
     for (int i = 0; i < 36; i++) begin
       source_corr[17+i]   = fft_ecc_corr[i];
       source_uncorr[17+i] = fft_ecc_uncorr[i];
@@ -549,6 +549,27 @@ module prs_dfft
     end
   end
 
+  // A window read that fails beside another read waits for a cycle of its own, so that its report
+  // names it and prs_seq repairs the word.
+  logic [ECC_SOURCES-1:0] report_corr;
+  logic [ECC_SOURCES-1:0] report_uncorr;
+  prs_ecc_info_t [ECC_SOURCES-1:0] report_info;
+
+  prs_ecc_hold #(
+      .RAMS  (ECC_SOURCES),
+      .HELD  (1),
+      .INFO_W($bits(prs_ecc_info_t))
+  ) u_ecc_hold (
+      .clk       (core_clk),
+      .rst_n     (core_rst_n),
+      .in_corr   (source_corr),
+      .in_uncorr (source_uncorr),
+      .in_info   (source_info),
+      .out_corr  (report_corr),
+      .out_uncorr(report_uncorr),
+      .out_info  (report_info)
+  );
+
   prs_ecc_merge #(
       .RAMS   (ECC_SOURCES),
       .INFO_W ($bits(prs_ecc_info_t)),
@@ -556,9 +577,9 @@ module prs_dfft
   ) u_ecc_merge (
       .clk             (core_clk),
       .rst_n           (core_rst_n),
-      .ram_corr        (source_corr),
-      .ram_uncorr      (source_uncorr),
-      .ram_info        (source_info),
+      .ram_corr        (report_corr),
+      .ram_uncorr      (report_uncorr),
+      .ram_info        (report_info),
       .evt_corr        (dfft_regs_ecc_evt.corr),
       .evt_uncorr      (dfft_regs_ecc_evt.uncorr),
       .evt_info        (evt_info),
