@@ -327,3 +327,40 @@ built. Each was fixed and has its test.
        bursts is offered at the write port. An abort request at the first
        overflow is not built (listed).
      - ``test-top-abort_overrun``, ``test-top-overrun``
+   * - 39
+     - The same delay-line word failing in two neighbouring range FFT
+       pipelines at once took its valid, start and size bits from a word that
+       had also failed, so the chirps could leave out of shape and the frames
+       behind the corrupted one could be wrong.
+     - serious
+     - A failing word takes these bits from the first other pipeline whose
+       word passed. A word failing in all four pipelines is listed.
+     - ``test-rfft`` (double-bit pairs)
+   * - 40
+     - ``prs_rfft`` reports one frame per cycle. A range window or
+       reorder-buffer error in the cycle of a poisoned chirp's report hid
+       one of the two, so one frame was not aborted, or a window word was not
+       repaired.
+     - serious
+     - The window, reorder-buffer and poisoned-chirp reports each have a
+       one-entry hold and are presented in a cycle of their own. A checker
+       asserts that every report taken is passed on or waits.
+     - ``test-rfft`` (reports meeting in one cycle, report raised again while
+       held)
+   * - 41
+     - The Doppler window RAM was merged after the 16 corner-turn RAMs, so a
+       window word failing in the cycle of a corner-turn error was reported
+       as the corner-turn error and repaired only when it failed again.
+     - minor
+     - The window is merged first and held while another read of the unit
+       fails, as in ``prs_rfft``.
+     - ``test-rfft`` covers the hold itself. A window and a corner-turn read
+       failing in one cycle is not yet covered.
+   * - 42
+     - A frame aborted after its end marker left ``prs_cfar``, whose half was
+       released or taken over before ``prs_angle`` saw its start marker, was
+       closed with reason 0.
+     - minor
+     - ``prs_angle`` keeps the frame and reason of the last aborted owner of
+       each half and uses it for such a frame.
+     - ``test-angle`` (half released before the start marker)

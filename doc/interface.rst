@@ -1043,12 +1043,16 @@ Cube half state
    offers a read or write burst of a frame later than four cycles after
    ``seq_all_half`` shows the frame lost.
 
-   The end marker carries the reason from the half state. A frame whose
-   half has already been released or taken over when ``prs_angle`` first
-   looks it up keeps the reason of its end marker from ``prs_cfar`` if that
-   is aborted, and otherwise ends with reason 0. This happens only to a
-   frame aborted after its end marker has left ``prs_cfar``, and the reason
-   is then found in the error log.
+   The end marker carries the reason from the half state. ``prs_angle``
+   records, for each half, the frame and reason of the last owner that it
+   saw marked aborted. A frame whose half has already been released or
+   taken over when ``prs_angle`` first looks it up takes the reason of that
+   record when the record names the frame. This happens to a frame aborted
+   after its end marker has left ``prs_cfar``, and the record holds it
+   because a broadcast abort is shown for at least two cycles before its
+   half changes. If the half has since been marked aborted for a later
+   owner, the frame keeps the reason of its end marker from ``prs_cfar`` if
+   that is aborted, and otherwise ends with reason 0.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame that has not been closed that many
@@ -1556,11 +1560,15 @@ travels with them through the later stages and the reorder buffer. When a
 chirp that holds a poisoned sample is read out of the reorder buffer,
 ``prs_rfft`` reports one uncorrectable ``RFFT_DLY`` read with that chirp's
 frame, which aborts the frame with ``ECC_DATA``. The report is presented in
-the cycle in which the chirp's first vector leaves ``prs_rfft``. The four
-pipelines hold the same sample-valid, chirp-start and size bits in their
-delay lines, so a failing word takes these bits from the same line of the
-next pipeline (*p* + 1 mod 4). The chirps keep their shape and the frames
-behind the corrupted one stay exact, unless both words fail together.
+the cycle in which the chirp's first vector leaves ``prs_rfft``, or later if
+it is held (see below). The four pipelines hold the same sample-valid,
+chirp-start and size bits in their delay lines, so a failing word takes
+these bits from the same line of the first other pipeline whose word passed
+its check, in the order *p* + 1, *p* + 2, *p* + 3 (mod 4). The chirps keep
+their shape and the frames behind the corrupted one stay exact when the
+same word fails in up to three pipelines at once. A word that fails in all
+four pipelines at once keeps its own control bits, and the shape of its
+chirp is then not defined.
 
 All failing delay-line reads that reach one chirp are reported together and
 count as one read in ECC_UNCORR_COUNT. The report names the instance and
@@ -1577,6 +1585,22 @@ bits 8:0 the index of the word in its table of the slot image (range window
 index *n* / 2, Doppler window *n* / 2, calibration gain of channel *v*, I/Q
 correction of receiver *k*). Other RAMs report their own word address. The
 DDM band table is held in registers by the units that use it and has no RAM.
+
+A report names only the first failing read of its cycle, so two reads that
+name different frames, or a table read beside a data read, could hide one
+another. Such reports are held instead. In ``prs_rfft`` the range window, the
+reorder buffer and the poisoned-chirp report each have a one-entry hold, and
+in ``prs_dfft`` the Doppler window has one and is merged ahead of the data
+RAMs. One of these reports is presented in a cycle in which no other read of
+the unit fails, held or new alike, in the order range window, reorder buffer,
+poisoned chirp. The others wait in their holds with their frame and address,
+and each is counted when it is presented. A held report whose RAM fails again
+is presented at once, ahead of the other reads of its kind in that cycle, and
+the new report takes its place in the hold. Every failing read is therefore
+counted once in ECC_CORR_COUNT or ECC_UNCORR_COUNT. Every read of these RAMs
+is named by a report of its own, except a held report presented at once
+beside another held one, or a held corrected report presented at once beside
+an uncorrectable read.
 
 Because a report names only the first failing read of its cycle, a repair
 rewrites every word that the unit can read in that cycle. That is one word of

@@ -28,17 +28,21 @@ Failing tests
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
    * - ``test-top-ecc_cfar_band_double``
-     - A double-bit injection into ``CFAR_BAND`` instance 10 is taken (the
-       arm bit clears) while the victim frame is in the CFAR unit, but no
-       uncorrectable read follows within the case's 6 victim frames, nor
-       within 16 when the case was run with more tries. Instances 0 and 7
-       abort their victim with ``ECC_DATA`` and the next frame is exact, and
-       the single-bit case reaches all 16 instances. The case passed when it
-       was written; on a tree between that one and the final one, instances
-       7 and 10 both missed, so whether a detection reads the injected word
-       depends on timing that the case does not control. Whether instance 10
-       is no longer read by any detection of these scenes or its read is not
-       reported has not been analysed.
+     - A double-bit injection into ``CFAR_BAND`` instance 10 is taken but no
+       uncorrectable read follows within the case's 6 victim frames.
+       Instances 0, 7 and 13 abort their victim with ``ECC_DATA`` and the
+       next frame is exact. The case arms the injection a fixed time after
+       the victim's first Doppler read, so the injection lands on the same
+       write on every try, word 0 of range bin 18 (folded cell 2, the cell of
+       band 2 at Doppler bin 18). A trace of the writes and reads of that
+       instance and address showed six injections on that word, each
+       overwritten by range bin 34 without a read in between, and no
+       uncorrectable read of the instance. The word is never read, because
+       only a detection at range bin 18 and folded cell 2 reads it, and the
+       parity-0 band scene places the even range bins at folded cells 0 and
+       4. The error is not lost, and no RTL change is needed. The case needs a
+       target at range bin 18 with folded cell 2 (Doppler bin 2, 10, 18 or
+       26), or an arming time that varies between tries.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -124,17 +128,18 @@ Weaknesses
        the other abort sources have, would close this.
    * - Range FFT delay-line errors
      - A failing delay-line word takes its valid, start and size bits from
-       the same line of the neighbouring pipeline, so the same word failing
-       in two neighbouring pipelines at once can still put the chirps out of
-       shape. A failing read that reaches only samples of a chirp cut short
-       by an abort can go unreported. Each unit reports one frame tag per
-       cycle, so a window or reorder-buffer error in the cycle of a poisoned
-       chirp's report hides one of the two.
-   * - Doppler window repair
-     - The Doppler window RAM is merged after the 16 corner-turn RAMs. A
-       window word that fails in the cycle of a corner-turn error is
-       reported as the corner-turn error, so it is repaired only when it
-       fails again.
+       the first other pipeline whose word passed. A word that fails in all
+       four pipelines at once has no good copy of them and can put the
+       chirps out of shape. A failing read that reaches only samples of a
+       chirp cut short by an abort can go unreported.
+   * - Held ECC reports
+     - A window, reorder-buffer or poisoned-chirp report of ``prs_rfft``, or
+       a Doppler window report of ``prs_dfft``, that is held and whose RAM
+       fails again is presented at once. It is counted but not named when
+       another held report is presented in the same cycle, or when it is a
+       corrected read and an uncorrectable read falls in that cycle. In
+       ``prs_dfft`` the hold sits between the RAM decoders and the first
+       stage of the ECC merge, and that path has not been timed.
    * - Sequencer queues
      - The error and repair queues of ``prs_seq`` are sized from their worst
        case and guarded by overflow assertions in every test, but no test
@@ -144,9 +149,10 @@ Weaknesses
        identifier, so a corrected error is not counted and an uncorrectable
        one fails the commit with ``COMMIT_STEER``.
    * - Abort reason in ``prs_angle``
-     - A frame aborted after its end marker has left ``prs_cfar``, whose half
-       is released or taken over before ``prs_angle`` sees its start marker,
-       is closed as aborted with reason 0. The reason is in the error log.
+     - Each half keeps the reason of one aborted owner. A frame aborted after
+       its end marker has left ``prs_cfar``, whose half is then aborted again
+       for a later owner before ``prs_angle`` sees its start marker, is
+       closed as aborted with reason 0. The reason is in the error log.
    * - Late AXI error on a Doppler write
      - An error response that arrives after ``prs_post`` has closed the frame
        is logged, and the published record stays good.
@@ -199,6 +205,10 @@ Weaknesses
        to stop offering bursts after an abort are not visible at the ports
        and are not checked there. The abort cases require the aborted
        frame's bursts to stop within 2,000 cycles, a limit of the testbench.
+       The report hold is tested in ``test-rfft`` with reports forced at its
+       input, but no test makes a Doppler window read and a corner-turn read
+       fail in one cycle, and no test injects the same delay-line word into
+       all four range FFT pipelines.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.
