@@ -13,6 +13,8 @@ TOP_CASES += abort_capture abort_overrun abort_process abort_watchdog
 TOP_CASES += ready_powerup
 TOP_CASES += inflight_worst inflight_timing ecc_cfar_fold ecc_cfar_band ecc_cfar_band_double ecc_same_cycle \
   errpair_sources ecc_dfft_delay_stage2
+TOP_CASES += safety_band safety_vec safety_acc safety_dfft_dly safety_steer_reo safety_overrun_stall \
+  safety_abort_reason safety_dwin_ct safety_rwin_dly safety_rfft_pair
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -51,6 +53,18 @@ fullrate:
 ecc-rfft-1024:
 	$(MAKE) --no-print-directory build-top
 	timeout 7200 $(TOP_BIN) --case ecc_rfft_1024 --seed $(TOP_SEED)
+
+# double-bit injection into every instance of the RAM table, one group of RAMs per run
+ECC_SWEEP_GROUPS ?= front doppler dfft_dly_stage0 dfft_dly_stage1 dfft_dly_stage2 dfft_dly_stage3 cfar fold band \
+  vec acc angle_buffers tables shadow steer_reo
+.PHONY: ecc-sweep
+ecc-sweep:
+	$(MAKE) --no-print-directory build-top
+	status=0; for group in $(ECC_SWEEP_GROUPS); do \
+	  timeout 14400 $(TOP_BIN) --case ecc_sweep --seed $(TOP_SEED) --opt group=$$group > $(TOP_BUILD)/ecc_sweep.$$group.log; \
+	  result=$$?; echo "ecc_sweep $$group: exit $$result"; grep -E '^FAIL|passed' $(TOP_BUILD)/ecc_sweep.$$group.log; \
+	  [ $$result = 0 ] || status=1; \
+	done; exit $$status
 
 # the abort matrix over more seeds than CI runs
 ABORT_SEEDS ?= 2 3 4 5 6 7 8 9
