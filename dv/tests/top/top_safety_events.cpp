@@ -133,7 +133,8 @@ Scene lane_scene(uint64_t seed) {
 // its batches hold prs_angle.
 // F1 runs slot 1 with a frame watchdog and few detections; it passes Doppler and CFAR behind F0 and
 // waits for prs_angle until its watchdog fires. F2 on slot 2 then starts and takes F1's half over
-// while F0 still holds prs_angle.
+// while F0 still holds prs_angle. A further frame waits for F0's record, because until then both
+// halves are held.
 void abort_reason_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
@@ -145,6 +146,7 @@ void abort_reason_case(Bench &b) {
   const SlotSetup &watched = keep(guarded, l.steer(1));
   const SlotSetup &after = keep(quiet, l.steer(2));
   if (!b.bring_up(0, first_setup)) return;
+  const prs::Profile &q = first_setup.profile;
   b.push_good(0, first_setup, simple_scene(1900), "frame before the watchdog case");
   b.wait_frames(800000);
   clear_errors(b);
@@ -159,8 +161,8 @@ void abort_reason_case(Bench &b) {
     const bool ring = addr >= l.ring_base && addr < l.ring_base + uint64_t(l.ring_size) * 32;
     if (ring && !first_ring.count(f)) first_ring[f] = env.core_cycle;
     for (int h = 0; h < 2; ++h) {
-      if (addr >= l.half[h] + quiet.rd_base && addr < l.half[h] + quiet.footprint) last_rd_write[f] = env.core_cycle;
-      if (addr >= l.half[h] && addr < l.half[h] + quiet.rd_base && !first_capture.count(f)) first_capture[f] = env.core_cycle;
+      if (addr >= l.half[h] + q.rd_base && addr < l.half[h] + q.footprint) last_rd_write[f] = env.core_cycle;
+      if (addr >= l.half[h] && addr < l.half[h] + q.rd_base && !first_capture.count(f)) first_capture[f] = env.core_cycle;
     }
   };
 
@@ -168,21 +170,26 @@ void abort_reason_case(Bench &b) {
   const uint16_t busy = b.push_good(0, first_setup, lane_scene(1901), "frame whose beams hold prs_angle");
   const uint32_t armed = b.host.load_slot(1, watched);
   env.check((armed & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 with the frame watchdog armed (" + hex(armed) + ")");
-  FrameSamples waiting = make_frame(guarded, simple_scene(1902));
+  FrameSamples waiting = make_frame(watched.profile, simple_scene(1902));
   push_frame(env.src, waiting);
   const uint16_t victim = b.next_frame++;
   b.expect_closed(victim, 1, prs::kAborted, PRS_RSN_WATCHDOG, "frame aborted by its watchdog while queued for prs_angle");
-  env.check(env.run_until([&] { return beats.starts == 2; }, 400000), "frame start of the watched frame");
+  const bool started = env.run_until([&] { return beats.starts == 2; }, 200000);
+  env.check(started, "frame start of the watched frame (" + std::to_string(beats.starts) + " starts, " +
+                         std::to_string(env.src.queue.size()) + " beats queued, TREADY " +
+                         std::to_string(env.top->s_axis_tready) + ")");
+  if (!started) return;
   const uint32_t third = b.host.load_slot(2, after);
   env.check((third & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 2 armed (" + hex(third) + ")");
 
   env.check(env.run_until([&] { return env.top->err_major != 0; }, 600000), "watchdog abort logged");
   const uint64_t abort_seen = env.core_cycle;
   const uint16_t takeover = b.push_good(2, after, simple_scene(1903), "frame that takes the aborted frame's half");
-  b.push_good(2, after, simple_scene(1904), "second frame after the abort");
   b.wait_frames(2500000);
   env.axi.read_due = nullptr;
   env.axi.on_write_addr = nullptr;
+  b.push_good(2, after, simple_scene(1904), "second frame after the abort");
+  b.wait_frames(600000);
 
   // the case stands only if the ports show the order it was built for
   const uint64_t rd_done = last_rd_write.count(victim) ? last_rd_write[victim] : 0;
@@ -250,8 +257,9 @@ void table_and_data(Bench &b, const std::vector<TableAndData> &pairs, uint64_t s
     env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, who + ": data injection taken by the victim");
     uint32_t uncorr = 0, major = 0;
     read_counts(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
-    env.check(uncorr >= 2 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
-                                                  " at least 2 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+    // the word of the later read may never be read once the frame has stopped, so one read is enough here
+    env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                  " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
     std::printf("  %s: victim frame %u aborted with %s, %u uncorrectable reads\n", who.c_str(), victim, reason_name(reason),
                 uncorr);
 
@@ -271,8 +279,8 @@ void table_and_data(Bench &b, const std::vector<TableAndData> &pairs, uint64_t s
 void window_and_poison(Bench &b) {
   Env &env = b.env;
   b.full = true;
-  const prs::Profile p = plain_profile();
-  const SlotSetup *setups[2] = {&keep(p, b.host.layout.steer(0)), &keep(p, b.host.layout.steer(1))};
+  const SlotSetup *setups[2] = {&keep(plain_profile(), b.host.layout.steer(0)), &keep(plain_profile(), b.host.layout.steer(1))};
+  const prs::Profile &p = setups[0]->profile;
   if (!b.bring_up(0, *setups[0])) return;
   uint64_t seed = 2000;
   b.push_good(0, *setups[0], simple_scene(seed++), "frame before the window cases");
@@ -287,8 +295,9 @@ void window_and_poison(Bench &b) {
     b.wait_frames(600000);
     env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), bad) == PRS_SLOT_IDLE; }, 200000),
               who + ": slot " + std::to_string(bad) + " IDLE");
+    // the window slot is armed for V's frame number, so P still runs on the clean slot
     env.apb.write(PRS_ECC_INJECT, arm_word(PRS_RAM_RWIN, 0, true));
-    const uint32_t status = b.host.load_slot(bad, *setups[bad]);
+    const uint32_t status = b.host.load_slot(bad, *setups[bad], true, uint16_t(b.next_frame + 1));
     env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot armed (" + hex(status) + ")");
     env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, who + ": window injection taken by the load");
     clear_errors(b);
@@ -382,12 +391,14 @@ CaseRegistration overrun_registration("safety_overrun_stall", named_case("safety
                                       Layout(), 4000000);
 CaseRegistration reason_registration("safety_abort_reason", named_case("safety_abort_reason", abort_reason_case), Layout(),
                                      6000000);
+// --opt all=1 takes every corner-turn instance
 CaseRegistration doppler_pair_registration("safety_dwin_ct", named_case("safety_dwin_ct", [](Bench &b) {
-                                             table_and_data(b, {{PRS_RAM_DWIN, PRS_RAM_DFFT_CT, 0},
-                                                                {PRS_RAM_DWIN, PRS_RAM_DFFT_CT, 1},
-                                                                {PRS_RAM_DWIN, PRS_RAM_DFFT_CT, 8}},
-                                                            2200);
-                                           }), Layout(), 6000000);
+                                             std::vector<TableAndData> pairs;
+                                             for (unsigned inst = 0; inst < 16; ++inst)
+                                               if (case_option("all", 0) || inst == 0 || inst == 1 || inst == 8)
+                                                 pairs.push_back({PRS_RAM_DWIN, PRS_RAM_DFFT_CT, inst});
+                                             table_and_data(b, pairs, 2200);
+                                           }), Layout(), 20000000);
 CaseRegistration window_registration("safety_rwin_dly", named_case("safety_rwin_dly", window_and_poison), Layout(), 6000000);
 CaseRegistration pair_registration("safety_rfft_pair", named_case("safety_rfft_pair", rfft_pair_case), Layout(), 6000000);
 
