@@ -219,13 +219,42 @@ Weaknesses
        ingress edge. ``test-top-ready_powerup`` switches the checkers off for
        the first four core cycles for that reason.
    * - Safety test coverage
-     - No test injects a double-bit error into ``ANGLE_VEC`` or
-       ``ANGLE_ACC`` instances 1 to 30, ``DFFT_DLY`` 0 to 3, 8 and 10, or
-       ``CFAR_BAND`` instances other than 0, 7, 10 and 13. The table repair
-       bound, the watermark's promptness and the four-cycle limit for a unit
-       to stop offering bursts after an abort are not visible at the ports
-       and are not checked there. The abort cases require the aborted
-       frame's bursts to stop within 2,000 cycles, a limit of the testbench.
+     - ``make ecc-sweep`` arms a double-bit injection into every instance of
+       the RAM table, one group of RAMs per run, and requires that exactly
+       the victim frame is aborted with its reason and that the next frame
+       is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
+       rejected and the running slot is untouched. It takes several hours
+       and has been run only for the groups ``band`` and ``acc`` (see the
+       CI samples for the others). Its ``front`` group inherits from the
+       older cases the rule that a range FFT delay-line word below 1,024
+       points may hold no sample and abort no frame, which the
+       specification does not allow. CI runs samples: ``CFAR_BAND`` 2, 7,
+       10 and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21, and
+       ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
+       target at range bin 0 in folded cells *j* and *j* + 4 and arm the
+       injection between DDM frames, so the first word that the victim
+       writes into instance 4 *k* + *j* is read by a band search. Instance
+       10 aborts its victim there as specified.
+
+       Two conditions cannot be built from the ports, because ECC_INJECT
+       arms one instance at a time and every pass of a delay line rewrites
+       its words. The same range FFT delay-line word cannot fail in two
+       neighbouring pipelines at once, so ``test-top-safety_rfft_pair``
+       corrupts words a few addresses apart in one chirp, which does not
+       reach the shared valid, start and size bits. A window error cannot
+       be placed in the exact cycle of a corner-turn error or of a poisoned
+       chirp's report, so ``test-top-safety_dwin_ct`` and
+       ``test-top-safety_rwin_dly`` put both errors in one frame or at a
+       frame boundary, step their distance (three corner-turn instances,
+       ingress gaps of 0 to 3 cycles) and check the window repair through
+       the next frame. These three cases pass, and none of them shows the
+       range FFT delay-line or Doppler window weaknesses above.
+
+       The table repair bound, the watermark's promptness and the
+       four-cycle limit for a unit to stop offering bursts after an abort
+       are not visible at the ports and are not checked there. The abort
+       cases require the aborted frame's bursts to stop within 2,000
+       cycles, a limit of the testbench.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.

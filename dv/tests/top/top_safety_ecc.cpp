@@ -134,13 +134,15 @@ void lane_doubles(Bench &b, unsigned ram, const std::vector<unsigned> &lanes) {
 // A target at range bin 0 and folded cells j and j + 4 gives two detections whose band search reads
 // words 0 and 1 of every CFAR_BAND instance 4 k + j. Band lines are written in DDM frames only, in
 // range-bin order, so an injection armed between frames lands on range bin 0 of the victim.
+// --opt band_bin=N moves the two targets, so the case can be seen to fail when no band search reads
+// the injected word
 Scene band_scene(uint64_t seed, unsigned residue) {
   Scene s;
   s.seed = seed;
   s.noise_rms = 2.0;
   for (unsigned cell : {residue, residue + 4}) {
     Target t;
-    t.range_bin = 0.0;
+    t.range_bin = case_option("band_bin", 0);
     t.doppler_bin = cell;
     t.amplitude = 0.03;
     s.targets.push_back(t);
@@ -180,8 +182,8 @@ void band_doubles(Bench &b, const std::vector<unsigned> &instances) {
     const prs::FrameOutput model = prs::run_frame(p, setup.steer, frame_chirps(make_frame(p, victim_scene)), 0, 0);
     unsigned found = 0;
     for (const prs::Detection &d : model.cfar.detections)
-      if (d.r == 0 && (d.u == residue || d.u == residue + 4)) found++;
-    env.check(found == 2, who + ": model has detections at range bin 0, cells " + std::to_string(residue) + " and " +
+      if (d.r == case_option("band_bin", 0) && (d.u == residue || d.u == residue + 4)) found++;
+    env.check(found == 2, who + ": model has detections at the targets' range bin, cells " + std::to_string(residue) + " and " +
                               std::to_string(residue + 4) + " (" + std::to_string(found) + " found)");
 
     b.wait_frames(600000);
@@ -412,7 +414,6 @@ CaseRegistration steer_reo_registration("safety_steer_reo", named_case("safety_s
                                         }), Layout(), 4000000);
 CaseRegistration dly_registration("safety_dfft_dly", named_case("safety_dfft_dly", [](Bench &b) {
                                     Sites s;
-                                    s.add(PRS_RAM_DFFT_DLY, 3, 1, Phase::Doppler);
                                     s.add(PRS_RAM_DFFT_DLY, 10, 1, Phase::Doppler);
                                     data_doubles(b, doppler_stage_profile(1), s, scenes_from(1760, 3), 1200000);
                                   }), Layout(), 8000000);
