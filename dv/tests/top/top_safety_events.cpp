@@ -130,11 +130,10 @@ Scene lane_scene(uint64_t seed) {
 }
 
 // F0 runs slot 0, and the first steering burst of each of its batches answers 100,000 cycles late, so
-// its batches hold prs_angle.
-// F1 runs slot 1 with a frame watchdog and few detections; it passes Doppler and CFAR behind F0 and
-// waits for prs_angle until its watchdog fires. F2 on slot 2 then starts and takes F1's half over
-// while F0 still holds prs_angle. A further frame waits for F0's record, because until then both
-// halves are held.
+// its batches hold prs_angle. F1 runs slot 1 with a frame watchdog and few detections. It passes
+// Doppler and CFAR behind F0 and waits for prs_angle until its watchdog fires. F2 on slot 2 then
+// starts and takes F1's half over while F0 still holds prs_angle. A further frame waits for F0's
+// record, because until then both halves are held.
 void abort_reason_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
