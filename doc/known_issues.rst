@@ -223,9 +223,11 @@ Weaknesses
        the RAM table, one group of RAMs per run, and requires that exactly
        the victim frame is aborted with its reason and that the next frame
        is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
-       rejected and the running slot is untouched. It takes several hours
-       and has been run only for the groups ``band`` and ``acc`` (see the
-       CI samples for the others). Its ``front`` group inherits from the
+       rejected and the running slot is untouched. It takes several hours.
+       Only its groups ``band`` (16 instances) and ``acc`` (32 instances)
+       have been run, through the ``ecc_sweep`` case that the target calls,
+       and every instance passed. The other groups are covered only by the
+       CI samples below and the older ECC cases. Its ``front`` group inherits from the
        older cases the rule that a range FFT delay-line word below 1,024
        points may hold no sample and abort no frame, which the
        specification does not allow. CI runs samples: ``CFAR_BAND`` 2, 7,
