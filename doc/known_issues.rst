@@ -235,8 +235,12 @@ Weaknesses
        ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
        target at range bin 0 in folded cells *j* and *j* + 4 and arm the
        injection between DDM frames, so the first word that the victim
-       writes into instance 4 *k* + *j* is read by a band search. Instance
-       10 aborts its victim there as specified.
+       writes into instance 4 *k* + *j* is read at least by a band search.
+       Instance 10 aborts its victim there as specified. With the targets
+       moved to range bin 3 (``--opt band_bin=3``, instance 2) the victim
+       was still aborted on word 0, so the design also reads that word when
+       no detection needs it, and the case cannot show a band search that
+       misses its word.
 
        Two conditions cannot be built from the ports, because ECC_INJECT
        arms one instance at a time and every pass of a delay line rewrites
