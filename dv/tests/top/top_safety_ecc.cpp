@@ -134,8 +134,7 @@ void lane_doubles(Bench &b, unsigned ram, const std::vector<unsigned> &lanes) {
 // A target at range bin 0 and folded cells j and j + 4 gives two detections whose band search reads
 // words 0 and 1 of every CFAR_BAND instance 4 k + j. Band lines are written in DDM frames only, in
 // range-bin order, so an injection armed between frames lands on range bin 0 of the victim.
-// --opt band_bin=N moves the two targets, so the case can be seen to fail when no band search reads
-// the injected word
+// --opt band_bin=N moves the two targets off range bin 0, as a probe of which reads take the error
 Scene band_scene(uint64_t seed, unsigned residue) {
   Scene s;
   s.seed = seed;
