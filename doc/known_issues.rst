@@ -224,8 +224,8 @@ Weaknesses
        the victim frame is aborted with its reason and that the next frame
        is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
        rejected and the running slot is untouched. It takes several hours.
-       Only its groups ``band`` (16 instances) and ``acc`` (32 instances)
-       have been run, through the ``ecc_sweep`` case that the target calls,
+       Only its groups ``band`` (16 instances), ``vec`` and ``acc`` (32
+       instances each) have been run, through the ``ecc_sweep`` case that the target calls,
        and every instance passed. The other groups are covered only by the
        CI samples below and the older ECC cases. Its ``front`` group inherits from the
        older cases the rule that a range FFT delay-line word below 1,024
