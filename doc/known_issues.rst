@@ -43,6 +43,33 @@ Failing tests
        4. The error is not lost, and no RTL change is needed. The case needs a
        target at range bin 18 with folded cell 2 (Doppler bin 2, 10, 18 or
        26), or an arming time that varies between tries.
+   * - ``test-top-safety_overrun_stall``
+     - Frame 1 is in Doppler while frame 2 is captured. The AXI write port
+       takes no address or data from a quarter into frame 2 until 256 cycles
+       after the frame start of frame 3. Frame 2 must be aborted with
+       ``CAPTURE_OVR`` and frame 3 captured and exact. Frame 2 is aborted
+       with ``CAPTURE_OVR``, but frame 3 is dropped with ``NO_HALF``
+       (ERR_MINOR_COUNT 2, FRAMES_DROPPED 1). This is the capture overrun
+       weakness below.
+   * - ``test-top-safety_steer_reo``
+     - The case is written for RAM identifier 25 (``STEER_REO``, the
+       steering reorder buffer of the commit check in ``prs_seq``, one
+       instance, class shadow), which the RAM table does not list yet. An
+       injection armed before a commit must give a corrected and counted
+       read (single bit), or a counted and logged uncorrectable read and a
+       rejection with ``COMMIT_ECC`` that leaves the running slot ACTIVE
+       (double bit). The injection is never taken, no ECC event is logged
+       and both commits are armed.
+   * - ``test-top-safety_abort_reason``
+     - Frame 1 (slot 0) holds ``prs_angle`` with slow steering reads. Frame
+       2 (slot 1, ``frame_watchdog`` 150,000) passes Doppler and CFAR behind
+       it and is aborted by its watchdog while it waits for ``prs_angle``.
+       Frame 3 then starts and takes its half over. Frame 2 must be
+       published aborted with ``WATCHDOG``. Its record carries reason 0,
+       while ERR_FIRST_MAJOR names ``WATCHDOG`` of frame 2. The ports show
+       the order the case needs: the last Doppler write of frame 2 at cycle
+       135,440, the abort at 268,195, the first capture write of frame 3 at
+       269,787 and the first ring write of frame 1 at 299,355.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -215,17 +242,53 @@ Weaknesses
        ingress edge. ``test-top-ready_powerup`` switches the checkers off for
        the first four core cycles for that reason.
    * - Safety test coverage
-     - No test injects a double-bit error into ``ANGLE_VEC`` or
-       ``ANGLE_ACC`` instances 1 to 30, ``DFFT_DLY`` 0 to 3, 8 and 10, or
-       ``CFAR_BAND`` instances other than 0, 7, 10 and 13. The table repair
-       bound, the watermark's promptness and the four-cycle limit for a unit
-       to stop offering bursts after an abort are not visible at the ports
-       and are not checked there. The abort cases require the aborted
-       frame's bursts to stop within 2,000 cycles, a limit of the testbench.
+     - ``make ecc-sweep`` arms a double-bit injection into every instance of
+       the RAM table, one group of RAMs per run, and requires that exactly
+       the victim frame is aborted with its reason and that the next frame
+       is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
+       rejected and the running slot is untouched. It takes several hours.
+       Only its groups ``band`` (16 instances), ``vec`` and ``acc`` (32
+       instances each) have been run, through the ``ecc_sweep`` case that the target calls,
+       and every instance passed. The other groups are covered only by the
+       CI samples below and the older ECC cases. Its ``front`` group inherits from the
+       older cases the rule that a range FFT delay-line word below 1,024
+       points may hold no sample and abort no frame, which the
+       specification does not allow. CI runs samples: ``CFAR_BAND`` 2, 7,
+       10 and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21, and
+       ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
+       target at range bin 0 in folded cells *j* and *j* + 4 and arm the
+       injection between DDM frames, so the first word that the victim
+       writes into instance 4 *k* + *j* is read at least by a band search.
+       Instance 10 aborts its victim there as specified. With the targets
+       moved to range bin 3 (``--opt band_bin=3``, instance 2) the victim
+       was still aborted on word 0, so the design also reads that word when
+       no detection needs it, and the case cannot show a band search that
+       misses its word.
+
+       Two conditions cannot be built from the ports, because ECC_INJECT
+       arms one instance at a time and every pass of a delay line rewrites
+       its words. The same range FFT delay-line word cannot fail in two
+       neighbouring pipelines at once, so ``test-top-safety_rfft_pair``
+       corrupts words a few addresses apart in one chirp, which does not
+       reach the shared valid, start and size bits. A window error cannot
+       be placed in the exact cycle of a corner-turn error or of a poisoned
+       chirp's report, so ``test-top-safety_dwin_ct`` and
+       ``test-top-safety_rwin_dly`` put both errors in one frame or at a
+       frame boundary, step their distance (three corner-turn instances,
+       ingress gaps of 0 to 3 cycles) and check the window repair through
+       the next frame. These three cases pass, and none of them shows the
+       range FFT delay-line or Doppler window weaknesses above.
+
        The report hold is tested in ``test-rfft`` with reports forced at its
        input, but no test makes a Doppler window read and a corner-turn read
        fail in one cycle, and no test injects the same delay-line word into
        all four range FFT pipelines.
+
+       The table repair bound, the watermark's promptness and the
+       four-cycle limit for a unit to stop offering bursts after an abort
+       are not visible at the ports and are not checked there. The abort
+       cases require the aborted frame's bursts to stop within 2,000
+       cycles, a limit of the testbench.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.
