@@ -12,7 +12,7 @@ MODEL_DIR := dv/models
 TEST_TARGETS :=
 LINT_FILELISTS :=
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab formal mutants clean
 
 all: lint test elab
 
@@ -85,6 +85,22 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(TEST_TARGETS)
+
+# each proof is a file and task under dv/formal, two at a time; anything but PASS fails
+FORMAL_PROOFS := prs_async_fifo/prove prs_seq_frames/bmc prs_cfar_fifo/bmc prs_post_ring/bmc \
+  prs_cfar_policy/prove prs_seq_frames/prove prs_seq_commit/prove prs_axi_rd/bmc prs_axi_wr/bmc \
+  prs_axi_arb/read prs_axi_arb/write
+
+formal:
+	@command -v sby > /dev/null || { echo "formal: sby is not on PATH"; exit 1; }
+	rm -rf $(BUILD)/formal && mkdir -p $(BUILD)/formal
+	-printf '%s\n' $(FORMAL_PROOFS) | TMPDIR=/tmp xargs -P 2 -I {} sh -c 'cd dv/formal && sby -f \
+	  -d $(abspath $(BUILD))/formal/$$(echo {} | tr / _) $$(dirname {}).sby $$(basename {}) \
+	  > $(abspath $(BUILD))/formal/$$(echo {} | tr / _).log 2>&1'
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  result=$$(cat $(BUILD)/formal/$$(echo $$proof | tr / _)/status 2>/dev/null | cut -d' ' -f1); \
+	  echo "formal: $$proof $${result:-NO RESULT}"; [ "$$result" = PASS ] || status=1; \
+	done; exit $$status
 
 # deliberate test bugs, each applied to a copy of the repository
 mutants:

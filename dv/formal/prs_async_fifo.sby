@@ -1,0 +1,25 @@
+# The prove task is unbounded (pdr) on a two-entry fifo. The bmc task is bounded at 30 steps with
+# both clocks free.
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 30
+multiclock on
+timeout 300
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang --top prs_async_fifo_fv prs_sync.sv prs_async_fifo.sv prs_async_fifo_fv.sv
+prep -top prs_async_fifo_fv
+
+[files]
+../../rtl/prim/prs_sync.sv
+../../rtl/prim/prs_async_fifo.sv
+prs_async_fifo_fv.sv

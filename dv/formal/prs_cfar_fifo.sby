@@ -1,0 +1,23 @@
+# bounded at 24 cycles from reset, enough to fill the four-entry fifo and wrap its pointers
+[tasks]
+bmc
+
+[options]
+mode bmc
+depth 24
+timeout 180
+
+[engines]
+abc bmc3
+
+[script]
+read_slang --top prs_cfar_fifo_fv prs_secded_enc.sv prs_secded_dec.sv prs_ram_core_flop_1r1w.sv prs_ram_1r1w.sv prs_cfar_fifo.sv prs_cfar_fifo_fv.sv
+prep -top prs_cfar_fifo_fv
+
+[files]
+../../rtl/prim/prs_secded_enc.sv
+../../rtl/prim/prs_secded_dec.sv
+../../rtl/prim/prs_ram_core_flop_1r1w.sv
+../../rtl/prim/prs_ram_1r1w.sv
+../../rtl/units/cfar/prs_cfar_fifo.sv
+prs_cfar_fifo_fv.sv
