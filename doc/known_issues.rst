@@ -86,6 +86,12 @@ Runs outside CI
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
        they were added, on trees before the last merges.
 
+   * - ``make formal``
+     - Eleven SymbiYosys tasks under ``dv/formal`` pass. The target is not
+       part of ``make ci``. On the shared 8-core machine it took 6.6 minutes
+       of wall time and 3.2 minutes of processor time, two tasks at a time.
+       It was not run on a dedicated 2-core machine.
+
 Targets not met or not measured
 -------------------------------
 
@@ -207,3 +213,37 @@ Weaknesses
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.
+   * - Bounded formal proofs
+     - Five tasks of ``make formal`` are bounded, each at the depth stated in
+       its ``.sby`` file: the detection FIFO (24 cycles), the ring pointers
+       (20 cycles), the half ownership of a frame and the half of a Doppler
+       job (12 cycles), and the read and write ID pools of ``prs_axi``
+       (9 cycles). Within 9 cycles at most eight of the 16 IDs are taken, so
+       ID reuse at a full pool is checked only by the simulation checker.
+       Induction did not close for these within the time limit.
+   * - Formal sizes and cut points
+     - The asynchronous FIFO is proved with two entries, the ring pointers with
+       a four-record ring (the registers allow 64 and up) and the write ID pool
+       with a 16-beat buffer. The band search, map, evaluation and FIFO of
+       ``prs_cfar``, the CORDIC, dividers and ring buffer of ``prs_post``, the
+       CRC, check and steering reader of ``prs_seq_commit`` and the write
+       buffer RAM of ``prs_axi_wr`` are cut, so their outputs are free. Each
+       proof assumes its neighbours behave as the specification says (ingress
+       numbers frames in order, ``prs_post`` closes a frame after its job,
+       memory answers only issued bursts, the host tail never passes the head,
+       ring settings, port settings and priorities are fixed, and the band
+       search offers nothing after a frame has drained). The memory answers and
+       the band search are also asserted by bound checkers in the unit and
+       top-level simulations, and the closes at the top level only, because the
+       sequencer testbench closes frames at will.
+   * - Slot loads in the formal proof
+     - A slot is loaded only after a scan of 2,048 shadow words, so no load
+       is reachable within a bounded run. The slot-load properties of
+       ``prs_seq_commit`` hold by induction together with the slot-state
+       properties, and a fault that lets an active slot return to idle
+       early fails only the induction step, without a trace from reset.
+   * - In-flight table
+     - No proof covers ``prs_axi_inflight``. A proof that a frame with a
+       burst in flight is always shown to ``prs_seq`` did not close with
+       pdr, and a bounded run did not pass 5 cycles within two minutes, even
+       with three requesters.

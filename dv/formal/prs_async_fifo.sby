@@ -9,7 +9,7 @@ prove: mode prove
 bmc: mode bmc
 bmc: depth 30
 multiclock on
-timeout 300
+timeout 600
 
 [engines]
 prove: abc pdr

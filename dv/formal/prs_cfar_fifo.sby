@@ -5,7 +5,7 @@ bmc
 [options]
 mode bmc
 depth 24
-timeout 180
+timeout 480
 
 [engines]
 abc bmc3

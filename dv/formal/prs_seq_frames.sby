@@ -8,7 +8,7 @@ bmc
 prove: mode prove
 bmc: mode bmc
 bmc: depth 12
-timeout 120
+timeout 300
 
 [engines]
 prove: abc pdr

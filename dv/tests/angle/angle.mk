@@ -5,7 +5,8 @@ ANGLE_RTL := $(shell cat rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg
     $(shell cat rtl/units/post/prs_post.f)
 ANGLE_DV := $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
     $(filter-out %_bind.sv,$(wildcard dv/checkers/prs_angle_*.sv)) dv/checkers/prs_angle_bind.sv \
-    dv/checkers/prs_post_chk.sv dv/checkers/prs_post_bind.sv dv/tests/angle/prs_angle_tb.sv
+    dv/checkers/prs_post_chk.sv dv/checkers/prs_post_bind.sv dv/checkers/prs_post_prop.sv \
+    dv/checkers/prs_prop_binds.sv dv/tests/angle/prs_angle_tb.sv
 
 $(ANGLE_SIM): $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	mkdir -p $(ANGLE_BUILD)

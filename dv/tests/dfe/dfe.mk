@@ -3,7 +3,8 @@ DFE_SIM := $(DFE_BUILD)/Vprs_dfe_tb
 DFE_FILELISTS := rtl/prim/prs_prim.f rtl/units/ingress/prs_ingress.f rtl/units/dfe/prs_dfe.f
 DFE_CHECKERS := dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
     dv/checkers/prs_ingress_chk.sv dv/checkers/prs_ingress_bind.sv \
-    dv/checkers/prs_dfe_chk.sv dv/checkers/prs_dfe_bind.sv
+    dv/checkers/prs_dfe_chk.sv dv/checkers/prs_dfe_bind.sv \
+    dv/checkers/prs_async_fifo_prop.sv dv/checkers/prs_prop_binds.sv
 DFE_MODEL := $(wildcard dv/model/prs_model*.cpp)
 DFE_SOURCES := $(DFE_FILELISTS) $(shell cat $(DFE_FILELISTS)) rtl/prs_pkg.sv $(DFE_CHECKERS) \
     dv/tests/dfe/prs_dfe_tb.sv dv/tests/dfe/dfe_main.cpp dv/model/prs_dfe_coef.h dv/model/prs_model.h $(DFE_MODEL)

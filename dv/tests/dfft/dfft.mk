@@ -4,7 +4,8 @@ DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl
   $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/dfft/prs_dfft.f) $(shell cat rtl/units/cfar/prs_cfar.f) \
   dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
   dv/checkers/prs_dfft_chk.sv dv/checkers/prs_dfft_bind.sv \
-  dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/tests/dfft/prs_dfft_tb.sv
+  dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/checkers/prs_cfar_prop.sv \
+  dv/checkers/prs_cfar_fifo_prop.sv dv/checkers/prs_prop_binds.sv dv/tests/dfft/prs_dfft_tb.sv
 
 .PHONY: test-dfft test-dfft-abort_next dfft-build
 

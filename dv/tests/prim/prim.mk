@@ -5,7 +5,7 @@ PRIM_BUILD := $(BUILD)/prim
 PRIM_RTL := $(wildcard rtl/prim/*.sv) rtl/prim/prs_prim.f
 PRIM_MODELS := $(wildcard dv/models/fakeram7_*.sv dv/models/fakeregfile_*.sv)
 PRIM_CHECKERS := dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv \
-	dv/checkers/prs_prim_binds.sv
+	dv/checkers/prs_prim_binds.sv dv/checkers/prs_async_fifo_prop.sv dv/checkers/prs_prop_binds.sv
 PRIM_SEED ?= 17
 PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED)
 

@@ -4,7 +4,9 @@ SEQ_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
   $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/seq/prs_seq.f rtl/units/safe_regs/prs_safe_regs.f) \
   dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_prim_binds.sv \
   dv/checkers/prs_seq_chk.sv dv/checkers/prs_seq_bind.sv \
-  dv/checkers/prs_safe_regs_chk.sv dv/checkers/prs_safe_regs_bind.sv dv/tests/seq/seq_tb.sv
+  dv/checkers/prs_safe_regs_chk.sv dv/checkers/prs_safe_regs_bind.sv \
+  dv/checkers/prs_async_fifo_prop.sv dv/checkers/prs_seq_frames_prop.sv dv/checkers/prs_seq_commit_prop.sv \
+  dv/checkers/prs_prop_binds.sv dv/tests/seq/seq_tb.sv
 SEQ_CPP := dv/tests/seq/seq_main.cpp $(wildcard dv/model/prs_model*.cpp)
 
 .PHONY: test-seq
