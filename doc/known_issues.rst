@@ -88,9 +88,11 @@ Runs outside CI
 
    * - ``make formal``
      - Eleven SymbiYosys tasks under ``dv/formal`` pass. The target is not
-       part of ``make ci``. On the shared 8-core machine it took 6.6 minutes
-       of wall time and 3.2 minutes of processor time, two tasks at a time.
-       It was not run on a dedicated 2-core machine.
+       part of ``make ci``. On the shared 8-core machine it took 6.3 minutes
+       of wall time and 3.5 minutes of processor time, two tasks at a time.
+       It was not run on a dedicated 2-core machine. An earlier run under
+       heavier load timed out in the FIFO and ring tasks, whose limits were
+       then raised to 600 and 480 seconds.
 
 Targets not met or not measured
 -------------------------------
