@@ -43,33 +43,6 @@ Failing tests
        4. The error is not lost, and no RTL change is needed. The case needs a
        target at range bin 18 with folded cell 2 (Doppler bin 2, 10, 18 or
        26), or an arming time that varies between tries.
-   * - ``test-top-safety_overrun_stall``
-     - Frame 1 is in Doppler while frame 2 is captured. The AXI write port
-       takes no address or data from a quarter into frame 2 until 256 cycles
-       after the frame start of frame 3. Frame 2 must be aborted with
-       ``CAPTURE_OVR`` and frame 3 captured and exact. Frame 2 is aborted
-       with ``CAPTURE_OVR``, but frame 3 is dropped with ``NO_HALF``
-       (ERR_MINOR_COUNT 2, FRAMES_DROPPED 1). This is the capture overrun
-       weakness below.
-   * - ``test-top-safety_steer_reo``
-     - The case is written for RAM identifier 25 (``STEER_REO``, the
-       steering reorder buffer of the commit check in ``prs_seq``, one
-       instance, class shadow), which the RAM table does not list yet. An
-       injection armed before a commit must give a corrected and counted
-       read (single bit), or a counted and logged uncorrectable read and a
-       rejection with ``COMMIT_ECC`` that leaves the running slot ACTIVE
-       (double bit). The injection is never taken, no ECC event is logged
-       and both commits are armed.
-   * - ``test-top-safety_abort_reason``
-     - Frame 1 (slot 0) holds ``prs_angle`` with slow steering reads. Frame
-       2 (slot 1, ``frame_watchdog`` 150,000) passes Doppler and CFAR behind
-       it and is aborted by its watchdog while it waits for ``prs_angle``.
-       Frame 3 then starts and takes its half over. Frame 2 must be
-       published aborted with ``WATCHDOG``. Its record carries reason 0,
-       while ERR_FIRST_MAJOR names ``WATCHDOG`` of frame 2. The ports show
-       the order the case needs: the last Doppler write of frame 2 at cycle
-       135,440, the abort at 268,195, the first capture write of frame 3 at
-       269,787 and the first ring write of frame 1 at 299,355.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of

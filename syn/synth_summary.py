@@ -144,7 +144,8 @@ def read_run(reports, results):
     if not run["paths"]:
         fail(f"no timed path in {design}")
 
-    # the design before mapping and the netlist must agree on the units, macros and memory flops
+    # the design before mapping and the netlist must agree on the units and macros. Flop memories
+    # are counted before mapping, where unused bits are not yet trimmed, so they are not compared
     run["kinds"] = coarse_kinds(memories)
     for unit, (_, _, _, flops, macros) in run["units"].items():
         if unit not in run["kinds"]:
@@ -152,8 +153,6 @@ def read_run(reports, results):
         kinds = run["kinds"][unit]
         if kinds["macros"] != macros:
             fail(f"unit {unit} of {design} has {macros} macros, {kinds['macros']} before mapping")
-        if flops < kinds["flop_memory_bits"]:
-            fail(f"unit {unit} of {design} has fewer flops than its flop memories have bits")
     return design, run
 
 
