@@ -5,6 +5,7 @@ YOSYS ?= yosys
 PYTHON ?= python3
 BUILD ?= build
 JOBS ?= 4
+COVERAGE ?= 0
 
 TOP_FILELIST := rtl/prs_top.f
 MODEL_DIR := dv/models
@@ -12,20 +13,52 @@ MODEL_DIR := dv/models
 TEST_TARGETS :=
 LINT_FILELISTS :=
 
-.PHONY: all ci lint lint-verilator lint-slang lint-format test elab mutants clean
+.PHONY: all ci lint lint-verilator lint-slang lint-format test elab mutants coverage clean
 
 all: lint test elab
 
 # lint first; elaboration and the mutants run beside the tests; the test summary closes the log
+# the suite runs once, built with coverage, and the coverage report reads its data; the mutants build without it
 ci:
 	$(MAKE) --no-print-directory lint
 	mkdir -p $(BUILD)
 	( $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
-	( $(MAKE) --no-print-directory mutants > $(BUILD)/ci_mutants.log 2>&1; echo $$? > $(BUILD)/ci_mutants.rc ) & \
-	$(MAKE) --no-print-directory test | tee $(BUILD)/ci_test.log; test_rc=$${PIPESTATUS[0]}; wait; \
+	( $(MAKE) --no-print-directory mutants COVERAGE=0 > $(BUILD)/ci_mutants.log 2>&1; echo $$? > $(BUILD)/ci_mutants.rc ) & \
+	$(MAKE) --no-print-directory test COVERAGE=1 | tee $(BUILD)/ci_test.log; test_rc=$${PIPESTATUS[0]}; \
+	$(MAKE) --no-print-directory coverage COVERAGE=1 > $(BUILD)/ci_coverage.log 2>&1; coverage_rc=$$?; wait; \
 	echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; echo "---- mutants"; cat $(BUILD)/ci_mutants.log; \
+	echo "---- coverage"; cat $(BUILD)/ci_coverage.log; \
 	echo "---- result"; tail -1 $(BUILD)/ci_test.log; \
-	[ $$test_rc -eq 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
+	[ $$test_rc -eq 0 ] && [ $$coverage_rc -eq 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] \
+	  && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
+
+# coverage switch
+COVERAGE_DIR := $(BUILD)/coverage
+COVERAGE_DATA := $(COVERAGE_DIR)/data
+COVERAGE_MODE := $(BUILD)/coverage.mode
+COVERAGE_CONFIG := dv/coverage/prs_coverage.vlt
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+
+# Every simulation build depends on the mode file, which is rewritten only when the setting changes, so a build
+# made under the other setting is rebuilt.
+.PHONY: coverage-mode
+$(COVERAGE_MODE): coverage-mode
+	@mkdir -p $(BUILD)
+	@echo $(COVERAGE) | cmp -s - $@ || echo $(COVERAGE) > $@
+
+ifeq ($(COVERAGE),1)
+COVERAGE_VFLAGS := --coverage-line --coverage-user $(CURDIR)/$(COVERAGE_CONFIG)
+# the binaries that Verilator gives a main of its own name their data file by plusarg
+COVERAGE_PLUSARGS := +verilator+coverage+file+$${PRS_COVERAGE_PREFIX:-coverage}.$$$$.dat
+else
+COVERAGE_VFLAGS :=
+COVERAGE_PLUSARGS :=
+endif
+
+# cover points of the named units, also compiled into the unit testbenches of a coverage build
+COVERAGE_POINTS := $(wildcard dv/checkers/prs_*_cov.sv dv/checkers/prs_*_cov_bind.sv)
+coverage_points = $(if $(filter 1,$(COVERAGE)),$(foreach unit,$(1),dv/checkers/prs_$(unit)_cov.sv \
+  dv/checkers/prs_$(unit)_cov_bind.sv))
 
 # one verilated model of the top level, shared by every top-level test binary
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
@@ -35,9 +68,10 @@ VTOP_STAMP := $(VTOP_DIR)/stamp
 VTOP_LIBS := $(VTOP_OBJ)/Vprs_top__ALL.a $(VTOP_OBJ)/libverilated.a
 VTOP_CHECKERS := $(filter-out %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv)) \
   $(filter %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv))
-VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS)
+VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS) \
+  $(COVERAGE_MODE) $(COVERAGE_CONFIG)
 VTOP_CXXFLAGS := -std=c++17 -O2 -faligned-new -I$(abspath $(VTOP_OBJ)) -I$(VERILATOR_ROOT_DIR)/include \
-  -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=0 -DVM_SC=0 -DVM_TIMING=0 \
+  -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=$(COVERAGE) -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0
 VTOP_LDLIBS := -pthread -lpthread -latomic -ldl
 
@@ -45,7 +79,7 @@ VTOP_LDLIBS := -pthread -lpthread -latomic -ldl
 $(VTOP_STAMP): $(VTOP_SOURCES)
 	mkdir -p $(VTOP_DIR)
 	rm -rf $(VTOP_OBJ)
-	$(VERILATOR) --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+	$(VERILATOR) --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) \
 	  --top-module prs_top --output-split 4000 --output-split-cfuncs 4000 -Mdir $(VTOP_OBJ) \
 	  -f $(TOP_FILELIST) $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS) > $(VTOP_DIR)/verilate.log 2>&1 \
 	  || (grep -E '%Error' $(VTOP_DIR)/verilate.log | head -40; exit 1)
@@ -84,7 +118,20 @@ elab:
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) $(TEST_TARGETS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_TARGETS)
+
+# unit builds follow the coverage setting
+$(DFE_SIM) $(RFFT_SIM) $(ANGLE_SIM) $(AXI_BUILD)/Vprs_axi_tb $(DFFT_BUILD)/Vprs_dfft_tb $(SEQ_BUILD)/Vseq_tb: \
+  $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
+$(PRIM_BUILD)/secded/Vprim_secded_tb $(PRIM_BUILD)/ram/Vprim_ram_tb $(PRIM_BUILD)/fifo/Vprim_fifo_tb \
+  $(PRIM_BUILD)/merge/Vprim_merge_tb: $(COVERAGE_MODE) $(COVERAGE_CONFIG)
+
+# the model's own tests simulate no RTL, so they leave no coverage data
+COVERAGE_NO_RTL := $(filter test-model%,$(TEST_TARGETS))
+
+coverage:
+	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --cover-files 'dv/checkers/prs_*_cov.sv' --no-rtl $(COVERAGE_NO_RTL) --out $(COVERAGE_DIR)
 
 # deliberate test bugs, each applied to a copy of the repository
 mutants:

@@ -2,6 +2,7 @@
 """Run make test targets in parallel and print one result line per target."""
 import argparse
 import concurrent.futures
+import glob
 import os
 import subprocess
 import sys
@@ -22,12 +23,16 @@ def load_known(path):
     return known
 
 
-def run(target, build, jobs):
+def run(target, build, jobs, coverage):
     log = os.path.join(build, "logs", target + ".log")
+    command = ["make", "--no-print-directory", target, "JOBS=%d" % jobs]
+    env = dict(os.environ)
+    if coverage:
+        command.append("COVERAGE=1")
+        env["PRS_COVERAGE_PREFIX"] = os.path.join(coverage, target)
     start = time.time()
     with open(log, "w") as fh:
-        rc = subprocess.call(["make", "--no-print-directory", target, "JOBS=%d" % jobs],
-                             stdout=fh, stderr=subprocess.STDOUT)
+        rc = subprocess.call(command, stdout=fh, stderr=subprocess.STDOUT, env=env)
     return target, rc, time.time() - start, log
 
 
@@ -43,6 +48,10 @@ def main():
     # simulations run on one thread each, so every core takes a test
     parser.add_argument("--parallel", type=int, default=max(2, os.cpu_count() or 2))
     parser.add_argument("--known", default="dv/tests/known_failures.txt")
+    # make jobs of each target's build, half the cores unless given
+    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    # folder for the coverage data of each simulation and the list of targets that ran
+    parser.add_argument("--coverage")
     args = parser.parse_args()
 
     if not args.targets:
@@ -50,13 +59,22 @@ def main():
         return 1
     os.makedirs(os.path.join(args.build, "logs"), exist_ok=True)
     known = load_known(args.known)
-    jobs = max(1, (os.cpu_count() or 2) // 2)
+    jobs = args.jobs
+    coverage = os.path.abspath(args.coverage) if args.coverage else None
+    if coverage:
+        os.makedirs(coverage, exist_ok=True)
+        for stale in glob.glob(os.path.join(coverage, "*")):
+            os.remove(stale)
+        ran = open(os.path.join(coverage, "targets.txt"), "w")
 
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        futures = [pool.submit(run, t, args.build, jobs) for t in args.targets]
+        futures = [pool.submit(run, t, args.build, jobs, coverage) for t in args.targets]
         for fut in concurrent.futures.as_completed(futures):
             target, rc, secs, log = fut.result()
+            if coverage:
+                ran.write("%s %d\n" % (target, rc))
+                ran.flush()
             if rc == 0:
                 passed += 1
                 note = " (listed as a known issue, now passing)" if target in known else ""

@@ -1,5 +1,7 @@
 #include "prs_tb.h"
 
+#include "prs_coverage.h"
+
 #include <algorithm>
 #include <cstdio>
 #include <cstdlib>
@@ -409,6 +411,7 @@ Env::Env(uint64_t seed, int argc, char** argv)
 
 Env::~Env() {
   if (!finalized_) top->final();
+  write_coverage(ctx.get());
   delete top;
 }
 

@@ -15,6 +15,7 @@
 #include "Vprs_angle_tb.h"
 #include "prs_model.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 namespace {
 
@@ -1065,6 +1066,7 @@ int main(int argc, char **argv) {
               (unsigned long long)gather_max[0], (unsigned long long)gather_max[1]);
   std::printf("angle: %d checks, %d failures\n", checks, failures);
   dut->final();
+  prs_tb::write_coverage(Verilated::threadContextp());
   dut.reset();
   return failures == 0 ? 0 : 1;
 }

@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "Vprs_axi_tb.h"
+#include "../../tb/prs_coverage.h"
 
 namespace {
 
@@ -1137,6 +1138,7 @@ int main(int argc, char** argv) {
     total++;
     if (run_held_frames(bench)) passed++;
     bench.top->final();
+    prs_tb::write_coverage(context.get());
     std::printf("axi: %d of %d phases passed, %d checks, %d failures, %llu cycles\n", passed, total, checks, failures,
                 (unsigned long long)cycle);
     std::printf("%s\n", failures == 0 && passed == total ? "PASS" : "FAIL");

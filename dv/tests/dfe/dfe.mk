@@ -12,10 +12,10 @@ DFE_SOURCES := $(DFE_FILELISTS) $(shell cat $(DFE_FILELISTS)) rtl/prs_pkg.sv $(D
 $(DFE_SIM): $(DFE_SOURCES)
 	@mkdir -p $(DFE_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET --top-module prs_dfe_tb -Mdir $(DFE_BUILD) \
+	    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --top-module prs_dfe_tb -Mdir $(DFE_BUILD) \
 	    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv -f rtl/units/ingress/prs_ingress.f -f rtl/units/dfe/prs_dfe.f \
-	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(CURDIR)/dv/tests/dfe/dfe_main.cpp \
+	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(call coverage_points,dfe) $(CURDIR)/dv/tests/dfe/dfe_main.cpp \
 	    $(addprefix $(CURDIR)/,$(DFE_MODEL)) -o Vprs_dfe_tb \
 	    > $(DFE_BUILD)/build.log 2>&1 || (tail -40 $(DFE_BUILD)/build.log; exit 1)
 

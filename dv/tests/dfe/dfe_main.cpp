@@ -18,6 +18,7 @@
 #include "prs_dfe_coef.h"
 #include "prs_model.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 namespace {
 
@@ -1015,6 +1016,7 @@ int main(int argc, char **argv) {
   std::printf("dfe smoke: %llu checks, %d failures, %llu core cycles, %llu ingress cycles\n",
               (unsigned long long)checks, failures, (unsigned long long)core_cycle, (unsigned long long)ing_cycle);
   dut->final();
+  prs_tb::write_coverage(Verilated::threadContextp());
   dut.reset();
   std::printf(failures == 0 ? "PASS test-dfe\n" : "FAIL test-dfe\n");
   return failures == 0 ? 0 : 1;

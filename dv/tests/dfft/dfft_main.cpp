@@ -15,6 +15,7 @@
 #include "Vprs_dfft_tb.h"
 #include "prs_model.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 namespace {
 
@@ -978,6 +979,7 @@ int main(int argc, char **argv) {
                       cfar1(500, 4, 1024)}},
                     random_memory);
     std::printf("dfft abort_next: %u checks, %d failures\n", checks, failures);
+    prs_tb::write_coverage(Verilated::threadContextp());
     return failures ? 1 : 0;
   }
   reference.min_latency = reference.max_latency = 173;
@@ -1218,5 +1220,6 @@ int main(int argc, char **argv) {
                   slow_consumer);
 
   std::printf("dfft: %u checks, %d failures\n", checks, failures);
+  prs_tb::write_coverage(Verilated::threadContextp());
   return failures ? 1 : 0;
 }

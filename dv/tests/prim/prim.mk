@@ -7,10 +7,10 @@ PRIM_MODELS := $(wildcard dv/models/fakeram7_*.sv dv/models/fakeregfile_*.sv)
 PRIM_CHECKERS := dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv \
 	dv/checkers/prs_prim_binds.sv
 PRIM_SEED ?= 17
-PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED)
+PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED) $(COVERAGE_PLUSARGS)
 
 # SYNCASYNCNET: the checkers sample the asynchronous resets in disable iff
-PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET --assert --x-assign unique --x-initial unique -j 4 \
+PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --assert --x-assign unique --x-initial unique -j 4 \
 	-f rtl/prim/prs_prim.f -y dv/models
 # every delay in the testbenches is non-zero at run time
 PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps

@@ -7,6 +7,7 @@
 
 #include "Vprim_secded_tb.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 using Bits = std::vector<uint8_t>;
 
@@ -218,6 +219,7 @@ int main(int argc, char** argv) {
   }
 
   top->final();
+  prs_tb::write_coverage(context.get());
   std::printf("prim_secded: %ld checks, %ld failed\n", checks, failed);
   return failed == 0 && checks > 0 ? 0 : 1;
 }

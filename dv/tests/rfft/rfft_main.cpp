@@ -12,6 +12,7 @@
 #include "Vprs_rfft_tb.h"
 #include "prs_model.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 namespace {
 
@@ -557,6 +558,7 @@ int main(int argc, char **argv) {
   }
 
   dut->final();
+  prs_tb::write_coverage(Verilated::threadContextp());
   dut.reset();
   std::printf("rfft: %d checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)cycle);
   return failures ? 1 : 0;

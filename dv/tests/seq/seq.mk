@@ -12,9 +12,9 @@ SEQ_CPP := dv/tests/seq/seq_main.cpp $(wildcard dv/model/prs_model*.cpp)
 $(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs_regs.h
 	mkdir -p $(SEQ_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module seq_tb -Mdir $(SEQ_BUILD) -o Vseq_tb \
+	  -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module seq_tb -Mdir $(SEQ_BUILD) -o Vseq_tb \
 	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
-	  $(SEQ_SOURCES) $(SEQ_CPP) > $(SEQ_BUILD)/build.log 2>&1 \
+	  $(SEQ_SOURCES) $(call coverage_points,seq safe_regs) $(SEQ_CPP) > $(SEQ_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(SEQ_BUILD)/build.log; exit 1)
 
 test-seq: $(SEQ_BUILD)/Vseq_tb

@@ -10,6 +10,7 @@
 
 #include "Vseq_tb.h"
 #include "verilated.h"
+#include "../../tb/prs_coverage.h"
 
 #include "prs_model.h"
 #include "prs_regs.h"
@@ -1844,6 +1845,7 @@ int main(int argc, char **argv) {
   }
 
   top->final();
+  prs_tb::write_coverage(Verilated::threadContextp());
   printf("seq: %d checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)cycle);
   delete top;
   return failures == 0 ? 0 : 1;
