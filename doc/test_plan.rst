@@ -1,0 +1,533 @@
+Test plan
+=========
+
+Purlin-RSP is verified in simulation with Verilator. The hardest units have
+testbenches of their own, and every other test drives ``prs_top`` through its
+ports with the C++ harness: a scene generator feeds the AXI4-Stream
+ingress, an AXI4 memory model with random latency, backpressure and
+reordering serves the master port, and an APB host programs the registers.
+Expected values come from the transaction-level reference model. Assertions
+live in bound checker modules and are on in every run.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Targets
+     - Testbench
+     - Scope
+   * - ``test-prim``
+     - ``prim_*_tb``
+     - SECDED codecs, RAM wrappers, asynchronous FIFO, ECC report merge
+   * - ``test-dfe``
+     - ``prs_dfe_tb``
+     - ``prs_ingress`` and ``prs_dfe``: framing checks, decimation,
+       blanking, DC notch, I/Q correction
+   * - ``test-rfft``
+     - ``prs_rfft_tb``
+     - ``prs_rfft`` at every size, block floating point, drain
+   * - ``test-dfft``, ``test-dfft-abort_next``
+     - ``prs_dfft_tb``
+     - ``prs_dfft`` and ``prs_cfar``: corner turn, Doppler FFT, write-back,
+       CFAR modes, DDM fold and band search, FIFO policies
+   * - ``test-angle``
+     - ``prs_angle_tb``
+     - ``prs_angle`` and ``prs_post``: gather, TDM compensation,
+       beamformer, CORDIC, ring writer
+   * - ``test-axi``
+     - ``prs_axi_tb``
+     - ``prs_axi``: arbitration, IDs, in-flight table, QoS, errors
+   * - ``test-seq``
+     - ``seq_tb``
+     - ``prs_seq`` and ``prs_safe_regs``: commit protocol, checks, frame
+       timing, error log
+   * - ``test-top-*``, ``test-e2e-*``, ``test-switch-short``
+     - ``prs_top``
+     - the whole block, one case per target
+   * - ``test-model*``
+     - none
+     - the reference model against NumPy, no RTL
+
+Coverage
+--------
+
+``make test COVERAGE=1`` builds every simulation with Verilator line, branch
+and user coverage (``--coverage-line --coverage-user``) and runs the suite
+once. ``make coverage`` then merges the data with ``verilator_coverage`` and
+prints the figures by unit. ``make ci`` runs both, so the suite is not run a
+second time for coverage. A coverage build is kept apart from a plain one by
+a mode file in the build folder, and switching the setting rebuilds every
+simulation.
+
+Only the RTL under ``rtl/`` is counted. The memory macro models, the checkers
+and the testbenches are compiled with line coverage off, and the report
+ignores any other file. A line is covered when a block that contains it has
+run. Every arm of an ``if``, including the implicit ``else`` of an ``if``
+without one, each ``case`` item and each side of a conditional operator is a
+branch. Counts are summed over instances and testbenches, so a line is
+covered when any test runs it in any instance.
+
+Each simulation writes its own data file, named after its make target and
+process, so tests that run side by side never share one. ``make coverage``
+fails when:
+
+* lines or branches are below 90 % after exclusions;
+* a cover point below has not been hit by any test;
+* a test that simulates RTL left no data file (the ``test-model`` targets
+  simulate none);
+* an exclusion matches no coverage point or gives no reason.
+
+Exclusions are kept in ``dv/coverage/exclusions.txt``, one line each with its
+reason. A branch is excluded only when it cannot be reached, and its reason
+says why. The only exclusions so far are constant functions, which set a
+localparam or a generate bound and so run at elaboration only.
+
+``make coverage`` also writes ``merged.dat``, ``missed.txt`` (every line and
+branch not hit) and ``cover_points.txt`` (each point, its count and the
+targets that hit it) into ``build/coverage``.
+
+Results
+~~~~~~~
+
+The figures below are from ``make coverage`` over an incomplete run of the
+suite built with ``COVERAGE=1``: 38 of the 100 targets left data, the unit
+tests, the ``test-e2e`` cases and three ``test-top`` cases among them. The
+other ``test-top`` cases, ``test-top-commit`` and ``test-switch-short`` did
+not run to the end, so the cover points that only they reach show as not
+hit. The target fails on those points and on the two targets without data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - ``prs_angle``
+     - 977 of 1,000 (97.7 %)
+     - 387 of 397 (97.5 %)
+   * - ``prs_axi``
+     - 375 of 375 (100 %)
+     - 146 of 146 (100 %)
+   * - ``prs_cfar``
+     - 827 of 840 (98.5 %)
+     - 300 of 309 (97.1 %)
+   * - ``prs_cube_wr``
+     - 252 of 286 (88.1 %)
+     - 110 of 121 (90.9 %)
+   * - ``prs_dfe``
+     - 352 of 356 (98.9 %)
+     - 139 of 144 (96.5 %)
+   * - ``prs_dfft``
+     - 994 of 1,010 (98.4 %)
+     - 401 of 411 (97.6 %)
+   * - ``prs_ingress``
+     - 351 of 353 (99.4 %)
+     - 138 of 141 (97.9 %)
+   * - ``prs_post``
+     - 388 of 396 (98.0 %)
+     - 175 of 181 (96.7 %)
+   * - ``rtl/prim``
+     - 170 of 170 (100 %)
+     - 74 of 74 (100 %)
+   * - ``prs_rfft``
+     - 540 of 552 (97.8 %)
+     - 241 of 247 (97.6 %)
+   * - ``prs_safe_regs``
+     - 486 of 501 (97.0 %)
+     - 205 of 211 (97.2 %)
+   * - ``prs_seq``
+     - 1,002 of 1,012 (99.0 %)
+     - 426 of 435 (97.9 %)
+   * - ``prs_top``
+     - 4 of 4
+     - none
+   * - all
+     - 6,718 of 6,855 (98.0 %)
+     - 2,742 of 2,817 (97.3 %)
+
+47 of the 89 cover points were hit in that run.
+
+Cost
+~~~~
+
+CPU time was measured with ``/usr/bin/time`` on five targets
+(``test-seq``, ``test-dfe``, ``test-e2e-ring_single``,
+``test-e2e-accuracy_sqnr`` and ``test-top-capture_128``) with the
+simulations already built.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - CPU time
+   * - without coverage
+     - 82.4 s
+   * - with coverage
+     - 97.8 s (+19 %)
+
+The incomplete run above took 5,684 s of CPU time, builds of the unit
+testbenches and harnesses included and the top-level model excluded. That is
+already more than half of the 7,200 s that two cores give in 60 minutes, so
+the whole suite with coverage has not been shown to fit the CI budget.
+
+Cover points
+------------
+
+The cover points are SVA ``cover property`` statements in bound modules
+(``dv/checkers/prs_*_cov.sv``). Every module is bound in the top-level model.
+The points of ``prs_seq``, ``prs_safe_regs``, ``prs_cfar``, ``prs_axi`` and
+``prs_dfe`` are also compiled into the unit testbench that contains that
+unit in a coverage build. The test column names the targets that hit the
+point in the run of the results above.
+
+Modes
+~~~~~
+
+A frame closed by ``prs_post`` with status good or truncated, on a profile with the named setting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_dec1``
+     - decimation 1
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 17 more
+   * - ``cov_dec2``
+     - decimation 2
+     - none
+   * - ``cov_dec4``
+     - decimation 4
+     - none
+   * - ``cov_range128``
+     - 128-point range FFT
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 15 more
+   * - ``cov_range1024``
+     - 1,024-point range FFT
+     - none
+   * - ``cov_doppler32``
+     - 32-point Doppler FFT
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 13 more
+   * - ``cov_doppler512``
+     - 512-point Doppler FFT
+     - none
+   * - ``cov_tdm_tx1``
+     - TDM with one transmitter
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error``, ``test-e2e-ring_basic`` and 9 more
+   * - ``cov_tdm_tx12``
+     - TDM with 12 transmitters
+     - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_tdm12_fast``
+   * - ``cov_tdm_padded``
+     - TDM with fewer loops than Doppler bins
+     - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm_to_tdm``, ``test-e2e-mimo_tdm12_fast``, ``test-e2e-mimo_tdm4_padded`` and 3 more
+   * - ``cov_ddm_k2``
+     - DDM with *K* = 2
+     - none
+   * - ``cov_ddm_k16``
+     - DDM with *K* = 16
+     - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm12_k16``
+   * - ``cov_cfar_ca``
+     - CFAR CA
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 17 more
+   * - ``cov_cfar_go``
+     - CFAR GO
+     - none
+   * - ``cov_cfar_so``
+     - CFAR SO
+     - none
+   * - ``cov_cfar_os``
+     - CFAR OS
+     - none
+   * - ``cov_policy_stall``
+     - detection-FIFO policy STALL
+     - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 17 more
+   * - ``cov_policy_drop``
+     - detection-FIFO policy DROP
+     - none
+   * - ``cov_beams1``
+     - one beam
+     - none
+   * - ``cov_beams256``
+     - 256 beams
+     - none
+
+Aborts
+~~~~~~
+
+The first abort of a frame as the cube-half state shows it. The frame is in capture until ``prs_cube_wr`` reports its capture done with status good, and in processing after that. Framing errors, chirp timeouts, capture overruns and ingress resets can only abort a frame in capture, and steering-matrix CRC mismatches and the watchdog only a frame in processing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_abort_capture_group_order``
+     - ``GROUP_ORDER`` in capture
+     - none
+   * - ``cov_abort_capture_chirp_start``
+     - ``CHIRP_START`` in capture
+     - none
+   * - ``cov_abort_capture_chirp_end``
+     - ``CHIRP_END`` in capture
+     - none
+   * - ``cov_abort_capture_sample_count``
+     - ``SAMPLE_COUNT`` in capture
+     - none
+   * - ``cov_abort_capture_chirp_count``
+     - ``CHIRP_COUNT`` in capture
+     - none
+   * - ``cov_abort_capture_frame_start``
+     - ``FRAME_START`` in capture
+     - none
+   * - ``cov_abort_capture_chirp_timeout``
+     - ``CHIRP_TIMEOUT`` in capture
+     - none
+   * - ``cov_abort_capture_overrun``
+     - ``CAPTURE_OVR`` in capture
+     - none
+   * - ``cov_abort_capture_ecc_data``
+     - ``ECC_DATA`` in capture
+     - none
+   * - ``cov_abort_capture_ecc_table``
+     - ``ECC_TABLE`` in capture
+     - none
+   * - ``cov_abort_capture_axi_resp``
+     - ``AXI_RESP`` in capture
+     - none
+   * - ``cov_abort_capture_ingress_reset``
+     - ``INGRESS_RESET`` in capture
+     - none
+   * - ``cov_abort_process_ecc_data``
+     - ``ECC_DATA`` in processing
+     - none
+   * - ``cov_abort_process_ecc_table``
+     - ``ECC_TABLE`` in processing
+     - none
+   * - ``cov_abort_process_axi_resp``
+     - ``AXI_RESP`` in processing
+     - ``test-e2e-axi_error``
+   * - ``cov_abort_process_steer_crc``
+     - ``STEER_CRC`` in processing
+     - ``test-e2e-steer_crc``
+   * - ``cov_abort_process_watchdog``
+     - ``WATCHDOG`` in processing
+     - none
+
+Error codes
+~~~~~~~~~~~
+
+An event with the reason reaches the error log in ``prs_safe_regs``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_err_group_order``
+     - ``GROUP_ORDER``
+     - none
+   * - ``cov_err_chirp_start``
+     - ``CHIRP_START``
+     - none
+   * - ``cov_err_chirp_end``
+     - ``CHIRP_END``
+     - none
+   * - ``cov_err_sample_count``
+     - ``SAMPLE_COUNT``
+     - none
+   * - ``cov_err_chirp_count``
+     - ``CHIRP_COUNT``
+     - none
+   * - ``cov_err_frame_start``
+     - ``FRAME_START``
+     - none
+   * - ``cov_err_chirp_timeout``
+     - ``CHIRP_TIMEOUT``
+     - ``test-seq``
+   * - ``cov_err_capture_ovr``
+     - ``CAPTURE_OVR``
+     - none
+   * - ``cov_err_no_half``
+     - ``NO_HALF``
+     - ``test-seq``
+   * - ``cov_err_no_slot``
+     - ``NO_SLOT``
+     - ``test-seq``
+   * - ``cov_err_ecc_data``
+     - ``ECC_DATA``
+     - ``test-seq``
+   * - ``cov_err_ecc_table``
+     - ``ECC_TABLE``
+     - ``test-seq``
+   * - ``cov_err_axi_resp``
+     - ``AXI_RESP``
+     - ``test-e2e-axi_error``
+   * - ``cov_err_steer_crc``
+     - ``STEER_CRC``
+     - ``test-e2e-steer_crc``, ``test-seq``
+   * - ``cov_err_watchdog``
+     - ``WATCHDOG``
+     - ``test-seq``
+   * - ``cov_err_ingress_reset``
+     - ``INGRESS_RESET``
+     - none
+   * - ``cov_err_commit_crc``
+     - ``COMMIT_CRC``
+     - ``test-seq``
+   * - ``cov_err_commit_range``
+     - ``COMMIT_RANGE``
+     - ``test-e2e-mimo_ddm_arm_limit``, ``test-seq``
+   * - ``cov_err_commit_foot``
+     - ``COMMIT_FOOT``
+     - ``test-seq``
+   * - ``cov_err_commit_busy``
+     - ``COMMIT_BUSY``
+     - ``test-seq``
+   * - ``cov_err_commit_pending``
+     - ``COMMIT_PENDING``
+     - ``test-seq``
+   * - ``cov_err_commit_steer``
+     - ``COMMIT_STEER``
+     - ``test-seq``
+   * - ``cov_err_commit_frame``
+     - ``COMMIT_FRAME``
+     - ``test-seq``
+   * - ``cov_err_commit_ecc``
+     - ``COMMIT_ECC``
+     - ``test-seq``
+   * - ``cov_err_det_fifo``
+     - ``DET_FIFO``
+     - ``test-seq``
+   * - ``cov_err_det_max``
+     - ``DET_MAX``
+     - ``test-seq``
+   * - ``cov_err_ring_full``
+     - ``RING_FULL``
+     - ``test-e2e-ring_full``, ``test-seq``
+   * - ``cov_err_ring_norecord``
+     - ``RING_NORECORD``
+     - ``test-e2e-ring_full``
+   * - ``cov_err_apb_busy_slot``
+     - ``APB_BUSY_SLOT``
+     - ``test-seq``
+   * - ``cov_err_ecc_corr``
+     - ``ECC_CORR``
+     - ``test-seq``
+
+Commits
+~~~~~~~
+
+Outcomes in ``prs_seq_commit``. A rejection at the request is decided when the ``COMMIT`` write arrives, one by the check and load when it ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_commit_on_frame_start``
+     - a ``COMMIT`` request in the cycle a frame start takes its slot
+     - ``test-seq``
+   * - ``cov_reject_busy``
+     - ``COMMIT_BUSY`` at the request
+     - ``test-seq``
+   * - ``cov_reject_pending``
+     - ``COMMIT_PENDING`` at the request
+     - ``test-seq``
+   * - ``cov_reject_frame_request``
+     - ``COMMIT_FRAME`` at the request
+     - ``test-seq``
+   * - ``cov_reject_ecc``
+     - ``COMMIT_ECC`` by the check
+     - ``test-seq``
+   * - ``cov_reject_crc``
+     - ``COMMIT_CRC`` by the check
+     - ``test-seq``
+   * - ``cov_reject_range``
+     - ``COMMIT_RANGE`` by the check
+     - ``test-e2e-mimo_ddm_arm_limit``, ``test-seq``
+   * - ``cov_reject_foot``
+     - ``COMMIT_FOOT`` by the check
+     - ``test-seq``
+   * - ``cov_reject_steer``
+     - ``COMMIT_STEER`` by the check
+     - ``test-seq``
+   * - ``cov_reject_frame_load``
+     - ``COMMIT_FRAME`` when loading ends
+     - ``test-seq``
+
+Corner cases
+~~~~~~~~~~~~
+
+The detection-ring overflow is ``cov_err_ring_full`` above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_abort_midchirp_in_doppler``
+     - a new abort of the frame in capture, with a chirp open at the ingress in the last four cycles, while ``prs_dfft`` works on the frame before it
+     - none
+   * - ``cov_range_1024_then_128``
+     - a frame start on a 128-point profile right after one on a 1,024-point profile
+     - none
+   * - ``cov_range_128_then_1024``
+     - a frame start on a 1,024-point profile right after one on a 128-point profile
+     - none
+   * - ``cov_saturation_across_chirps``
+     - a saturated sample in the last vector of a chirp and in the first vector of the next (in the ``prs_dfe`` scale stage)
+     - none
+
+Full queues
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_elastic_buffer_full``
+     - the ``prs_cube_wr`` beat buffer has no room (more than 126 of its 128 beats taken)
+     - none
+   * - ``cov_det_fifo_full_stall``
+     - the 64-entry detection FIFO is full under STALL
+     - ``test-dfft``
+   * - ``cov_det_fifo_full_drop``
+     - a detection finds the FIFO full under DROP and is dropped
+     - ``test-dfft``
+   * - ``cov_inflight_table_full``
+     - all eight entries of the in-flight table are taken
+     - none
+   * - ``cov_read_ids_all_used``
+     - all 16 read IDs are in use
+     - ``test-axi``, ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr`` and 18 more
+   * - ``cov_write_ids_all_used``
+     - all 16 write IDs are in use
+     - ``test-axi``, ``test-e2e-accuracy_detect``, ``test-e2e-axi_error``, ``test-e2e-mimo_ddm12_k16`` and 12 more
+
+Resets
+~~~~~~
+
+Each flag is set when one reset falls alone while the other domain stays out of reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Hit when
+     - Tests
+   * - ``cov_core_reset_apb_first_cycle``
+     - ``core_rst_n`` asserted alone while a frame is captured or processed, and an APB access in the first ``core_clk`` cycle after its release
+     - none
+   * - ``cov_ing_reset_beat_first_cycle``
+     - ``ing_rst_n`` asserted alone while beats are offered, and a beat offered in the first ``ing_clk`` cycle after its release
+     - none
+
