@@ -8,3 +8,4 @@ rtl/prim/prs_ecc_merge.sv
 rtl/prim/prs_sync.sv
 rtl/prim/prs_rst_sync.sv
 rtl/prim/prs_async_fifo.sv
+rtl/prim/prs_twiddle_rom.sv

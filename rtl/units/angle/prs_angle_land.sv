@@ -198,10 +198,16 @@ module prs_angle_land
     end
   end
 
-  logic                            valid_l5;
-  pos_t                            pos_l5;
-  prs_cplx_t [                7:0] data_l5;
-  logic      [TWIDDLE_INDEX_W-1:0] index_l5;
+  // rotation index, folded and registered in the table
+  logic                              valid_l5;
+  pos_t                              pos_l5;
+  prs_cplx_t   [                7:0] data_l5;
+  logic        [TWIDDLE_INDEX_W-1:0] index_l4;
+  logic                              zero_l5;
+  logic signed [               15:0] cos_l5;
+  logic signed [               15:0] sin_l5;
+
+  assign index_l4 = TWIDDLE_INDEX_W'((12'(half_l4) + 12'd1) >> 1);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -213,11 +219,24 @@ module prs_angle_land
 
   always_ff @(posedge core_clk) begin
     if (valid_l4) begin
-      pos_l5   <= pos_l4;
-      data_l5  <= data_l4;
-      index_l5 <= TWIDDLE_INDEX_W'((12'(half_l4) + 12'd1) >> 1);
+      pos_l5  <= pos_l4;
+      data_l5 <= data_l4;
+      zero_l5 <= index_l4 == '0;
     end
   end
+
+  prs_twiddle_rom #(
+      .OCTANT_SIZE  (TWIDDLE_OCTANT_SIZE),
+      .COS_MAGNITUDE(TWIDDLE_OCTANT_COS),
+      .SIN_MAGNITUDE(TWIDDLE_OCTANT_SIN)
+  ) u_rom (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .enable   (valid_l4),
+      .index    (index_l4),
+      .cos_value(cos_l5),
+      .sin_value(sin_l5)
+  );
 
   // rotation values; index 0 and DDM pass the sample unchanged
   logic               valid_l6;
@@ -239,9 +258,9 @@ module prs_angle_land
     if (valid_l5) begin
       pos_l6  <= pos_l5;
       data_l6 <= data_l5;
-      cos_l6  <= twiddle_cos(index_l5);
-      sin_l6  <= twiddle_sin(index_l5);
-      pass_l6 <= ddm || (index_l5 == '0);
+      cos_l6  <= cos_l5;
+      sin_l6  <= sin_l5;
+      pass_l6 <= ddm || zero_l5;
     end
   end
 

@@ -99,46 +99,60 @@ module prs_dfft_stage #(
   logic signed [WIDTH-1:0] v_i_1_q;
   logic signed [WIDTH-1:0] v_q_1_q;
   logic [7:0] k_1_q;
-  logic [9:0] index_u_1_q;
-  logic [9:0] index_v_1_q;
   logic [1:0] op_u_1_q;
   logic [1:0] op_v_1_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      u_i_1_q     <= '0;
-      u_q_1_q     <= '0;
-      v_i_1_q     <= '0;
-      v_q_1_q     <= '0;
-      k_1_q       <= '0;
-      index_u_1_q <= '0;
-      index_v_1_q <= '0;
-      op_u_1_q    <= OP_NONE;
-      op_v_1_q    <= OP_NONE;
+      u_i_1_q  <= '0;
+      u_q_1_q  <= '0;
+      v_i_1_q  <= '0;
+      v_q_1_q  <= '0;
+      k_1_q    <= '0;
+      op_u_1_q <= OP_NONE;
+      op_v_1_q <= OP_NONE;
     end else if (step) begin
-      u_i_1_q     <= a_i_0_q + b_i_0_q;
-      u_q_1_q     <= a_q_0_q + b_q_0_q;
-      v_i_1_q     <= a_i_0_q - b_i_0_q;
-      v_q_1_q     <= a_q_0_q - b_q_0_q;
-      k_1_q       <= k_0_q;
-      index_u_1_q <= index_u;
-      index_v_1_q <= index_v;
-      op_u_1_q    <= op_u;
-      op_v_1_q    <= op_v;
+      u_i_1_q  <= a_i_0_q + b_i_0_q;
+      u_q_1_q  <= a_q_0_q + b_q_0_q;
+      v_i_1_q  <= a_i_0_q - b_i_0_q;
+      v_q_1_q  <= a_q_0_q - b_q_0_q;
+      k_1_q    <= k_0_q;
+      op_u_1_q <= op_u;
+      op_v_1_q <= op_v;
     end
   end
 
-  // twiddle lookup in the stage, where the index bits that are constant for this
-  // distance reduce the table to the entries the stage can use
+  // twiddles, registered beside the butterfly
   logic signed [15:0] cos_u;
   logic signed [15:0] sin_u;
   logic signed [15:0] cos_v;
   logic signed [15:0] sin_v;
 
-  assign cos_u = prs_twiddle_pkg::TWIDDLE_COS[index_u_1_q];
-  assign sin_u = prs_twiddle_pkg::TWIDDLE_SIN[index_u_1_q];
-  assign cos_v = prs_twiddle_pkg::TWIDDLE_COS[index_v_1_q];
-  assign sin_v = prs_twiddle_pkg::TWIDDLE_SIN[index_v_1_q];
+  prs_twiddle_rom #(
+      .OCTANT_SIZE  (prs_twiddle_pkg::TWIDDLE_OCTANT_SIZE),
+      .COS_MAGNITUDE(prs_twiddle_pkg::TWIDDLE_OCTANT_COS),
+      .SIN_MAGNITUDE(prs_twiddle_pkg::TWIDDLE_OCTANT_SIN)
+  ) u_twiddle_u (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (step),
+      .index    (index_u),
+      .cos_value(cos_u),
+      .sin_value(sin_u)
+  );
+
+  prs_twiddle_rom #(
+      .OCTANT_SIZE  (prs_twiddle_pkg::TWIDDLE_OCTANT_SIZE),
+      .COS_MAGNITUDE(prs_twiddle_pkg::TWIDDLE_OCTANT_COS),
+      .SIN_MAGNITUDE(prs_twiddle_pkg::TWIDDLE_OCTANT_SIN)
+  ) u_twiddle_v (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (step),
+      .index    (index_v),
+      .cos_value(cos_v),
+      .sin_value(sin_v)
+  );
 
   // rotations
   logic signed [WIDTH-1:0] u_i;

@@ -38,12 +38,16 @@ module prs_rfft_twiddle #(
 
   logic        [    POS_W-1:0] pos_q;
   logic        [    POS_W-1:0] pos;
+  logic        [    POS_W-1:0] pos_next;
   logic        [          3:0] log2_size;
   logic                        active;
   logic        [          1:0] quarter;
   logic        [          9:0] in_quarter;
-  logic        [         11:0] step;
-  logic        [          9:0] index;
+  logic        [         11:0] step_next;
+  logic        [          9:0] index_next;
+  logic                        turn_q;
+  logic signed [         15:0] table_cos;
+  logic signed [         15:0] table_sin;
   logic signed [         16:0] cos_value;
   logic signed [         16:0] sin_value;
 
@@ -62,37 +66,55 @@ module prs_rfft_twiddle #(
 
   // position within the block of the sample leaving the butterfly pair
   assign pos = in_start ? '0 : pos_q;
+  assign pos_next = pos + 1'b1;
 
+  // The twiddle of the next position is folded and registered in the table with pos_q, to keep
+  // the 3j add and the table read in separate cycles. A block start is unrotated and needs none.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_q <= '0;
+      pos_q  <= '0;
+      turn_q <= 1'b0;
     end else if (in_valid) begin
-      pos_q <= pos + 1'b1;
+      pos_q  <= pos_next;
+      turn_q <= step_next != '0;
     end
   end
 
   // twiddle p of quarter q is 0, 2j, j, 3j, scaled to the 1,024-entry table
   assign log2_size  = 4'd7 + {2'b00, in_size};
   assign active     = (SLOT > 10 - int'(log2_size)) && (((SLOT + int'(log2_size)) % 2) == 0);
-  assign quarter    = pos[QUARTER_BIT+1:QUARTER_BIT];
-  assign in_quarter = 10'(pos[QUARTER_BIT-1:2]);
+  assign quarter    = pos_next[QUARTER_BIT+1:QUARTER_BIT];
+  assign in_quarter = 10'(pos_next[QUARTER_BIT-1:2]);
 
   always_comb begin
     case (quarter)
-      2'd1:    step = 12'(in_quarter) << 1;
-      2'd2:    step = 12'(in_quarter);
-      2'd3:    step = (12'(in_quarter) << 1) + 12'(in_quarter);
-      default: step = '0;
+      2'd1:    step_next = 12'(in_quarter) << 1;
+      2'd2:    step_next = 12'(in_quarter);
+      2'd3:    step_next = (12'(in_quarter) << 1) + 12'(in_quarter);
+      default: step_next = '0;
     endcase
   end
 
-  assign index = 10'(step << INDEX_SHIFT);
+  assign index_next = 10'(step_next << INDEX_SHIFT);
+
+  prs_twiddle_rom #(
+      .OCTANT_SIZE  (TWIDDLE_OCTANT_SIZE),
+      .COS_MAGNITUDE(TWIDDLE_OCTANT_COS),
+      .SIN_MAGNITUDE(TWIDDLE_OCTANT_SIN)
+  ) u_rom (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .enable   (in_valid),
+      .index    (index_next),
+      .cos_value(table_cos),
+      .sin_value(table_sin)
+  );
 
   // an unrotated sample is multiplied by 2^15, which rnd(., 15) returns exactly
   always_comb begin
-    if (active && step != '0) begin
-      cos_value = 17'(twiddle_cos(index));
-      sin_value = 17'(twiddle_sin(index));
+    if (active && !in_start && turn_q) begin
+      cos_value = 17'(table_cos);
+      sin_value = 17'(table_sin);
     end else begin
       cos_value = 17'sd32768;
       sin_value = '0;
