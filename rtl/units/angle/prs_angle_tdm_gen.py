@@ -3,7 +3,8 @@
 n = 0 to 12 as a SystemVerilog package (entry 0 is unused and 0).
 
 Rounding is to the nearest with halves away from zero. The rotation values
-c and s come from prs_twiddle_pkg, which holds every index 0 to 1,023.
+c and s are the twiddle table entries, read through prs_twiddle_rom at any
+index 0 to 1,023.
 
 Usage: rtl/units/angle/prs_angle_tdm_gen.py [repository root]
 """
