@@ -14,30 +14,17 @@ module prs_twiddle_rom #(
     output logic signed [       15:0] sin_value
 );
 
-  typedef logic [15:0] table_t[OCTANT_SIZE];
-
   // a positive 32768 saturates to 32767, a negated one stays exact
-  function automatic table_t positive_table(input table_t magnitude);
-    table_t result;
-    for (int k = 0; k < int'(OCTANT_SIZE); k++) begin
-      result[k] = magnitude[k][15] ? 16'h7fff : magnitude[k];
+  function automatic logic signed [15:0] apply_sign(input logic [15:0] magnitude,
+                                                    input logic negative);
+    if (negative) begin
+      return -magnitude;
+    end else if (magnitude[15]) begin
+      return 16'sh7fff;
+    end else begin
+      return magnitude;
     end
-    return result;
   endfunction
-
-  function automatic table_t negative_table(input table_t magnitude);
-    table_t result;
-    for (int k = 0; k < int'(OCTANT_SIZE); k++) begin
-      result[k] = -magnitude[k];
-    end
-    return result;
-  endfunction
-
-  // signed tables, so that no negation follows the read
-  localparam table_t POSITIVE_COS = positive_table(COS_MAGNITUDE);
-  localparam table_t NEGATIVE_COS = negative_table(COS_MAGNITUDE);
-  localparam table_t POSITIVE_SIN = positive_table(SIN_MAGNITUDE);
-  localparam table_t NEGATIVE_SIN = negative_table(SIN_MAGNITUDE);
 
   // octant fold
   logic [          2:0] octant;
@@ -70,26 +57,13 @@ module prs_twiddle_rom #(
   end
 
   // table read
-  always_comb begin
-    unique case ({
-      swap_q, cos_negative_q
-    })
-      2'b00:   cos_value = POSITIVE_COS[address_q];
-      2'b01:   cos_value = NEGATIVE_COS[address_q];
-      2'b10:   cos_value = POSITIVE_SIN[address_q];
-      default: cos_value = NEGATIVE_SIN[address_q];
-    endcase
-  end
+  logic [15:0] table_cos;
+  logic [15:0] table_sin;
 
-  always_comb begin
-    unique case ({
-      swap_q, sin_negative_q
-    })
-      2'b00:   sin_value = POSITIVE_SIN[address_q];
-      2'b01:   sin_value = NEGATIVE_SIN[address_q];
-      2'b10:   sin_value = POSITIVE_COS[address_q];
-      default: sin_value = NEGATIVE_COS[address_q];
-    endcase
-  end
+  assign table_cos = COS_MAGNITUDE[address_q];
+  assign table_sin = SIN_MAGNITUDE[address_q];
+
+  assign cos_value = apply_sign(swap_q ? table_sin : table_cos, cos_negative_q);
+  assign sin_value = apply_sign(swap_q ? table_cos : table_sin, sin_negative_q);
 
 endmodule
