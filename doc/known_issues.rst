@@ -78,7 +78,10 @@ Runs outside CI
        timing run did not finish; a partial run showed a lane RAM read into
        the ECC merge at -14.5 ps. The ``prs_rfft`` and ``prs_dfft`` runs were
        stopped after their clock and cell sections, so their path lists were
-       not written and ``syn/synth_summary.py`` refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
+       not written and ``syn/synth_summary.py`` refuses them. The figures of
+       ``prs_rfft``, ``prs_dfft`` and ``prs_angle`` were measured with the
+       full 1,024-entry twiddle tables, before they were folded to one
+       octant. The figures of ``prs_ingress``, ``prs_dfe`` and ``prs_cube_wr`` were
        measured before their last small changes (the ingress ready gate and
        the early overrun report). The whole block synthesizes, but its
        timing run was stopped by lack of memory (24 GB), so paths between
@@ -130,6 +133,13 @@ Weaknesses
        by an abort can go unreported. Each unit reports one frame tag per
        cycle, so a window or reorder-buffer error in the cycle of a poisoned
        chirp's report hides one of the two.
+   * - Twiddle table coverage
+     - No test reads every index through ``prs_twiddle_rom``. The generator
+       checks the folded table against the full one, and each unit test
+       reads the indices of its own sizes. The range and Doppler FFTs use
+       only indices below 768, so octants 6 and 7 are read only by the angle
+       rotation, and whether ``test-angle`` reaches every index of them has
+       not been checked.
    * - Doppler window repair
      - The Doppler window RAM is merged after the 16 corner-turn RAMs. A
        window word that fails in the cycle of a corner-turn error is
