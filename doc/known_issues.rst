@@ -91,7 +91,10 @@ Runs outside CI
        ``prs_dfe`` have been run through the current scripts, so the count of
        constant tables has not been seen on a unit that holds one. ``prs_cube_wr``
        and ``prs_seq`` have not been synthesized since the overrun abort
-       request and the ``STEER_REO`` ECC report were added.
+       request and the ``STEER_REO`` ECC report were added. The figures of
+       ``prs_rfft``, ``prs_dfft`` and ``prs_angle`` were measured with the
+       full 1,024-entry twiddle tables, before they were folded to one
+       octant.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
@@ -165,6 +168,13 @@ Weaknesses
      - The reference model's commit check has no input for an uncorrectable
        ``STEER_REO`` read, so ``test-seq`` takes the expected ``COMMIT_ECC``
        from the model's image ECC input.
+   * - Twiddle table coverage
+     - No test reads every index through ``prs_twiddle_rom``. The generator
+       checks the folded table against the full one, and each unit test
+       reads the indices of its own sizes. The range and Doppler FFTs use
+       only indices below 768, so octants 6 and 7 are read only by the angle
+       rotation, and whether ``test-angle`` reaches every index of them has
+       not been checked.
    * - Sequencer queues
      - The error and repair queues of ``prs_seq`` are sized from their worst
        case and guarded by overflow assertions in every test, but no test
