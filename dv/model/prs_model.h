@@ -95,6 +95,7 @@ struct CommitRequest {
   uint16_t next_frame = 0;        // next frame number when the request is written
   uint64_t half_size = 0;         // HALF_SIZE in bytes
   bool image_ecc_error = false;   // double-bit error seen while scanning the image
+  bool steer_ecc_error = false;   // uncorrectable read of STEER_REO during the matrix check
 };
 unsigned commit_check(const Image &image, const CommitRequest &request,
                       const std::vector<uint32_t> &steer);

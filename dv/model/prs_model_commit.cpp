@@ -154,6 +154,9 @@ unsigned commit_check(const Image &image, const CommitRequest &request, const st
   Profile p = decode_profile(words);
   if (!ranges_legal(p)) return PRS_RSN_COMMIT_RANGE;
   if (p.footprint > request.half_size) return PRS_RSN_COMMIT_FOOT;
+
+  // the reorder buffer error wins over any matrix fault
+  if (request.steer_ecc_error) return PRS_RSN_COMMIT_ECC;
   size_t count = size_t(p.beams) * p.V;
   if (steer.size() < count || crc32_words(steer.data(), count) != p.steer_crc) return PRS_RSN_COMMIT_STEER;
   return 0;

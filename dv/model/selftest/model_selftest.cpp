@@ -419,6 +419,21 @@ void commit_cases() {
   steer_bad[3] ^= 0x100;
   check(commit_check(image, request, steer_bad) == PRS_RSN_COMMIT_STEER, "steering matrix CRC: COMMIT_STEER");
 
+  // reorder buffer error
+  r = request;
+  r.steer_ecc_error = true;
+  check(commit_check(image, r, steer) == PRS_RSN_COMMIT_ECC, "STEER_REO error on a good matrix: COMMIT_ECC");
+  check(commit_check(image, r, steer_bad) == PRS_RSN_COMMIT_ECC, "STEER_REO error comes before COMMIT_STEER");
+  check(commit_check(image, r, std::vector<uint32_t>()) == PRS_RSN_COMMIT_ECC,
+        "STEER_REO error with the matrix cut short: COMMIT_ECC");
+  r.half_size = p.footprint - 4096;
+  check(commit_check(image, r, steer) == PRS_RSN_COMMIT_FOOT, "STEER_REO error after COMMIT_FOOT");
+  r.half_size = 0;
+  r.seal = crc32_words(bad);
+  check(commit_check(bad, r, steer) == PRS_RSN_COMMIT_RANGE, "STEER_REO error after COMMIT_RANGE");
+  r.seal = seal ^ 1;
+  check(commit_check(image, r, steer) == PRS_RSN_COMMIT_CRC, "STEER_REO error after COMMIT_CRC");
+
   // each range rule alone
   struct Case {
     const char *name;
