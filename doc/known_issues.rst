@@ -28,21 +28,17 @@ Failing tests
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
    * - ``test-top-ecc_cfar_band_double``
-     - A double-bit injection into ``CFAR_BAND`` instance 10 is taken but no
-       uncorrectable read follows within the case's 6 victim frames.
-       Instances 0, 7 and 13 abort their victim with ``ECC_DATA`` and the
-       next frame is exact. The case arms the injection a fixed time after
-       the victim's first Doppler read, so the injection lands on the same
-       write on every try, word 0 of range bin 18 (folded cell 2, the cell of
-       band 2 at Doppler bin 18). A trace of the writes and reads of that
-       instance and address showed six injections on that word, each
-       overwritten by range bin 34 without a read in between, and no
-       uncorrectable read of the instance. The word is never read, because
-       only a detection at range bin 18 and folded cell 2 reads it, and the
-       parity-0 band scene places the even range bins at folded cells 0 and
-       4. The error is not lost, and no RTL change is needed. The case needs a
-       target at range bin 18 with folded cell 2 (Doppler bin 2, 10, 18 or
-       26), or an arming time that varies between tries.
+     - A double-bit injection into ``CFAR_BAND`` instance 7 is taken on each
+       of the case's 6 victim frames, but no uncorrectable read follows and
+       every victim is exact. Instances 0, 10 and 13 abort their victim with
+       ``ECC_DATA`` and the next frame is exact. Instance 7 holds cells 3
+       and 7 of band 1, which the parity-1 band scene reads only at odd
+       range bins. The word its injection lands on has not been traced, so
+       whether it is never read, as was found for instance 10, is not known.
+       Instance 10 took its injection on word 0 of range bin 18 (folded cell
+       2), which the parity-0 scene never reads. Its victims now carry a
+       target at range bin 18 and Doppler bin 2, whose band search reads that
+       word, and the first victim is aborted.
    * - ``test-top-safety_overrun_stall``
      - Frame 1 is in Doppler while frame 2 is captured. The AXI write port
        takes no address or data from a quarter into frame 2 until 256 cycles

@@ -971,6 +971,22 @@ void ecc_cfar_band_case(Bench &b) {
   b.check_src_ready("band lines");
 }
 
+// Instance 10 takes its injection on word 0 of range bin 18 (folded cell 2) on every try, and the
+// parity-0 scene has no detection there to read it. Its victims carry one more target at Doppler bin 2,
+// seen at bins 2 and 18, three times as strong as the ones at (17, 2) and (19, 2) so that it is the peak.
+Scene band_victim_scene(uint64_t seed, unsigned inst) {
+  Scene s = band_scene(seed, inst & 1);
+  if (inst == 10) {
+    Target t;
+    t.range_bin = 18;
+    t.doppler_bin = 2.0;
+    t.sine_angle = 0.0;
+    t.amplitude = 0.006;
+    s.targets.push_back(t);
+  }
+  return s;
+}
+
 // double-bit into one instance of each cell residue; a frame whose injected word no detection reads
 // stays exact and the instance is tried on the next frame
 void ecc_cfar_band_double_case(Bench &b) {
@@ -991,7 +1007,7 @@ void ecc_cfar_band_double_case(Bench &b) {
       b.wait_frames(1500000);
       clear_log(b);
       const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
-      const uint16_t victim = b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", victim try " + std::to_string(tries));
+      const uint16_t victim = b.push_good(0, setup, band_victim_scene(seed++, inst), who + ", victim try " + std::to_string(tries));
       env.run_until([&] { return watch.frames[victim].first_doppler_read != 0; }, 400000);
       env.run_core(3000);
       env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
