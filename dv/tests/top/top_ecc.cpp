@@ -971,8 +971,8 @@ void ecc_cfar_band_case(Bench &b) {
   b.check_src_ready("band lines");
 }
 
-// Instance 10 takes its injection on word 0 of range bin 18 (folded cell 2) on every try, and the
-// parity-0 scene has no detection there to read it. Its victims carry one more target at Doppler bin 2,
+// The injection into instance 10 can land on word 0 of range bin 18 (folded cell 2), and the parity-0
+// scene has no detection there to read it. Its victims carry one more target at Doppler bin 2,
 // seen at bins 2 and 18, three times as strong as the ones at (17, 2) and (19, 2) so that it is the peak.
 Scene band_victim_scene(uint64_t seed, unsigned inst) {
   Scene s = band_scene(seed, inst & 1);
