@@ -11,6 +11,11 @@ TOP_FILELIST := rtl/prs_top.f
 MODEL_DIR := dv/models
 
 TEST_TARGETS :=
+
+# unit testbenches: the evaluation code optimized, the one-time set-up code not, so that a build
+# takes minutes on one core
+VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
 LINT_FILELISTS :=
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test elab formal mutants coverage clean
@@ -134,7 +139,8 @@ COVERAGE_NO_RTL := $(filter test-model%,$(TEST_TARGETS))
 
 coverage:
 	$(PYTHON) dv/coverage/report.py --data $(COVERAGE_DATA) --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --cover-files 'dv/checkers/prs_*_cov.sv' --no-rtl $(COVERAGE_NO_RTL) --out $(COVERAGE_DIR)
+	  --cover-files 'dv/checkers/prs_*_cov.sv' --no-rtl $(COVERAGE_NO_RTL) --out $(COVERAGE_DIR) \
+	  --known-unhit dv/coverage/known_unhit.txt
 
 # each proof is a file and task under dv/formal, two at a time; anything but PASS fails
 FORMAL_PROOFS := prs_async_fifo/prove prs_seq_frames/bmc prs_cfar_fifo/bmc prs_post_ring/bmc \

@@ -70,27 +70,32 @@ Runs outside CI
        frame-timing rule allows, so its frames come closer together than the
        rule requires.
    * - ``make synth``
-     - Each unit is synthesized and timed alone. ``prs_angle`` synthesizes
+     - Each unit is synthesized and timed alone at the slow corner, hold
+       unchecked before placement. ``prs_seq`` fails by 53.5 ps (TNS
+       -250.8 ps, 9 endpoints) from the ``ing_seq_start_frame`` input
+       through the armed-frame compare and the slot choice to the frames in
+       flight counter of ``prs_seq_commit``. It passed with +26.7 ps before
+       the ``STEER_REO`` report was added. In the block the input comes
+       from a register of ``prs_ingress`` whose output has 908 ps of slack,
+       but the unit is timed against the 35 % port budget, so the path needs
+       the count moved behind a register. ``prs_angle`` synthesizes
        (1,451,916 cells) but its timing run did not finish; a partial run
-       showed a lane RAM read into the ECC merge at -14.5 ps. The ``prs_rfft``
-       and ``prs_dfft`` runs were stopped after their clock and cell sections,
-       so their path lists were not written and ``syn/synth_summary.py``
-       refuses them. The figures of ``prs_ingress``, ``prs_dfe`` and
-       ``prs_cube_wr`` were measured before their last small changes (the
-       ingress ready gate and the early overrun report). The whole block
-       synthesizes, but its timing run was stopped by lack of memory (24 GB),
-       so paths between units are timed only against the 35 % port budgets.
-       Only the slow corner is reported, and hold is not checked before
-       placement. ``syn/synth_summary.py`` refuses timing reports whose unit
-       lines lack the flop and macro counts, so every unit must be synthesized
-       again before ``make synth`` prints a summary. Only ``prs_axi`` and
-       ``prs_dfe`` have been run through the current scripts, so the count of
-       constant tables has not been seen on a unit that holds one. ``prs_cube_wr``
-       and ``prs_seq`` have not been synthesized since the overrun abort
-       request and the ``STEER_REO`` ECC report were added. The figures of
-       ``prs_rfft``, ``prs_dfft`` and ``prs_angle`` were measured with the
-       full 1,024-entry twiddle tables, before they were folded to one
-       octant.
+       showed a lane RAM read into the ECC merge at -14.5 ps. The figures of
+       ``prs_rfft``, ``prs_dfft`` and ``prs_angle`` come from the tree before
+       the twiddle table was folded to one octant and before the held ECC
+       reports and delay-line changes, and the ``prs_rfft`` and ``prs_dfft``
+       runs of that tree were stopped before their path lists were written.
+       The whole block synthesized on an earlier tree, but its timing run was
+       stopped by lack of memory (24 GB), so paths between units are timed
+       only against the 35 % port budgets.
+   * - ``make pnr``
+     - Built for the units that fit whole (``prs_ingress``,
+       ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
+       ``prs_post``). Only the runs named in README have finished. The
+       larger units (``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar``,
+       ``prs_angle``) need reduced sizes set by parameters, which are not
+       built, and the gate-level test of the synthesized netlist and the
+       X-reset check in Icarus are not built.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
@@ -113,10 +118,9 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
-     - Met in every unit timed by ``make synth``. ``prs_angle`` is not timed
-       and the whole block is not timed (see ``make synth`` above). This is
-       the second attempt at this target, so the misses are listed here with
-       their best figures.
+     - Met in every unit timed by ``make synth`` except ``prs_seq``
+       (-53.5 ps, see ``make synth`` above). ``prs_angle`` is not timed and
+       the whole block is not timed.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 18.5 minutes on a shared 8-core machine with 97
        minutes of processor time, so about 50 to 55 minutes are expected on

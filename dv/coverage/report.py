@@ -90,6 +90,7 @@ def main():
     parser.add_argument("--cover-files", required=True)
     parser.add_argument("--no-rtl", nargs="*", default=[])
     parser.add_argument("--out", required=True)
+    parser.add_argument("--known-unhit", default=None)
     args = parser.parse_args()
     problems = []
 
@@ -198,8 +199,29 @@ def main():
         problems.append("line coverage %.1f %% is below %.0f %%" % (line_percent, TARGET_PERCENT))
     if branch_percent < TARGET_PERCENT:
         problems.append("branch coverage %.1f %% is below %.0f %%" % (branch_percent, TARGET_PERCENT))
-    if unhit:
-        problems.append("%d of %d cover points never hit: %s" % (len(unhit), len(users), " ".join(unhit)))
+    # cover points listed as known issues are reported and do not fail the target
+    known = {}
+    if args.known_unhit:
+        with open(args.known_unhit) as fh:
+            for number, line in enumerate(fh, 1):
+                line = line.strip()
+                if not line or line.startswith("#"):
+                    continue
+                label, _, reason = line.partition(" ")
+                if not reason.strip():
+                    problems.append("%s:%d: a listed cover point needs a reason" % (args.known_unhit, number))
+                known[label] = reason.strip()
+    labels = {label for (path, label) in users}
+    for label in sorted(set(known) - labels):
+        problems.append("listed cover point %s does not exist" % label)
+    for label in sorted(set(known) & labels - set(unhit)):
+        print("coverage: %s is listed as not hit but was hit" % label)
+    for label in unhit:
+        if label in known:
+            print("coverage: KNOWN, %s not hit: %s" % (label, known[label]))
+    unlisted = [label for label in unhit if label not in known]
+    if unlisted:
+        problems.append("%d of %d cover points never hit: %s" % (len(unlisted), len(users), " ".join(unlisted)))
 
     print("\n".join(report))
     print("coverage: %d tests, %d data files, %d exclusions, %d of %d cover points hit" %

@@ -12,7 +12,7 @@ $(ANGLE_SIM): $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL
 	mkdir -p $(ANGLE_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module prs_angle_tb -Mdir $(ANGLE_BUILD) \
-	    -CFLAGS "$(PRS_MODEL_CXXFLAGS) -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	    $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    $(ANGLE_RTL) $(ANGLE_DV) $(CURDIR)/dv/tests/angle/angle_main.cpp \
 	    $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) -o Vprs_angle_tb > $(ANGLE_BUILD)/build.log 2>&1 \
 	    || (tail -40 $(ANGLE_BUILD)/build.log; exit 1)

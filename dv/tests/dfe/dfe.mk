@@ -14,7 +14,7 @@ $(DFE_SIM): $(DFE_SOURCES)
 	@mkdir -p $(DFE_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --top-module prs_dfe_tb -Mdir $(DFE_BUILD) \
-	    -CFLAGS "-std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	    $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv -f rtl/units/ingress/prs_ingress.f -f rtl/units/dfe/prs_dfe.f \
 	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(call coverage_points,dfe) $(CURDIR)/dv/tests/dfe/dfe_main.cpp \
 	    $(addprefix $(CURDIR)/,$(DFE_MODEL)) -o Vprs_dfe_tb \

@@ -13,7 +13,7 @@ $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MO
 	mkdir -p $(DFFT_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module prs_dfft_tb -Mdir $(DFFT_BUILD) -o Vprs_dfft_tb \
-	  -CFLAGS "-O2 -std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	  $(DFFT_SOURCES) $(call coverage_points,cfar) dv/tests/dfft/dfft_main.cpp $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) \
 	  > $(DFFT_BUILD)/build.log 2>&1 || (tail -40 $(DFFT_BUILD)/build.log; exit 1)
 

@@ -10,7 +10,7 @@ $(RFFT_SIM): $(RFFT_SOURCES) $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	mkdir -p $(RFFT_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module prs_rfft_tb -Mdir $(RFFT_BUILD) \
-	    -CFLAGS "$(PRS_MODEL_CXXFLAGS) -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	    $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv -f rtl/units/rfft/prs_rfft.f \
 	    $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
 	    dv/checkers/prs_rfft_chk.sv dv/checkers/prs_rfft_line_chk.sv dv/checkers/prs_rfft_bind.sv dv/tests/rfft/prs_rfft_tb.sv \

@@ -15,7 +15,7 @@ $(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs
 	mkdir -p $(SEQ_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module seq_tb -Mdir $(SEQ_BUILD) -o Vseq_tb \
-	  -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
+	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
 	  $(SEQ_SOURCES) $(call coverage_points,seq safe_regs) $(SEQ_CPP) > $(SEQ_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(SEQ_BUILD)/build.log; exit 1)
 
