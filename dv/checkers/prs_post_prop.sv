@@ -30,18 +30,20 @@ module prs_post_prop
     return span >= (POS_W'(ring_size) << 1) ? span - (POS_W'(ring_size) << 1) : span;
   endfunction
 
-  // head and reservation stay within one ring of the tail the block has seen
+  // the block moves head and reservation only within one ring of the tail it has seen. The
+  // host may write any tail, so only the block's own moves are checked.
   a_head_behind_tail :
   assert property (@(posedge core_clk) disable iff (!core_rst_n || !settled)
-      distance(head, ring_tail) <= POS_W'(ring_size));
+      head != $past(head) |-> distance(head, ring_tail) <= POS_W'(ring_size));
 
   a_reserve_behind_tail :
   assert property (@(posedge core_clk) disable iff (!core_rst_n || !settled)
-      distance(reserved, ring_tail) <= POS_W'(ring_size));
+      reserved != $past(reserved) |-> distance(reserved, ring_tail) <= POS_W'(ring_size));
 
   a_head_behind_reserve :
   assert property (@(posedge core_clk) disable iff (!core_rst_n || !settled)
-      distance(reserved, ring_tail) >= distance(head, ring_tail));
+      head != $past(head) || reserved != $past(reserved)
+      |-> distance(reserved, ring_tail) >= distance(head, ring_tail));
 
   // a detection of an open frame is written or counted as a ring drop, once
   a_detection_once :
