@@ -161,7 +161,7 @@ formal:
 # deliberate test bugs, each applied to a copy of the repository, one per two cores
 MUTANT_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD) --parallel $(MUTANT_PARALLEL) --jobs 2
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD) --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout 1800
 
 clean:
 	rm -rf $(BUILD)

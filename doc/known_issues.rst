@@ -91,7 +91,12 @@ Runs outside CI
    * - ``make pnr``
      - Built for the units that fit whole (``prs_ingress``,
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
-       ``prs_post``). Only the runs named in README have finished. The
+       ``prs_post``). Only the runs named in README have finished.
+       ``make pnr-prs_safe_regs`` stopped in clock-tree synthesis with
+       RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers
+       could not repair every hold violation. The likely cause, not yet
+       confirmed, is the minimum input delay of 10 ps against a clock that
+       the tree delays, which asks for hold buffers on every input path. The
        larger units (``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar``,
        ``prs_angle``) need reduced sizes set by parameters, which are not
        built, and the gate-level test of the synthesized netlist and the

@@ -10,7 +10,8 @@ module prs_cfar_fifo_prop #(
     input logic                   out_valid,
     input logic                   out_ready,
     input logic [      WIDTH-1:0] out_data,
-    input logic [$clog2(DEPTH):0] count
+    input logic [$clog2(DEPTH):0] count,
+    input logic                   ecc_uncorr
 );
 
   localparam int MODEL_W = $clog2(DEPTH) + 2;
@@ -19,6 +20,7 @@ module prs_cfar_fifo_prop #(
   logic [MODEL_W-1:0] popped_q;
   logic [MODEL_W-1:0] held;
   logic [  WIDTH-1:0] model_q  [2**MODEL_W];
+  logic               poisoned_q;
 
   assign held = pushed_q - popped_q;
 
@@ -33,6 +35,18 @@ module prs_cfar_fifo_prop #(
       if (out_valid && out_ready) begin
         popped_q <= popped_q + 1'b1;
       end
+    end
+  end
+
+  // an uncorrectable read aborts the frame, and the words behind it may differ from what was
+  // pushed until the FIFO has drained
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poisoned_q <= 1'b0;
+    end else if (ecc_uncorr) begin
+      poisoned_q <= 1'b1;
+    end else if (held == '0) begin
+      poisoned_q <= 1'b0;
     end
   end
 
@@ -53,6 +67,7 @@ module prs_cfar_fifo_prop #(
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> held != '0);
 
   a_order :
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_data == model_q[popped_q]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !poisoned_q && !ecc_uncorr |-> out_data == model_q[popped_q]);
 
 endmodule

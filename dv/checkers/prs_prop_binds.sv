@@ -22,14 +22,15 @@ bind prs_cfar_fifo prs_cfar_fifo_prop #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH)
 ) u_prs_cfar_fifo_prop (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .push     (push),
-    .push_data(push_data),
-    .out_valid(out_valid),
-    .out_ready(out_ready),
-    .out_data (out_data),
-    .count    (count)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .push      (push),
+    .push_data (push_data),
+    .out_valid (out_valid),
+    .out_ready (out_ready),
+    .out_data  (out_data),
+    .count     (count),
+    .ecc_uncorr(ecc_uncorr)
 );
 
 bind prs_cfar prs_cfar_prop #(

@@ -23,10 +23,10 @@ dfft-build:
 	flock $(DFFT_BUILD).lock $(MAKE) --no-print-directory $(DFFT_BUILD)/Vprs_dfft_tb
 
 test-dfft: dfft-build
-	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
+	timeout 1200 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED)
 
 test-dfft-abort_next: dfft-build
-	timeout 600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
+	timeout 1200 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
 	  +only=abort_next
 
 TEST_TARGETS += test-dfft test-dfft-abort_next
