@@ -285,6 +285,17 @@ Weaknesses
        are not visible at the ports and are not checked there. The abort
        cases require the aborted frame's bursts to stop within 2,000
        cycles, a limit of the testbench.
+   * - Cover points not hit
+     - ``make coverage`` over the CI suite reached 98.4 % of lines and
+       97.7 % of branches, and 81 of the 89 cover points of
+       ``doc/test_plan.rst``. The other eight are listed with their reasons
+       in ``dv/coverage/known_unhit.txt``, which ``make coverage`` reports
+       without failing: one beam, DDM with K = 2 and the DROP policy at the
+       top level, a full in-flight table, a stream beat in the first cycle
+       after an ingress reset alone, back-to-back 1,024- and 128-point
+       frames in either order, and a saturation burst across a chirp
+       boundary. The exclusions in ``dv/coverage/exclusions.txt`` are given
+       by line number and must follow the RTL when it moves.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.

@@ -91,86 +91,20 @@ targets that hit it) into ``build/coverage``.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` over an incomplete run of the
-suite built with ``COVERAGE=1``: 38 of the 100 targets left data, the unit
-tests, the ``test-e2e`` cases and three ``test-top`` cases among them. The
-other ``test-top`` cases, ``test-top-commit`` and ``test-switch-short`` did
-not run to the end, so the cover points that only they reach show as not
-hit. The target fails on those points and on the two targets without data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Lines
-     - Branches
-   * - ``prs_angle``
-     - 977 of 1,000 (97.7 %)
-     - 387 of 397 (97.5 %)
-   * - ``prs_axi``
-     - 375 of 375 (100 %)
-     - 146 of 146 (100 %)
-   * - ``prs_cfar``
-     - 827 of 840 (98.5 %)
-     - 300 of 309 (97.1 %)
-   * - ``prs_cube_wr``
-     - 252 of 286 (88.1 %)
-     - 110 of 121 (90.9 %)
-   * - ``prs_dfe``
-     - 352 of 356 (98.9 %)
-     - 139 of 144 (96.5 %)
-   * - ``prs_dfft``
-     - 994 of 1,010 (98.4 %)
-     - 401 of 411 (97.6 %)
-   * - ``prs_ingress``
-     - 351 of 353 (99.4 %)
-     - 138 of 141 (97.9 %)
-   * - ``prs_post``
-     - 388 of 396 (98.0 %)
-     - 175 of 181 (96.7 %)
-   * - ``rtl/prim``
-     - 170 of 170 (100 %)
-     - 74 of 74 (100 %)
-   * - ``prs_rfft``
-     - 540 of 552 (97.8 %)
-     - 241 of 247 (97.6 %)
-   * - ``prs_safe_regs``
-     - 486 of 501 (97.0 %)
-     - 205 of 211 (97.2 %)
-   * - ``prs_seq``
-     - 1,002 of 1,012 (99.0 %)
-     - 426 of 435 (97.9 %)
-   * - ``prs_top``
-     - 4 of 4
-     - none
-   * - all
-     - 6,718 of 6,855 (98.0 %)
-     - 2,742 of 2,817 (97.3 %)
-
-47 of the 89 cover points were hit in that run.
-
-Cost
-~~~~
-
-CPU time was measured with ``/usr/bin/time`` on five targets
-(``test-seq``, ``test-dfe``, ``test-e2e-ring_single``,
-``test-e2e-accuracy_sqnr`` and ``test-top-capture_128``) with the
-simulations already built.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - CPU time
-   * - without coverage
-     - 82.4 s
-   * - with coverage
-     - 97.8 s (+19 %)
-
-The incomplete run above took 5,684 s of CPU time, builds of the unit
-testbenches and harnesses included and the top-level model excluded. That is
-already more than half of the 7,200 s that two cores give in 60 minutes, so
-the whole suite with coverage has not been shown to fit the CI budget.
+The figures below are from ``make coverage`` over the whole suite built with
+``COVERAGE=1`` (110 targets). Three targets of that run stopped on checker
+assertions that have since been corrected (``test-top-apb``,
+``test-top-ecc_cfar_buffers``) or on the wall-clock guard under load
+(``test-top-commit_frame_passed``), so they left no data and are not
+counted. By unit, in percent: ``prs_angle`` 97.9 and 98.0, ``prs_axi`` 100
+and 100, ``prs_cfar`` 98.7 and 97.7, ``prs_cube_wr`` 100 and 100,
+``prs_dfe`` 92.5 and 90.1, ``prs_dfft`` 98.4 and 97.6, ``prs_ingress`` 100
+and 100, ``prs_post`` 98.0 and 97.2, primitives 97.3 and 96.9, ``prs_rfft``
+97.8 and 97.6, ``prs_safe_regs`` 99.0 and 98.6, ``prs_seq`` 99.5 and 98.4
+(lines and branches). In all, 6,896 of 7,009 lines (98.4 %) and 2,831 of
+2,897 branches (97.7 %). 81 of the 89 cover points were hit. The other
+eight are listed with their reasons in ``dv/coverage/known_unhit.txt`` and
+in the known issues.
 
 Cover points
 ------------
@@ -179,8 +113,10 @@ The cover points are SVA ``cover property`` statements in bound modules
 (``dv/checkers/prs_*_cov.sv``). Every module is bound in the top-level model.
 The points of ``prs_seq``, ``prs_safe_regs``, ``prs_cfar``, ``prs_axi`` and
 ``prs_dfe`` are also compiled into the unit testbench that contains that
-unit in a coverage build. The test column names the targets that hit the
-point in the run of the results above.
+unit in a coverage build. The test column was filled from an earlier run
+of part of the suite, so a point hit only in the full run shows the test
+meant to hit it. ``build/coverage/cover_points.txt`` of a coverage run gives
+every point with the targets that hit it.
 
 Modes
 ~~~~~

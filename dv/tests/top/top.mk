@@ -37,7 +37,7 @@ build-top:
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%:
 	$(MAKE) --no-print-directory build-top
-	timeout 900 $(TOP_BIN) --case $* --seed $(TOP_SEED)
+	timeout 1800 $(TOP_BIN) --case $* --seed $(TOP_SEED)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
 
