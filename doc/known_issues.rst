@@ -127,9 +127,14 @@ Targets not met or not measured
        (-53.5 ps, see ``make synth`` above). ``prs_angle`` is not timed and
        the whole block is not timed.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 18.5 minutes on a shared 8-core machine with 97
-       minutes of processor time, so about 50 to 55 minutes are expected on
-       2 cores. This was not run on 2 cores.
+     - Not measured. A run of ``.ci/run`` under ``taskset -c 0,1`` was
+       stopped after 14 minutes with 3 targets done, because the unit
+       testbench builds compiled all their code at -O2 on one core each
+       (their one-time code is now compiled at -O0). On the shared 8-core
+       machine, with layout and synthesis runs beside it, lint, elaboration
+       and the suite with coverage took about 52 minutes before coverage,
+       formal and mutants began, so the half hour on eight cores is also
+       missed.
 
 Weaknesses
 ----------
@@ -296,6 +301,12 @@ Weaknesses
        frames in either order, and a saturation burst across a chirp
        boundary. The exclusions in ``dv/coverage/exclusions.txt`` are given
        by line number and must follow the RTL when it moves.
+   * - Mutants on the current tree
+     - The 30 rows were not all run on the current tree. M01 to M15 were
+       run with ``make mutants`` on a loaded machine: 14 were killed and M02
+       reached the wall-clock limit of 900 s, which is no kill. The limit is
+       now 1,800 s. The last full run, with 29 killed and M24 waived, was on
+       an earlier tree.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.
