@@ -33,11 +33,13 @@ foreach port [all_outputs] {
   }
 }
 
-# port delays, the far side taking 35% of the period at most and 10 ps at least
+# port delays, the far side taking 35% of the period at most and 10% at least. The far side
+# launches from the same balanced clock tree, so its minimum includes that insertion delay;
+# a smaller figure asks hold repair to buffer every input path against our own tree.
 if { $ing_domain } {
   set ing_period [get_property [get_clocks ing_clk] period]
   set_input_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_inputs
-  set_input_delay -clock ing_clk -min 10 $ing_inputs
+  set_input_delay -clock ing_clk -min [expr {0.1 * $ing_period}] $ing_inputs
   if { [llength $ing_outputs] > 0 } {
     set_output_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_outputs
     set_output_delay -clock ing_clk -min -10 $ing_outputs
@@ -45,7 +47,7 @@ if { $ing_domain } {
 }
 
 set_input_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_inputs
-set_input_delay -clock core_clk -min 10 $core_inputs
+set_input_delay -clock core_clk -min [expr {0.1 * $core_period}] $core_inputs
 set_output_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_outputs
 set_output_delay -clock core_clk -min -10 $core_outputs
 
