@@ -161,7 +161,7 @@ bind prs_seq_commit prs_seq_commit_fv u_commit_fv (
     .prof_write   (check_pass),
     .prof_slot    (cmt_q.slot),
     .slot_state   (state_q),
-    .frame_count  (count_q),
+    .frame_count  (flight),
     .engine_busy  (phase_q != PH_IDLE),
     .engine_slot  (cmt_q.slot)
 );

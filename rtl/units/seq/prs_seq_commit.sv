@@ -89,6 +89,10 @@ module prs_seq_commit
   logic                                             armed_at_frame_q;
   logic             [     FRAME_W-1:0]              armed_frame_q;
   logic             [   NUM_SLOTS-1:0][COUNT_W-1:0] count_q;
+  logic                                             count_start_q;
+  logic             [      SLOT_W-1:0]              count_slot_q;
+  logic             [   NUM_SLOTS-1:0]              count_up;
+  logic             [   NUM_SLOTS-1:0][COUNT_W-1:0] flight;
   prs_prof_t        [   NUM_SLOTS-1:0]              prof_q;
 
   logic                                             request_valid;
@@ -474,7 +478,7 @@ module prs_seq_commit
           end
         end else if (start_take && armed_slot == SLOT_W'(slot)) begin
           state_q[slot] <= SLOT_ACTIVE;
-        end else if (state_q[slot] == SLOT_ACTIVE && count_q[slot] == '0
+        end else if (state_q[slot] == SLOT_ACTIVE && flight[slot] == '0
                      && !(running_valid_q && running_slot_q == SLOT_W'(slot))) begin
           state_q[slot] <= SLOT_IDLE;
         end
@@ -507,14 +511,39 @@ module prs_seq_commit
   end
 
   // frames in flight per slot
+  // A start reaches the counter a cycle late, because its slot is decided late in the cycle from
+  // the frame number at the port. The flight count adds it back, so a superseded slot still
+  // returns to IDLE in the cycle its last frame closes.
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      count_start_q <= 1'b0;
+    end else begin
+      count_start_q <= start_fire;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      count_slot_q <= '0;
+    end else if (start_fire) begin
+      count_slot_q <= start_slot;
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      count_up[slot] = count_start_q && count_slot_q == SLOT_W'(slot);
+      flight[slot]   = count_q[slot] + COUNT_W'(count_up[slot]);
+    end
+  end
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       count_q <= '0;
     end else begin
       for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-        if ((start_fire && start_slot == SLOT_W'(slot)) != (close_valid && close_slot == SLOT_W'(slot))) begin
-          count_q[slot] <= (start_fire && start_slot == SLOT_W'(slot)) ? count_q[slot] + 1'b1
-                                                                       : count_q[slot] - 1'b1;
+        if (count_up[slot] != (close_valid && close_slot == SLOT_W'(slot))) begin
+          count_q[slot] <= count_up[slot] ? count_q[slot] + 1'b1 : count_q[slot] - 1'b1;
         end
       end
     end
@@ -624,7 +653,7 @@ module prs_seq_commit
   always_comb begin
     frames_in_flight = 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
-      frames_in_flight |= (count_q[slot] != '0);
+      frames_in_flight |= (flight[slot] != '0);
     end
   end
 
