@@ -180,15 +180,27 @@ module prs_top_cov
 
   cov_abort_midchirp_in_doppler: cover property (@(posedge core_clk) midchirp_abort);
 
-  // back-to-back frames of the largest and smallest range size
+  // Back-to-back frames of the largest and smallest range size. The answer to a frame-start request
+  // comes in a later cycle than the request, so the frame number is kept from the request.
   logic               start_accept;
   logic [3:0]         start_range;
+  logic [FRAME_W-1:0] start_frame;
+  logic [FRAME_W-1:0] req_frame_q;
   logic               last_valid_q;
   logic [3:0]         last_range_q;
   logic [FRAME_W-1:0] last_frame_q;
 
-  assign start_accept = ing_seq_start_req && seq_ing_start_done && seq_ing_start_rsp.accept;
+  assign start_accept = seq_ing_start_done && seq_ing_start_rsp.accept;
   assign start_range  = seq_all_prof[seq_ing_start_rsp.slot].range_log2;
+  assign start_frame  = ing_seq_start_req ? ing_seq_start_frame : req_frame_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      req_frame_q <= '0;
+    end else if (ing_seq_start_req) begin
+      req_frame_q <= ing_seq_start_frame;
+    end
+  end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -198,15 +210,15 @@ module prs_top_cov
     end else if (start_accept) begin
       last_valid_q <= 1'b1;
       last_range_q <= start_range;
-      last_frame_q <= ing_seq_start_frame;
+      last_frame_q <= start_frame;
     end
   end
 
   cov_range_1024_then_128: cover property (@(posedge core_clk)
-      start_accept && last_valid_q && ing_seq_start_frame == last_frame_q + 1'b1
+      start_accept && last_valid_q && start_frame == last_frame_q + 1'b1
       && last_range_q == 4'd10 && start_range == 4'd7);
   cov_range_128_then_1024: cover property (@(posedge core_clk)
-      start_accept && last_valid_q && ing_seq_start_frame == last_frame_q + 1'b1
+      start_accept && last_valid_q && start_frame == last_frame_q + 1'b1
       && last_range_q == 4'd7 && start_range == 4'd10);
 
   // Each reset alone in mid-traffic, then an access in the first cycle after its release. These flops
