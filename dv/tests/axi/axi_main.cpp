@@ -208,6 +208,7 @@ public:
     bool aw_ready = false;
     bool w_ready = false;
     std::deque<uint64_t> b_sent[WR_PORTS];
+    std::set<int> held_frames;  // write responses of these frames are not returned
 
     // accounting
     std::map<int, int> frame_count;
@@ -491,8 +492,11 @@ public:
         // memory: write responses in any order
         if (!b_valid && !in_reset && !chance(ph->b_gap)) {
             std::vector<int> ready;
-            for (int i = 0; i < (int)mem_bs.size(); i++)
+            for (int i = 0; i < (int)mem_bs.size(); i++) {
+                auto w = writes.find(mem_bs[i].uid);
+                if (w != writes.end() && held_frames.count(w->second.frame)) continue;
                 if (mem_bs[i].ready <= cycle) ready.push_back(i);
+            }
             if (!ready.empty()) {
                 b_index = ready[irand(0, (int)ready.size() - 1)];
                 b_valid = true;
@@ -1071,6 +1075,119 @@ bool run_held_frames(Bench& bench) {
     return failures == fail_before;
 }
 
+// With the ring limit above 4, eight frames hold ring writes whose responses are kept back, so the
+// table is full. A ring write of a ninth frame must wait until one of them has its responses, and then
+// take the freed entry. The specification bounds only the wait of a new frame at a ring limit of 4 or
+// less, so the limit here, 16 cycles after an entry frees, is the testbench's own.
+constexpr int kFreedEntryCycles = 16;
+
+int table_frames(Bench& bench, std::set<int>* frames = nullptr) {
+    int held = 0;
+    for (int e = 0; e < ENTRIES; e++) {
+        if (!(bench.top->inflight_valid >> e & 1)) continue;
+        held++;
+        if (frames) frames->insert(bench.top->inflight_frame[e]);
+    }
+    return held;
+}
+
+bool run_full_table(Bench& bench) {
+    int fail_before = failures;
+    Phase full = {"table-full", 0, 0, 0, 0, 3, 0, 0, 0, 0, 0, 0.0, 1, 4, 0, 0, 1, false, -1, -1, false, 0, false,
+                  0x0, 0x0};
+    bench.ph = &full;
+    bench.default_cfg();
+    bench.wr_cfg[2].limit = 16;
+    bench.set_capture(false);
+    bench.draining = true;
+    bench.frame_base = (bench.frame_base + 32) & 0xFFFF;
+    uint64_t start = cycle;
+
+    // eight frames, one ring write each
+    std::set<int> frames;
+    for (int f = 0; f < ENTRIES; f++) {
+        int frame = (bench.frame_base + f) & 0xFFFF;
+        frames.insert(frame);
+        bench.held_frames.insert(frame);
+        bench.make_write(2, frame);
+    }
+    check(bench.wr_list[2].size() == (size_t)ENTRIES, "table-full: eight ring writes made");
+    uint64_t filled = 0;
+    while (cycle - start < 1000) {
+        bench.tick();
+        bool all_accepted = true;
+        for (uint64_t uid : bench.wr_list[2]) all_accepted &= bench.writes[uid].accepted;
+        if (all_accepted && bench.mem_bs.size() == (size_t)ENTRIES) {
+            filled = cycle;
+            break;
+        }
+    }
+    check(filled != 0, "table-full: all eight ring writes issued");
+    for (int i = 0; i < 20; i++) bench.tick();
+    std::set<int> seen;
+    int held = table_frames(bench, &seen);
+    check(held == ENTRIES && seen == frames, "table-full: eight frames in the in-flight table, saw " +
+                                                 std::to_string(held));
+
+    // the ninth frame waits while the table is full
+    int ninth = (bench.frame_base + ENTRIES) & 0xFFFF;
+    bench.held_frames.insert(ninth);
+    bench.make_write(2, ninth);
+    check(bench.wr_list[2].size() == (size_t)ENTRIES + 1, "table-full: ring write of the ninth frame made");
+    uint64_t ninth_uid = bench.wr_list[2].back();
+    bool taken_while_full = false;
+    for (int i = 0; i < 200; i++) {
+        bench.tick();
+        seen.clear();
+        held = table_frames(bench, &seen);
+        taken_while_full |= bench.writes[ninth_uid].accepted || seen.count(ninth);
+        if (held != ENTRIES || seen != frames) break;
+    }
+    check(held == ENTRIES && seen == frames, "table-full: the eight frames stay in the table while their responses are held");
+    check(!taken_while_full, "table-full: ring write of a ninth frame not taken while the table is full");
+
+    // one frame in the middle gets its responses, and the ninth takes its entry
+    int freed = (bench.frame_base + 3) & 0xFFFF;
+    bench.held_frames.erase(freed);
+    uint64_t released = cycle, entry_free = 0, ninth_taken = 0;
+    while (cycle - released < 1000 && !ninth_taken) {
+        bench.tick();
+        seen.clear();
+        held = table_frames(bench, &seen);
+        if (!entry_free && held < ENTRIES) entry_free = cycle;
+        check(entry_free || !bench.writes[ninth_uid].accepted, "table-full: ninth frame taken before an entry was free");
+        if (bench.writes[ninth_uid].accepted) ninth_taken = cycle;
+    }
+    check(entry_free != 0 && !seen.count(freed), "table-full: the answered frame leaves the table");
+    check(ninth_taken != 0 && ninth_taken - entry_free <= kFreedEntryCycles,
+          "table-full: ninth frame taken " + std::to_string(ninth_taken - entry_free) +
+              " cycles after an entry was freed");
+    for (int i = 0; i < 10; i++) bench.tick();
+    seen.clear();
+    held = table_frames(bench, &seen);
+    std::set<int> expect = frames;
+    expect.erase(freed);
+    expect.insert(ninth);
+    check(held == ENTRIES && seen == expect, "table-full: the ninth frame holds the freed entry");
+
+    // everything answers and drains
+    bench.held_frames.clear();
+    bench.last_progress = cycle;
+    while (!bench.idle()) {
+        bench.tick();
+        if (cycle - bench.last_progress > STALL_CYCLES) {
+            fail("watchdog: no progress while draining table-full");
+            return false;
+        }
+    }
+    for (int i = 0; i < 8; i++) bench.tick();
+    check(table_frames(bench) == 0, "table-full: table empty after the drain");
+    bench.frame_count.clear();
+    std::printf("phase %-14s cycles %7llu ninth frame taken %llu cycles after an entry was freed\n", "table-full",
+                (unsigned long long)(cycle - start), (unsigned long long)(ninth_taken - entry_free));
+    return failures == fail_before;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1140,6 +1257,8 @@ int main(int argc, char** argv) {
     }
     total++;
     if (run_held_frames(bench)) passed++;
+    total++;
+    if (run_full_table(bench)) passed++;
     bench.top->final();
     prs_tb::write_coverage(context.get());
     std::printf("axi: %d of %d phases passed, %d checks, %d failures, %llu cycles\n", passed, total, checks, failures,
