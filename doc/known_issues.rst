@@ -290,17 +290,30 @@ Weaknesses
        are not visible at the ports and are not checked there. The abort
        cases require the aborted frame's bursts to stop within 2,000
        cycles, a limit of the testbench.
-   * - Cover points not hit
+   * - Cover points
      - ``make coverage`` over the CI suite reached 98.4 % of lines and
        97.7 % of branches, and 81 of the 89 cover points of
-       ``doc/test_plan.rst``. The other eight are listed with their reasons
-       in ``dv/coverage/known_unhit.txt``, which ``make coverage`` reports
-       without failing: one beam, DDM with K = 2 and the DROP policy at the
-       top level, a full in-flight table, a stream beat in the first cycle
-       after an ingress reset alone, back-to-back 1,024- and 128-point
-       frames in either order, and a saturation burst across a chirp
-       boundary. The exclusions in ``dv/coverage/exclusions.txt`` are given
-       by line number and must follow the RTL when it moves.
+       ``doc/test_plan.rst``. The other eight were hit later by the tests
+       that the test plan names for them, each run on its own with
+       ``COVERAGE=1``, and the whole suite has not been run with coverage
+       since. The two range-size points could not be met as first written,
+       because they required the frame-start request of ``prs_ingress`` and
+       the answer of ``prs_seq`` in the same cycle, and the answer always
+       comes in a later cycle. ``test-top-resets`` and
+       ``test-top-reset_edges`` queue the frame after an ingress reset only
+       at the release, so its first beat reaches the port in the second
+       ingress cycle after the release and not in the first, as their
+       check messages say. ``test-top-cover_modes`` queues it inside the
+       reset. The exclusions in
+       ``dv/coverage/exclusions.txt`` are given by line number and must
+       follow the RTL when it moves.
+   * - Saturation burst of ``test-top-capture_blank``
+     - The case places its bursts at ``p.R - 12`` of a profile whose
+       derived values are not yet set, so every burst starts past the end
+       of its frame. Its frames carry no saturated and no blanked sample,
+       so its full-scale and blanked counts compare 0 with 0. Blanking and
+       saturation across a chirp boundary are checked by
+       ``test-top-cover_modes`` instead.
    * - Mutants on the current tree
      - The 30 rows were not all run on the current tree. M01 to M15 were
        run with ``make mutants`` on a loaded machine: 14 were killed and M02

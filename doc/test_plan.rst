@@ -103,8 +103,9 @@ and 100, ``prs_post`` 98.0 and 97.2, primitives 97.3 and 96.9, ``prs_rfft``
 97.8 and 97.6, ``prs_safe_regs`` 99.0 and 98.6, ``prs_seq`` 99.5 and 98.4
 (lines and branches). In all, 6,896 of 7,009 lines (98.4 %) and 2,831 of
 2,897 branches (97.7 %). 81 of the 89 cover points were hit. The other
-eight are listed with their reasons in ``dv/coverage/known_unhit.txt`` and
-in the known issues.
+eight were hit later by the tests named for them below, each run on its own
+with ``COVERAGE=1``, and the whole suite has not been run with coverage
+since.
 
 Cover points
 ------------
@@ -161,7 +162,7 @@ A frame closed by ``prs_post`` with status good or truncated, on a profile with 
      - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm_to_tdm``, ``test-e2e-mimo_tdm12_fast``, ``test-e2e-mimo_tdm4_padded`` and 3 more
    * - ``cov_ddm_k2``
      - DDM with *K* = 2
-     - none
+     - ``test-top-cover_modes``
    * - ``cov_ddm_k16``
      - DDM with *K* = 16
      - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm12_k16``
@@ -182,10 +183,10 @@ A frame closed by ``prs_post`` with status good or truncated, on a profile with 
      - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 17 more
    * - ``cov_policy_drop``
      - detection-FIFO policy DROP
-     - none
+     - ``test-top-cover_modes``
    * - ``cov_beams1``
      - one beam
-     - none
+     - ``test-top-cover_modes``
    * - ``cov_beams256``
      - 256 beams
      - none
@@ -413,13 +414,13 @@ The detection-ring overflow is ``cov_err_ring_full`` above.
      - none
    * - ``cov_range_1024_then_128``
      - a frame start on a 128-point profile right after one on a 1,024-point profile
-     - none
+     - ``test-top-sizes``
    * - ``cov_range_128_then_1024``
      - a frame start on a 1,024-point profile right after one on a 128-point profile
-     - none
+     - ``test-top-sizes``
    * - ``cov_saturation_across_chirps``
      - a saturated sample in the last vector of a chirp and in the first vector of the next (in the ``prs_dfe`` scale stage)
-     - none
+     - ``test-top-cover_modes``
 
 Full queues
 ~~~~~~~~~~~
@@ -441,7 +442,7 @@ Full queues
      - ``test-dfft``
    * - ``cov_inflight_table_full``
      - all eight entries of the in-flight table are taken
-     - none
+     - ``test-axi``
    * - ``cov_read_ids_all_used``
      - all 16 read IDs are in use
      - ``test-axi``, ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr`` and 18 more
@@ -465,5 +466,5 @@ Each flag is set when one reset falls alone while the other domain stays out of 
      - none
    * - ``cov_ing_reset_beat_first_cycle``
      - ``ing_rst_n`` asserted alone while beats are offered, and a beat offered in the first ``ing_clk`` cycle after its release
-     - none
+     - ``test-top-cover_modes``
 
