@@ -307,6 +307,17 @@ Weaknesses
        reset. The exclusions in
        ``dv/coverage/exclusions.txt`` are given by line number and must
        follow the RTL when it moves.
+   * - Start-up with other seeds
+     - Built with ``COVERAGE=1``, every top-level case tried with
+       ``--seed`` 3, 4, 5, 9 or 10 (``drain``, ``pipeline``,
+       ``capture_128``, ``cover_modes``) stops at core cycle 1, while
+       ``core_rst_n`` is low, on ``a_no_accept_in_reset`` of
+       ``prs_axi_chk``: a request port of ``prs_axi`` shows ready in reset.
+       Seeds 1, 2, 6, 7, 8 and 11 start normally, and ``make test`` runs
+       seed 1 only. The seed sets the random initial state of the model,
+       so some ready path appears to depend on a flop that the reset does
+       not clear. ``make abort-sweep`` uses seeds 2 to 9 and will stop the
+       same way. The cause has not been traced.
    * - Saturation burst of ``test-top-capture_blank``
      - The case places its bursts at ``p.R - 12`` of a profile whose
        derived values are not yet set, so every burst starts past the end
