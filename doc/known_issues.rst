@@ -308,12 +308,13 @@ Weaknesses
        ``dv/coverage/exclusions.txt`` are given by line number and must
        follow the RTL when it moves.
    * - Start-up with other seeds
-     - Built with ``COVERAGE=1``, every top-level case tried with
-       ``--seed`` 3, 4, 5, 9 or 10 (``drain``, ``pipeline``,
-       ``capture_128``, ``cover_modes``) stops at core cycle 1, while
+     - Built with ``COVERAGE=1``, the top-level case ``drain`` with
+       ``--seed`` 3, 4, 5, 9 or 10, and ``pipeline``, ``capture_128`` and
+       ``cover_modes`` with seed 3, stop at core cycle 1, while
        ``core_rst_n`` is low, on ``a_no_accept_in_reset`` of
        ``prs_axi_chk``: a request port of ``prs_axi`` shows ready in reset.
-       Seeds 1, 2, 6, 7, 8 and 11 start normally, and ``make test`` runs
+       ``drain`` starts normally with seeds 6, 7, 8 and 11, ``cover_modes``
+       passes with seeds 1 and 2, and ``make test`` runs
        seed 1 only. The seed sets the random initial state of the model,
        so some ready path appears to depend on a flop that the reset does
        not clear. ``make abort-sweep`` uses seeds 2 to 9 and will stop the
