@@ -317,8 +317,9 @@ Weaknesses
        passes with seeds 1 and 2, and ``make test`` runs
        seed 1 only. The seed sets the random initial state of the model,
        so some ready path appears to depend on a flop that the reset does
-       not clear. ``make abort-sweep`` uses seeds 2 to 9 and will stop the
-       same way. The cause has not been traced.
+       not clear. ``make abort-sweep`` uses seeds 2 to 9, so its seeds 3, 4,
+       5 and 9 are likely to stop the same way (not run). The cause has not
+       been traced.
    * - Saturation burst of ``test-top-capture_blank``
      - The case places its bursts at ``p.R - 12`` of a profile whose
        derived values are not yet set, so every burst starts past the end
