@@ -27,18 +27,6 @@ Failing tests
        *N*, the ring write of *N* - 1 and a commit check) and passes. The
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
-   * - ``test-top-ecc_cfar_band_double``
-     - A double-bit injection into ``CFAR_BAND`` instance 7 is taken on each
-       of the case's 6 victim frames, but no uncorrectable read follows and
-       every victim is exact. Instances 0, 10 and 13 abort their victim with
-       ``ECC_DATA`` and the next frame is exact. Instance 7 holds cells 3
-       and 7 of band 1, which the parity-1 band scene reads only at odd
-       range bins. The word its injection lands on has not been traced, so
-       whether it is never read, as was found for instance 10, is not known.
-       Instance 10 took its injection on word 0 of range bin 18 (folded cell
-       2), which the parity-0 scene never reads. Its victims now carry a
-       target at range bin 18 and Doppler bin 2, whose band search reads that
-       word, and the first victim is aborted.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of

@@ -971,81 +971,167 @@ void ecc_cfar_band_case(Bench &b) {
   b.check_src_ready("band lines");
 }
 
-// The injection into instance 10 can land on word 0 of range bin 18 (folded cell 2), and the parity-0
-// scene has no detection there to read it. Its victims carry one more target at Doppler bin 2,
-// seen at bins 2 and 18, three times as strong as the ones at (17, 2) and (19, 2) so that it is the peak.
-Scene band_victim_scene(uint64_t seed, unsigned inst) {
-  Scene s = band_scene(seed, inst & 1);
-  if (inst == 10) {
+// 17 loops zero-padded to 32 Doppler points halve the capture time of a frame. A rectangular window
+// keeps a target's Doppler lobe within the guard cells, and with no integration shift the noise cells
+// stay above 0, so only the targets and their range sidelobes are detections.
+prs::Profile band_double_profile() {
+  prs::Profile p = base_profile(7, 0, 2, 17, 5);
+  p.mimo = 1;
+  p.bands_log2 = 2;
+  p.dp_guard = 1;
+  p.dp_train_log2 = 1;
+  p.band_shift[0] = 0;
+  p.band_shift[1] = 16;
+  p.int_shift = 0;
+  p.alpha = 8 * 256;
+  for (unsigned l = 0; l < 17; ++l) p.doppler_window[l] = 32767;
+  return p;
+}
+
+// a target at range bin 0 and folded cell u, and two further out
+Scene band_double_scene(uint64_t seed, unsigned cell) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  const double places[3][2] = {{0.0, double(cell)}, {37.0, 3.0}, {90.0, 12.0}};
+  for (const auto &place : places) {
     Target t;
-    t.range_bin = 18;
-    t.doppler_bin = 2.0;
+    t.range_bin = place[0];
+    t.doppler_bin = place[1];
     t.sine_angle = 0.0;
-    t.amplitude = 0.006;
+    t.amplitude = 0.02;
     s.targets.push_back(t);
   }
   return s;
 }
 
-// double-bit into one instance of each cell residue; a frame whose injected word no detection reads
-// stays exact and the instance is tried on the next frame
+// An injection armed while no DDM frame is in the CFAR unit is taken by the victim's first write to
+// the instance. Cells arrive in range-bin order, then in Doppler order, so instance k 16 / K + j takes
+// it at range bin 0 and Doppler bin k W + j, in word 0. A detection at range bin 0 and folded cell j
+// reads that word in its band search. The injection is armed once the frame ahead is recorded and
+// before the victim's first Doppler read, which comes at least C N_d cycles before its first cell.
+// The next victim is pushed 6,500 cycles into the Doppler FFTs of the frame ahead, so that its
+// capture ends after that frame is recorded. A victim that is already in the Doppler FFT by then is
+// kept as a good frame, and another victim follows the frames ahead.
 void ecc_cfar_band_double_case(Bench &b) {
   b.full = true;
   Env &env = b.env;
   static std::deque<SlotSetup> setups;
-  setups.push_back(prepare_slot(band_profile(), b.host.layout.steer(0)));
+  setups.push_back(prepare_slot(band_double_profile(), b.host.layout.steer(0)));
   const SlotSetup &setup = setups.back();
+  const prs::Profile &p = setup.profile;
   if (!b.bring_up(0, setup)) return;
   PortWatch watch(b, setup);
-  const unsigned attempts = case_option("attempts", 6);
-  unsigned seed = 470;
-  for (unsigned inst : {0u, 7u, 10u, 13u}) {
+  const unsigned bands = 1u << p.bands_log2;
+  const unsigned line = 1u << (p.dop_log2 - p.bands_log2);
+  const std::vector<unsigned> instances = {0, 7, 10, 13};
+  const uint64_t early_push = 6500;
+
+  auto recorded = [&](uint16_t frame) {
+    return std::none_of(b.expected.begin(), b.expected.end(), [&](const Expect &e) { return e.frame == frame; });
+  };
+  auto wait_recorded = [&](uint16_t frame, const std::string &who) {
+    const uint64_t start = env.core_cycle;
+    while (!recorded(frame) && env.core_cycle - start < 600000) {
+      env.run_core(250);
+      b.service();
+    }
+    env.check(recorded(frame), who + ": frame " + std::to_string(frame) + " recorded");
+  };
+
+  bool early = false;
+  uint16_t victim = 0;
+  uint16_t ahead = 0;
+  for (size_t n = 0; n < instances.size(); ++n) {
+    const unsigned inst = instances[n];
     const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
     const std::string who = "double-bit " + site_name(site);
-    bool hit = false;
-    for (unsigned tries = 1; tries <= attempts && !hit; ++tries) {
-      b.wait_frames(1500000);
+    const unsigned band = inst / (16 / bands);
+    const unsigned cell = inst % (16 / bands);
+    const unsigned range_bin = 0;
+    const unsigned word = 32 * (range_bin % 16) + cell * bands / 16;
+    const Scene victim_scene = band_double_scene(470 + 2 * n, cell);
+
+    // placement check on the model
+    const prs::FrameOutput model = prs::run_frame(p, setup.steer, frame_chirps(make_frame(p, victim_scene)), 0, 0);
+    bool placed = false;
+    for (const prs::Detection &d : model.cfar.detections) placed = placed || (d.r == range_bin && d.u == cell);
+    env.check(placed, who + ": model has a detection at range bin " + std::to_string(range_bin) + ", folded cell " +
+                          std::to_string(cell) + ", whose band search reads word " + std::to_string(word) +
+                          " (Doppler bin " + std::to_string(band * line + cell) + ")");
+
+    // arm behind the frame ahead
+    uint32_t aborted_before = 0;
+    uint64_t armed_at = 0;
+    bool armed = false;
+    if (early) {
+      wait_recorded(ahead, who);
       clear_log(b);
-      const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
-      const uint16_t victim = b.push_good(0, setup, band_victim_scene(seed++, inst), who + ", victim try " + std::to_string(tries));
-      env.run_until([&] { return watch.frames[victim].first_doppler_read != 0; }, 400000);
-      env.run_core(3000);
-      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
-      const uint64_t armed = env.core_cycle;
-      while ((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) && env.core_cycle - armed < 20000) env.run_core(32);
-      if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) {
-        env.apb.write(PRS_ECC_INJECT, 0);
-        env.check(false, who + ": injection taken while frame " + std::to_string(victim) + " is in the CFAR unit");
-        continue;
+      aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      if (watch.frames[victim].first_doppler_read == 0) {
+        env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+        armed_at = env.core_cycle;
+        armed = true;
+        env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) != 0, who + ": armed behind frame " + std::to_string(ahead));
+        for (Expect &e : b.expected)
+          if (e.frame == victim) {
+            e.status = prs::kAborted;
+            e.reason = PRS_RSN_ECC_DATA;
+            e.label = who + ", victim";
+          }
+      } else {
+        std::printf("  %s: frame %u reached the Doppler FFT before frame %u was recorded and stays a good frame\n",
+                    who.c_str(), victim, ahead);
       }
-      // the record is polled only after the expectation is settled
-      const uint64_t taken = env.core_cycle;
-      while (!b.reg(PRS_ECC_UNCORR_COUNT) && env.core_cycle - taken < 3000) env.run_core(32);
-      if (!b.reg(PRS_ECC_UNCORR_COUNT)) continue;
-      hit = true;
-      for (Expect &e : b.expected)
-        if (e.frame == victim) {
-          e.status = prs::kAborted;
-          e.reason = PRS_RSN_ECC_DATA;
-          e.label = who + ", victim";
-        }
-      b.push_good(0, setup, band_scene(seed++, inst & 1), who + ", frame after");
-      b.wait_frames(1500000);
-      uint32_t uncorr = 0, major = 0;
-      read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
-      env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
-                                                    " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
-      check_last(b, site, true, who);
-      const uint32_t want = PRS_RSN_ECC_DATA | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
-      env.check(b.reg(PRS_ERR_FIRST_MAJOR) == want && b.reg(PRS_ERR_LAST_MAJOR) == want,
-                who + ": ERR_FIRST_MAJOR and ERR_LAST_MAJOR ECC_DATA of frame " + std::to_string(victim));
-      env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
-      env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
-      std::printf("  %s: victim frame %u after %u tries\n", who.c_str(), victim, tries);
     }
-    env.check(hit, who + ": an uncorrectable read within " + std::to_string(attempts) + " victim frames");
+    if (!armed) {
+      b.wait_frames(600000);
+      clear_log(b);
+      aborted_before = b.reg(PRS_FRAMES_ABORTED);
+      env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+      armed_at = env.core_cycle;
+      env.run_core(200);
+      env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) != 0, who + ": still armed between frames");
+      push_frame(env.src, make_frame(p, victim_scene));
+      victim = b.next_frame++;
+      b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_ECC_DATA, who + ", victim");
+    }
+
+    const uint16_t current = victim;
+
+    // frame after, then the next victim behind it
+    const uint16_t after = b.push_good(0, setup, band_double_scene(471 + 2 * n, (cell + 1) % 4), who + ", frame after");
+    early = n + 1 < instances.size();
+    if (early) {
+      env.check(env.run_until([&] { return watch.frames[after].first_doppler_read != 0; }, 200000),
+                who + ": Doppler reads of frame " + std::to_string(after));
+      env.run_core(early_push);
+      const unsigned next_cell = instances[n + 1] % (16 / bands);
+      victim = b.push_good(0, setup, band_double_scene(470 + 2 * (n + 1), next_cell), who + ", next victim pushed early");
+      ahead = after;
+    }
+    wait_recorded(after, who);
+
+    // error log of the victim
+    const uint64_t first_read = watch.frames[current].first_doppler_read;
+    env.check(first_read > armed_at, who + ": armed " + std::to_string(int64_t(first_read - armed_at)) +
+                                         " cycles ahead of the first Doppler read of frame " + std::to_string(current));
+    env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, who + ": injection taken by the victim");
+    uint32_t uncorr = 0, major = 0;
+    read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+    env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                  " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+    check_last(b, site, true, who);
+    const unsigned address = b.reg(PRS_ECC_LAST) >> PRS_ECC_ADDR_SHIFT;
+    env.check(address == word,
+              who + ": ECC_LAST address " + std::to_string(address) + ", word " + std::to_string(word));
+    const uint32_t want = PRS_RSN_ECC_DATA | (uint32_t(current) << PRS_ERR_FRAME_SHIFT);
+    env.check(b.reg(PRS_ERR_FIRST_MAJOR) == want && b.reg(PRS_ERR_LAST_MAJOR) == want,
+              who + ": ERR_FIRST_MAJOR and ERR_LAST_MAJOR ECC_DATA of frame " + std::to_string(current));
+    env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+    env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
   }
-  b.wait_frames(1500000);
+  b.wait_frames(600000);
   b.check_src_ready("band lines, double-bit");
 }
 
