@@ -42,7 +42,7 @@ Reset of the ingress domain alone
    The core side closes the frame that was open with status aborted and
    reason ``INGRESS_RESET``. Processing of earlier frames continues. After the
    handshake, beats are accepted again and discarded up to the next frame
-   start.
+   start. The registers and the APB port are not affected.
 
 Reset of the core domain alone
    Every core register, slot and queue returns to its reset value. No slot is
@@ -110,17 +110,30 @@ response. Read data may be returned in any order across IDs and interleaved.
 ``BRESP`` or ``RRESP`` of SLVERR or DECERR aborts the frame that owns the
 burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset.
 
+A read burst with an error response on any of its beats is reported once,
+when its last beat arrives, and a write burst with its ``BRESP``. Reports go
+to ``prs_seq`` and the error log one burst per cycle. When several wait, the
+lowest ID goes first within each direction, and reads and writes take turns.
+A burst keeps its ID, and stays in flight for its frame, until it has been
+reported. Each reported burst counts once in AXI_ERRORS and is logged as
+``AXI_RESP`` with its frame number.
+
 APB4 slave (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-16-bit byte address ``apb_paddr``, 32-bit data. Byte strobes ``apb_pstrb``
-other than 1111 on a register write are treated as 1111. ``apb_pprot`` is
-ignored. A register write completes with no wait state. A register read
-takes one wait state (``apb_pready`` is low in the first cycle of the access
-phase) because its data and ``apb_pslverr`` are registered before they
-reach the port. The shadow window may insert wait states. ``apb_pslverr``
-is set for the cases listed in the register map and for an address that
-maps to nothing (reads then return 0).
+16-bit byte address ``apb_paddr``, 32-bit data. Bits 1:0 of the address are
+ignored. Byte strobes ``apb_pstrb`` other than 1111 on a register or shadow
+write are treated as 1111. ``apb_pprot`` is ignored. A register write
+completes with no wait state and takes effect at the end of its access
+phase. A register read takes one wait state (``apb_pready`` is low in the
+first cycle of the access phase) because its data and ``apb_pslverr`` are
+registered before they reach the port. The data is the value that the
+register holds in the first cycle of the access phase, so a change in that
+cycle, such as a counter step, shows only in a later read. The shadow window
+may insert wait states. ``apb_pslverr`` is set for the cases listed in the
+register map and for an address that maps to nothing (reads then return 0).
+A write to a read-only register changes nothing, and a read of a write-only
+register returns 0, both without ``apb_pslverr``.
 
 Interrupts and error pair (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -146,7 +159,12 @@ Interrupts and error pair (``core_clk``)
      - an error of severity major was logged since the last
        ``ERR_CLEAR.MAJOR``
 
-All six are registered levels.
+All six are registered levels. ``irq_frame``, ``irq_profile`` and
+``irq_error`` follow IRQ_STATUS and IRQ_ENABLE one cycle later.
+IRQ_STATUS.RING shows a change of RING_HEAD or RING_TAIL three cycles after
+the register shows it, and a change of RING_THRESH one cycle after, because
+the unread count is computed in three register stages. ``irq_ring`` follows
+IRQ_STATUS.RING one cycle later.
 
 Framing
 -------
@@ -199,6 +217,13 @@ With ``CTRL.ENABLE`` set, every accepted frame-start beat is given the next
 frame number (16 bits, from 0 after core reset, wrapping). Each frame number
 produces exactly one frame record in the ring, or is counted in a later
 record as unrecorded.
+
+``CTRL.ENABLE`` is sampled when a frame-start beat is taken on the core side.
+Clearing it stops neither the open frame nor the frames being processed,
+which run to their records. A frame-start beat taken while it is 0 gets no
+number, and it and the beats after it are discarded up to the next frame
+start. It still ends an open frame as a framing error (``CHIRP_COUNT`` or
+``FRAME_START``).
 
 The frame takes its profile slot in the cycle its frame-start beat leaves the
 FIFO on the core side. If a slot is armed and its start condition holds (see
@@ -329,6 +354,15 @@ frame with the wrong profile, and the host can wait for ``COMMIT_STATUS``
 armed before it switches the front end. The slot that was running is then
 superseded and returns to IDLE when its count of frames in flight reaches
 zero. A frame is in flight from its start until ``prs_post`` closes it.
+
+An armed slot also takes effect at a frame start that is then dropped with
+``NO_HALF``, and that frame is the first to use it. The slot named by an
+accepted ``COMMIT`` write leaves IDLE in the second cycle after the write's
+access phase, before another APB access phase can begin, so every later
+shadow write to it is refused until it is IDLE again. A commit changes no
+half and an abort changes no slot, so a commit request and an abort in one
+cycle are handled as if each were alone. The aborted frame stays in flight
+for its slot until ``prs_post`` closes it.
 
 A rejected commit changes no slot, neither the running one, the armed one,
 nor the one named. It sets ``COMMIT_STATUS`` to rejected with the reason,
@@ -595,7 +629,9 @@ For each frame in frame-number order, ``prs_post`` reserves one record for the
 frame record, writes the detection records after it as they come, writes the
 frame record last, and publishes the new head only after every write of the
 frame has its response. Space is checked when each record is reserved,
-against the ``RING_TAIL`` value of the cycle before. A detection that does not fit is dropped and
+against the ``RING_TAIL`` value of the cycle before, so a tail written in the
+access phase of cycle *t* counts for reservations from cycle *t* + 2. A
+detection that does not fit is dropped and
 counted, and the frame record carries the ring-overflow flag. When even the
 frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number
@@ -1005,6 +1041,17 @@ Abort broadcast
    started yet. An abort of a frame that ``prs_post`` has closed, or of a
    frame that holds no cube half, is logged and changes no frame.
 
+   When several aborts of one frame reach ``prs_seq`` in the same cycle, the
+   half records the reason of the first in this order: ``WATCHDOG``,
+   ``CHIRP_TIMEOUT``, ``AXI_RESP``, ``STEER_CRC``, the reason of
+   ``prs_ingress`` (framing or ``INGRESS_RESET``), ``CAPTURE_OVR``, and the
+   uncorrectable ECC reports in the unit order of the error log. A close of
+   the frame by ``prs_post`` in that cycle wins over all of them, and a
+   capture done with status aborted gives way to them. Every abort is logged.
+   ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
+   record-buffer read, and that ahead of a ring write error, when they name
+   its frame in one cycle.
+
 Capture overrun
    A data beat or exponent beat that finds the beat buffer or the burst
    queue of ``prs_cube_wr`` full overflows, and the frame's remaining data is
@@ -1297,13 +1344,13 @@ Registers
      - FRAME_COUNT
      - RO
      - 0
-     - frames numbered since reset
+     - frames numbered since reset (wrapping)
    * - 0x060
      - IRQ_STATUS
      - RW1C
      - 0
      - bit 0 FRAME, 1 RING (level, not cleared by writing), 2 PROFILE,
-       3 ERROR
+       3 ERROR; writing 1 clears a bit, writing 0 leaves it
    * - 0x064
      - IRQ_ENABLE
      - RW
@@ -1377,27 +1424,27 @@ Registers
      - FRAMES_DONE
      - RO
      - 0
-     - frames closed with status good or truncated
+     - frames closed with status good or truncated (wrapping)
    * - 0x0C4
      - FRAMES_ABORTED
      - RO
      - 0
-     - frames closed with status aborted
+     - frames closed with status aborted (wrapping)
    * - 0x0C8
      - FRAMES_DROPPED
      - RO
      - 0
-     - frames closed with status dropped
+     - frames closed with status dropped (wrapping)
    * - 0x0CC
      - DET_DROPPED
      - RO
      - 0
-     - detections dropped
+     - detections dropped (saturating)
    * - 0x0D0
      - AXI_ERRORS
      - RO
      - 0
-     - SLVERR and DECERR responses
+     - bursts with a SLVERR or DECERR response (saturating)
    * - 0x0D8
      - ERR_FIRST_MINOR
      - RO
@@ -1423,7 +1470,9 @@ Write ports: 0 capture, 1 Doppler write-back, 2 ring. Reset values: read
 ports priority 1 and limit 16, write port 0 priority 3 and limit 16, write
 port 1 priority 1 and limit 16, write port 2 priority 2 and limit 4, QoS 0.
 The arbiter grants the highest priority among requesters below their limit,
-round robin within a priority. While a frame is being captured, write port 1
+round robin within a priority. A limit of 0 allows 16 bursts. A limit
+lowered below the bursts that a port holds withdraws none of them, and the
+port gets no grant until it holds fewer. While a frame is being captured, write port 1
 holds at most ``dfft_capture_limit`` IDs, and write IDs beyond those held by
 port 0 are only granted to other ports while at least the reserve remains
 free for port 0. The arbiter applies a change of these settings, and the start
@@ -1432,9 +1481,25 @@ or end of a capture, one cycle after it is made.
 Register writes with ``CTRL.ENABLE`` set to CUBE*, HALF_SIZE, RING_LO,
 RING_HI and RING_SIZE get ``PSLVERR`` and no change. A RING_SIZE write that is
 not a power of two from 64 to 2\ :sup:`20` gets ``PSLVERR`` and no change.
-Writing RING_SIZE, RING_LO or RING_HI also resets head and tail to 0. A write
-to a shadow word of a slot that is not IDLE gets ``PSLVERR``, no change, and
-logs ``APB_BUSY_SLOT`` as minor. Shadow reads are allowed at any time and may
+Writing RING_SIZE, RING_LO or RING_HI also resets the tail to 0 at once.
+``prs_post`` takes the new base and size and sets the head to 0 two cycles
+after the write's access phase, or, when it still holds a frame started
+before ``CTRL.ENABLE`` was cleared, once it has closed that frame, whose
+records go to the old ring. No frame is started in ``prs_post`` meanwhile.
+RING_HEAD reads 0 from the third cycle after the write's access phase at the
+earliest.
+
+Each unit takes the base of a cube half when it starts its own work on a
+frame: ``prs_cube_wr`` and ``prs_angle`` at the start marker, ``prs_dfft``
+when it takes the job. A frame that is still captured or processed when
+CUBE0_* or CUBE1_* is written after ``CTRL.ENABLE`` was cleared therefore uses
+the new base in every unit that starts it later, and its results are not
+defined. Software must wait until STATUS bits 1 and 2 read 0 before it writes
+these registers.
+
+A write to a shadow word of a slot that is not IDLE gets ``PSLVERR``, no
+change, and logs ``APB_BUSY_SLOT`` as minor. The slot state is taken in the
+first cycle of the access phase. Shadow reads are allowed at any time and may
 wait for the slot's RAM.
 
 Errors
@@ -1545,7 +1610,8 @@ queue therefore never holds more than seven reports, and a report of
 
 ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
 at 2\ :sup:`32` - 1. ECC_CORR_COUNT and ECC_UNCORR_COUNT count the ECC reads
-in the same way, and AXI_ERRORS counts SLVERR and DECERR responses.
+in the same way, and AXI_ERRORS counts bursts with SLVERR or DECERR
+responses.
 ERR_FIRST_MINOR holds the first minor error since reset or the last
 ERR_CLEAR.MINOR, and ERR_LAST_MINOR the latest one. The major registers work
 alike. Among errors of one severity in the same cycle the first is taken in
@@ -1654,10 +1720,20 @@ queue never overflows.
 Each RAM instance is named by its RAM identifier and instance number. Writing
 ECC_INJECT with bit 31 set arms an injection into that instance: its next
 write stores the word with code bit 0 inverted, or bits 0 and 1 with bit 8
-set, and bit 31 then reads 0. An instance that is not written keeps the
-injection armed. A new ECC_INJECT write replaces it, and one with bit 31
-clear cancels it. An identifier or instance that is not in the table below
-never takes an injection. The error shows when the word is read.
+set, and bit 31 reads 0 from the second cycle after that write. An instance
+that is not written keeps the injection armed. A new ECC_INJECT write
+replaces it, and one with bit 31 clear cancels it. An identifier or instance
+that is not in the table below never takes an injection. The error shows
+when the word is read.
+
+An instance takes one injection each time it is named with bit 31 set after
+a cycle in which it was not, and bit 31 is cleared in the cycle after an
+instance has taken one. An ECC_INJECT write whose access phase falls in the
+cycle in which the armed injection is stored therefore has its bit 31
+cleared in the next cycle, and its own injection is stored only if it names another
+instance that writes in that cycle. A write whose access phase falls in the
+next cycle, and which names the same instance, stays armed and is never
+stored. A write with bit 31 clear ahead of the new one avoids both.
 
 .. list-table:: RAMs
    :header-rows: 1
@@ -1843,13 +1919,65 @@ Where requests meet
      - records dropped and counted, never a wait
    * - two requesters on the AXI port
      - priority, then round robin; the order of their bursts is free
-   * - two errors of one frame
-     - the first reason is recorded, every error is logged
+   * - two errors of one frame, such as error responses to two bursts
+     - the reason of the first abort that reaches ``prs_seq`` is recorded,
+       and every error is logged and counted; later aborts change nothing
+   * - aborts of one frame in one cycle
+     - one reason is recorded in the order given under Abort broadcast
+   * - abort and close of one frame by ``prs_post`` in one cycle
+     - the close wins, the frame keeps its status, the abort is logged
+   * - abort of a frame after ``prs_post`` has closed it
+     - logged only, the ring and the half state do not change
    * - ECC repair and a table load to other slots
      - the repair goes first, the load waits
    * - two uncorrectable table reads in one cycle, or one while a repair
        waits
      - every word is rewritten, in the order of the repair queue
+   * - IRQ_STATUS write with a bit set, and an event that sets that bit, in
+       one cycle
+     - the bit stays set
+   * - register read in a cycle in which the register changes (a count
+       steps or saturates, a status moves)
+     - the read returns the value before the change
+   * - ERR_CLEAR, or a write to ECC_CORR_COUNT or ECC_UNCORR_COUNT, and error
+       reports close to its access phase
+     - reports presented three or more cycles before the access phase are
+       cleared, later ones are kept (see Error log)
+   * - several errors in one cycle
+     - all are counted, the first and last are chosen in the order given
+       under Error log
+   * - write to a read-only register, read of a write-only register
+     - no change and read data 0, no ``PSLVERR``
+   * - access to an unmapped address
+     - ``PSLVERR``, no change, read data 0
+   * - APB access while the core domain is in reset or leaving it
+     - held with ``apb_pready`` low, then completed against the reset state
+   * - APB access while the ingress domain alone is in reset
+     - completes normally
+   * - ``COMMIT`` write, then a shadow write to the slot it names
+     - the shadow write is refused while the slot is not IDLE
+   * - commit request and an abort in one cycle
+     - each is handled as if alone
+   * - armed slot and a frame start dropped with ``NO_HALF``
+     - the slot takes effect with that frame
+   * - ``RING_TAIL`` write and a reservation or head move
+     - reservations see the new tail from the second cycle after the access
+       phase
+   * - RING_SIZE, RING_LO or RING_HI write while ``prs_post`` still holds a
+       frame
+     - the frame finishes in the old ring, then the head is set to 0
+   * - CUBE0_* or CUBE1_* write while frames are still captured or processed
+     - the results of those frames are not defined
+   * - ``CTRL.ENABLE`` cleared while frames are open or processed
+     - they run to their records, later frame starts are discarded
+   * - port limit lowered below the bursts the port holds
+     - no burst is withdrawn, the port waits until it holds fewer
+   * - error responses of a read and a write burst in one cycle
+     - reported in turn, one per cycle, each counted once
+   * - ECC_INJECT write while an injection is armed
+     - the new write replaces it, with the exceptions given under ECC and
+       error injection for the cycle in which the old one is stored and the
+       cycle after
 
 .. _dfe-coefficients:
 
