@@ -88,14 +88,14 @@ First review
      - serious
      - Same rule as 8. The full-rate capture case uses 1,024 bins with
        8-transmitter TDM and 32 loops.
-     - ``test-top-fullrate`` with 2 transmitters and 17 loops in CI, ``make fullrate`` with 8 transmitters and 32 loops
+     - ``test-top-fullrate`` on a reduced profile in CI, ``make fullrate`` on the full-rate capture case
    * - 10
      - A reset of one clock domain cleared only that side's FIFO pointer, so
        an old frame-start beat could be replayed.
      - serious
      - Either reset clears both pointers, and each side waits to see the
        other's reset released. TREADY stays low until then.
-     - ``test-top-resets``, ``test-prim``
+     - ``test-top-resets``, ``test-prim-fifo``
    * - 11
      - A frame missing its last chirp is seen only when the next frame start
        arrives, and discarding to the next frame start swallowed that beat.
@@ -184,7 +184,7 @@ Second review
      - serious
      - A commit can name the frame number at which it takes effect, and a
        number already passed is rejected.
-     - ``test-top-commit``, ``test-top-sizes``
+     - ``test-top-commit``, ``test-top-sizes``, ``test-top-commit_frame_passed`` (a frame that starts first rejects the commit)
    * - 22
      - In DDM a Doppler arm longer than the folded line reached round to the
        cell under test, and no target could pass a high threshold.
@@ -250,7 +250,7 @@ built. Each was fixed and has its test.
      - serious
      - Each unit merges its reports into counts, and every RAM instance has
        its own identifier for injection.
-     - ``test-prim-merge``, ``test-seq`` (error log), ``test-top-ecc_multi``, ``test-top-ecc_*``
+     - ``test-prim-merge``, ``test-seq`` (error log), ``test-top-ecc_multi``, ``test-top-ecc_same_cycle``, ``test-top-safety_band``, ``test-top-safety_vec`` and ``test-top-safety_acc`` (several instances of one RAM, each armed on its own)
    * - 29
      - Table repair named the wrong word for slots 1 to 3 of the Doppler
        window and the I/Q table and for every calibration gain, so a
@@ -355,8 +355,9 @@ built. Each was fixed and has its test.
      - minor
      - The window is merged first and held while another read of the unit
        fails, as in ``prs_rfft``.
-     - ``test-rfft`` covers the hold itself. A window and a corner-turn read
-       failing in one cycle is not yet covered.
+     - Not yet covered. ``test-top-safety_dwin_ct`` places a window error
+       and a corner-turn error in one frame, not in one cycle, and
+       ``test-rfft`` covers only the hold of ``prs_rfft``.
    * - 42
      - A frame aborted after its end marker left ``prs_cfar``, whose half was
        released or taken over before ``prs_angle`` saw its start marker, was
