@@ -158,10 +158,11 @@ formal:
 	  echo "formal: $$proof $${result:-NO RESULT}"; [ "$$result" = PASS ] || status=1; \
 	done; exit $$status
 
-# deliberate test bugs, each applied to a copy of the repository, one per two cores
-MUTANT_PARALLEL ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+# deliberate test bugs: one copy and one build per testbench, every row of it behind a selector read at run time,
+# one testbench per core
+MUTANT_PARALLEL ?= $(shell nproc)
 mutants:
-	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD) --parallel $(MUTANT_PARALLEL) --jobs 2 --timeout 1800
+	$(PYTHON) dv/mutants/mutants.py run --build $(BUILD) --parallel $(MUTANT_PARALLEL) --jobs 1 --timeout 1800
 
 clean:
 	rm -rf $(BUILD)

@@ -1,22 +1,16 @@
 #!/usr/bin/env python3
-"""Draw, apply and run the RTL mutants of the mutant table.
-
-draw:  picks lines with shuf (fixed random source) across the units, half of
-       them control logic, and the fault of each line from a fixed operator
-       list; appends the new rows to the table.
-run:   applies each selected row to a copy of the repository and runs the
-       row's test there; a row is killed when the test fails by a check, an
-       assertion or the testbench's cycle watchdog. A build error or a
-       wall-clock time-out is not a kill.
-"""
+"""Draw the RTL mutants of the mutant table and run them against their tests."""
 import argparse
 import concurrent.futures
 import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
+import threading
+import time
 
 TABLE = "dv/mutants/table.csv"
 WAIVERS = "dv/mutants/waivers.csv"
@@ -144,38 +138,309 @@ def locate(lines, number, old):
     return hits[0] if len(hits) == 1 else None
 
 
-def run_one(row, args):
-    copy = os.path.join(args.build, "mutants", row["id"])
+# testbench of each test and the make target that builds it
+def bench_of(test):
+    return "top" if test.startswith("test-top-") else test[len("test-"):]
+
+
+BUILD_TARGETS = {
+    "top": "build-top",
+    "seq": "build/seq/Vseq_tb",
+    "angle": "build/angle/Vprs_angle_tb",
+    "dfft": "dfft-build",
+    "rfft": "build/rfft/Vprs_rfft_tb",
+    "axi": "build/axi/Vprs_axi_tb",
+    "dfe": "build/dfe/Vprs_dfe_tb",
+}
+
+SELECT_FILE = "build/mutant_select"
+
+
+class SchemaError(Exception):
+    pass
+
+
+def strip_comment(text):
+    body, newline = (text[:-1], "\n") if text.endswith("\n") else (text, "")
+    return body.split("//")[0].rstrip() + newline
+
+
+def closing(text, start, stop):
+    # index of the first stop character at depth zero from start
+    depth = 0
+    for index in range(start, len(text)):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0 and char in stop:
+                return index
+            depth -= 1
+        elif depth == 0 and char in stop:
+            return index
+    return None
+
+
+def expression(text, column):
+    # the if condition, or the right-hand side of the assignment up to its semicolon
+    statement = text[column:]
+    condition = re.match(r"(?:end\s+)?(?:else\s+)?if\s*\(", statement)
+    if condition:
+        start = column + condition.end()
+        end = closing(text, start, ")")
+    else:
+        match = re.match(r"((?:assign\s+)?[\w\[\]\.:'\s]+?(?:<=|=)\s*)", statement)
+        if not match:
+            raise SchemaError("no if condition or assignment")
+        start = column + match.end()
+        end = closing(text, start, ";")
+    if end is None:
+        raise SchemaError("statement does not end within the lines read")
+    return start, end
+
+
+def schema_edit(lines, number, row, selector):
+    # the statement from the row's line to its end, comments removed
+    span = [strip_comment(l) for l in lines[number:number + 12]]
+    first = span[0]
+    column = first.find(row["old"])
+    if column < 0:
+        raise SchemaError("old text not on the line")
+    old_text = "".join(span)
+    new_text = first[:column] + row["new"] + first[column + len(row["old"]):] + "".join(span[1:])
+    old_start, old_end = expression(old_text, column)
+    new_start, new_end = expression(new_text, column)
+    if old_text[:old_start] != new_text[:new_start] or old_text[old_end:] != new_text[new_end:]:
+        raise SchemaError("the fault reaches outside the expression")
+    if old_text[old_start:old_end] == new_text[new_start:new_end]:
+        raise SchemaError("the fault does not change the expression")
+    last = number + old_text[:old_end].count("\n")
+    rest = old_text[old_end:].split("\n", 1)[0]
+    text = "%s(prs_mutant_sel == %d ? (%s) : (%s))%s\n" % (
+        old_text[:old_start], selector, new_text[new_start:new_end], old_text[old_start:old_end], rest)
+    return number, last, text
+
+
+def header_end(lines):
+    # line index of the semicolon that closes the module header
+    start = next((i for i, l in enumerate(lines) if re.match(r"\s*module\b", l)), None)
+    if start is None:
+        raise SchemaError("module header not found")
+    opened = False
+    depth = 0
+    for index in range(start, len(lines)):
+        for char in strip_comment(lines[index]):
+            if char == "(":
+                depth += 1
+                opened = True
+            elif char == ")":
+                depth -= 1
+            elif char == ";" and depth == 0 and opened:
+                return index
+    raise SchemaError("module header not closed")
+
+
+def selector_lines(path):
+    return [
+        "  int prs_mutant_sel = 0;\n",
+        "  initial begin\n",
+        "    int prs_mutant_file;\n",
+        "    prs_mutant_file = $fopen(\"%s\", \"r\");\n" % path,
+        "    if (prs_mutant_file != 0) begin\n",
+        "      void'($fscanf(prs_mutant_file, \"%d\", prs_mutant_sel));\n",
+        "      $fclose(prs_mutant_file);\n",
+        "    end\n",
+        "  end\n",
+    ]
+
+
+def copy_repository(copy):
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(".", copy, ignore=shutil.ignore_patterns("build", ".git"))
+    os.makedirs(os.path.join(copy, "build"), exist_ok=True)
+
+
+def apply_schema(copy, rows):
+    # every row of the testbench goes behind the selector in one copy; returns the rows left out
+    left_out = {}
+    by_file = {}
+    for row in rows:
+        by_file.setdefault(row["file"], []).append(row)
+    select = os.path.abspath(os.path.join(copy, SELECT_FILE))
+    for name, file_rows in by_file.items():
+        path = os.path.join(copy, name)
+        if not os.path.exists(path):
+            for row in file_rows:
+                left_out[row["id"]] = ("GONE", "file no longer exists")
+            continue
+        with open(path) as fh:
+            lines = fh.readlines()
+        edits = []
+        for row in file_rows:
+            number = locate(lines, int(row["line"]) - 1, row["old"])
+            if number is None:
+                left_out[row["id"]] = ("GONE", "line no longer matches")
+                continue
+            try:
+                edits.append(schema_edit(lines, number, row, int(row["id"][1:])) + (row["id"],))
+            except SchemaError as error:
+                left_out[row["id"]] = ("SCHEMA-ERROR", str(error) + ", not a kill")
+        edits.sort()
+        for before, after in zip(edits, edits[1:]):
+            if after[0] <= before[1]:
+                raise SchemaError("%s and %s share a statement" % (before[3], after[3]))
+        for first, last, text, _ in reversed(edits):
+            lines[first:last + 1] = [text]
+        if edits:
+            end = header_end(lines)
+            lines[end + 1:end + 1] = selector_lines(select)
+        with open(path, "w") as fh:
+            fh.writelines(lines)
+    return left_out
+
+
+def apply_plain(copy, row):
     path = os.path.join(copy, row["file"])
+    if not os.path.exists(path):
+        return False
     with open(path) as fh:
         lines = fh.readlines()
     number = locate(lines, int(row["line"]) - 1, row["old"])
     if number is None:
-        return row, "GONE", "line no longer matches"
+        return False
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     with open(path, "w") as fh:
         fh.writelines(lines)
-    log = os.path.join(copy, "mutant.log")
-    try:
-        with open(log, "w") as fh:
-            rc = subprocess.call(["make", "--no-print-directory", "-C", copy, row["test"],
-                                  "BUILD=build", "JOBS=%d" % args.jobs],
-                                 stdout=fh, stderr=subprocess.STDOUT, timeout=args.timeout)
-    except subprocess.TimeoutExpired:
-        return row, "TIMEOUT", "wall-clock limit, not a kill"
-    text = open(log, errors="replace").read()
-    ran = re.search(r"\d+ passed, \d+ failed|FAIL|watchdog|Assertion|checks", text) is not None
+    return True
+
+
+def make(copy, target, log, args, timeout, stop=False):
+    # own process group, so that a time-out ends the simulator as well; the CPU time counts every process
+    # that make waited for
+    command = ["make", "--no-print-directory", "-C", copy, target, "BUILD=build", "COVERAGE=0",
+               "JOBS=%d" % args.jobs]
+    start = time.time()
+    with open(log, "w") as fh:
+        process = subprocess.Popen(command, stdout=fh, stderr=subprocess.STDOUT, start_new_session=True)
+    timed_out = stopped = False
+    ended = None
+    seen = ""
+    with open(log, errors="replace") as reader:
+        while True:
+            pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                break
+            now = time.time()
+            if ended is None and now - start > timeout:
+                timed_out = True
+            elif ended is None and stop:
+                seen = (seen + reader.read())[-100000:]
+                # a failing check decides the row, so the rest of the run is not needed
+                stopped = FAILURE.search(seen) is not None
+            if ended is None and (timed_out or stopped):
+                os.killpg(process.pid, signal.SIGTERM)
+                ended = now
+            elif ended is not None and now - ended > 10:
+                os.killpg(process.pid, signal.SIGKILL)
+            time.sleep(0.5)
+    rc = None if timed_out else os.waitstatus_to_exitcode(status)
+    process.returncode = -1 if rc is None else rc
+    return rc, time.time() - start, usage.ru_utime + usage.ru_stime, stopped
+
+
+# what a test prints when a check, an assertion or the cycle watchdog fails it
+FAILURE = re.compile(r"^\s*FAIL\b.*|.*: FAIL$|^FATAL at cycle.*|^\[[^\]]+\] %Error: .*", re.M)
+REBUILD = re.compile(r"^verilator .*--cc|^Verilating", re.M)
+RECIPE_EXIT = re.compile(r"^make(?:\[\d+\])?: \*\*\* \[[^\]]*\] (Error (\d+)|[A-Z][\w ]+)", re.M)
+
+
+def verdict(rc, log, stopped=False):
+    if rc is None:
+        return "TIMEOUT", "runner's wall-clock limit, not a kill"
     if rc == 0:
-        result = ("SURVIVED", "test passed")
-    elif not ran:
-        result = ("BUILD-ERROR", "not a kill")
-    else:
-        result = ("KILLED", "")
-    if result[0] == "KILLED" and not args.keep:
-        shutil.rmtree(copy, ignore_errors=True)
-    return row, result[0], result[1]
+        return "SURVIVED", "test passed"
+    text = open(log, errors="replace").read()
+    exits = RECIPE_EXIT.findall(text)
+    if any(code == "124" for _, code in exits):
+        return "TIMEOUT", "timeout in the test target, not a kill"
+    if REBUILD.search(text):
+        return "NO-VERDICT", "the test target rebuilt the testbench, not a kill"
+    failure = FAILURE.search(text)
+    if failure is None:
+        reason = exits[0][0] if exits else "exit %d" % rc
+        return "NO-VERDICT", "failed without a check, assertion or watchdog message (%s), not a kill" % reason
+    return "KILLED", ("stopped at " if stopped else "") + failure.group(0).strip()[:100]
+
+
+def run_bench(bench, rows, args, report):
+    # one copy and one build per testbench; a control run with no fault, then each row alone
+    copy = os.path.abspath(os.path.join(args.build, "mutants", bench))
+    copy_repository(copy)
+    logs = os.path.join(copy, "logs")
+    os.makedirs(logs)
+    try:
+        left_out = apply_schema(copy, rows)
+    except SchemaError as error:
+        for row in rows:
+            report(row, "SCHEMA-ERROR", str(error) + ", not a kill")
+        return
+    for row in rows:
+        if row["id"] in left_out:
+            report(row, *left_out[row["id"]])
+    rows = [r for r in rows if r["id"] not in left_out]
+    if not rows:
+        return
+    select = os.path.join(copy, SELECT_FILE)
+
+    rc, *times = make(copy, BUILD_TARGETS[bench], os.path.join(logs, "build.log"), args, args.build_timeout)
+    report(None, "BUILD", "%s %s" % (bench, "built" if rc == 0 else "failed, see " + os.path.join(logs, "build.log")),
+           times[:2])
+    if rc != 0:
+        for row in rows:
+            report(row, "BUILD-ERROR" if rc is not None else "TIMEOUT", "schema build, not a kill")
+        return
+
+    controls_passed = True
+    for test in sorted({r["test"] for r in rows}):
+        with open(select, "w") as fh:
+            fh.write("0\n")
+        log = os.path.join(logs, "control.%s.log" % test)
+        rc, *times = make(copy, test, log, args, args.timeout)
+        result = verdict(rc, log)
+        passed = result[0] == "SURVIVED"
+        controls_passed &= passed
+        report(None, "CONTROL", "%s %s %s" % (bench, test, "passed" if passed else result[0] + ": " + result[1]),
+               times[:2])
+    if not controls_passed:
+        for row in rows:
+            report(row, "NO-CONTROL", "the copy fails its tests with no fault active, not a kill")
+        return
+
+    for row in rows:
+        with open(select, "w") as fh:
+            fh.write("%d\n" % int(row["id"][1:]))
+        log = os.path.join(logs, "%s.log" % row["id"])
+        rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop)
+        report(row, *verdict(rc, log, stopped), (wall, cpu))
+    os.remove(select)
+
+
+def run_plain(row, args, report):
+    # the row applied as text to a copy of its own, with a full build
+    copy = os.path.abspath(os.path.join(args.build, "mutants", "plain_" + row["id"]))
+    copy_repository(copy)
+    if not apply_plain(copy, row):
+        report(row, "GONE", "line no longer matches")
+        return
+    log = os.path.join(copy, "build.log")
+    rc, *times = make(copy, BUILD_TARGETS[bench_of(row["test"])], log, args, args.build_timeout)
+    report(None, "BUILD", "%s %s" % (row["id"], "built" if rc == 0 else "failed"), times[:2])
+    if rc != 0:
+        report(row, "BUILD-ERROR" if rc is not None else "TIMEOUT", "not a kill")
+        return
+    log = os.path.join(copy, "test.log")
+    rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop)
+    report(row, *verdict(rc, log, stopped), (wall, cpu))
 
 
 def read_waivers():
@@ -191,19 +456,52 @@ def run(args):
     if len(waivers) > 2:
         print("mutants: more than two waivers")
         return 1
-    counts = {}
-    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        for row, verdict, note in pool.map(lambda r: run_one(r, args), rows):
-            if verdict == "SURVIVED" and row["id"] in waivers:
-                verdict, note = "WAIVED", waivers[row["id"]]
-            counts[verdict] = counts.get(verdict, 0) + 1
-            print("%s %-11s %-22s %s:%s %s" % (row["id"], verdict, row["test"], row["file"], row["line"], note))
+    unknown = sorted({bench_of(r["test"]) for r in rows} - set(BUILD_TARGETS))
+    if unknown:
+        print("mutants: no build target for testbench %s" % ", ".join(unknown))
+        return 1
+    os.makedirs(os.path.join(args.build, "mutants"), exist_ok=True)
+    verdicts = {}
+    cpu_total = [0.0]
+    lock = threading.Lock()
+
+    def report(row, result, note, times=None):
+        with lock:
+            spent = ""
+            if times:
+                cpu_total[0] += times[1]
+                spent = " (cpu %.0f s, wall %.0f s)" % (times[1], times[0])
+            if row is None:
+                print("    %-11s %s%s" % (result, note, spent))
+            else:
+                if result == "SURVIVED" and row["id"] in waivers:
+                    result, note = "WAIVED", waivers[row["id"]]
+                verdicts[row["id"]] = result
+                print("%s %-11s %-22s %s:%s %s%s" % (row["id"], result, row["test"], row["file"], row["line"],
+                                                      note, spent))
             sys.stdout.flush()
+
+    # the testbench with the longest build starts first
+    benches = {}
+    for row in rows:
+        benches.setdefault(bench_of(row["test"]), []).append(row)
+    order = sorted(benches, key=lambda b: (b != "top", -len(benches[b]), b))
+    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
+        if args.plain:
+            futures = [pool.submit(run_plain, r, args, report) for r in rows]
+        else:
+            futures = [pool.submit(run_bench, b, benches[b], args, report) for b in order]
+        for future in futures:
+            future.result()
+
+    counts = {}
+    for result in verdicts.values():
+        counts[result] = counts.get(result, 0) + 1
     killed = counts.get("KILLED", 0)
     waived = counts.get("WAIVED", 0)
     print("mutants: %s" % ", ".join("%d %s" % (v, k.lower()) for k, v in sorted(counts.items())))
-    print("mutants: %d of %d killed, %d waived" % (killed, len(rows), waived))
-    return 0 if killed + waived == len(rows) else 1
+    print("mutants: %d of %d killed, %d waived, %.1f CPU minutes" % (killed, len(rows), waived, cpu_total[0] / 60))
+    return 0 if killed + waived == len(rows) and waived <= 2 else 1
 
 
 def main():
@@ -215,10 +513,15 @@ def main():
     r = sub.add_parser("run")
     r.add_argument("ids", nargs="*")
     r.add_argument("--build", default="build")
-    r.add_argument("--jobs", type=int, default=2)
-    r.add_argument("--parallel", type=int, default=4)
-    r.add_argument("--timeout", type=int, default=900)
-    r.add_argument("--keep", action="store_true")
+    cores = len(os.sched_getaffinity(0))
+    r.add_argument("--parallel", type=int, default=cores)
+    r.add_argument("--jobs", type=int, default=1)
+    r.add_argument("--timeout", type=int, default=1800)
+    r.add_argument("--build-timeout", type=int, default=3600)
+    r.add_argument("--no-stop", dest="stop", action="store_false",
+                   help="run every row to its end instead of stopping at the first failure message")
+    # each row applied as text to a copy of its own and built alone, to cross-check the schema
+    r.add_argument("--plain", action="store_true")
     args = parser.parse_args()
     if args.cmd == "draw":
         draw(args)
