@@ -301,12 +301,27 @@ Weaknesses
        frames in either order, and a saturation burst across a chirp
        boundary. The exclusions in ``dv/coverage/exclusions.txt`` are given
        by line number and must follow the RTL when it moves.
-   * - Mutants on the current tree
-     - The 30 rows were not all run on the current tree. M01 to M15 were
-       run with ``make mutants`` on a loaded machine: 14 were killed and M02
-       reached the wall-clock limit of 900 s, which is no kill. The limit is
-       now 1,800 s. The last full run, with 29 killed and M24 waived, was on
-       an earlier tree.
+   * - Mutant run time
+     - ``make mutants`` on two cores of the shared machine (``taskset``)
+       killed 29 rows and waived M24 in 33.3 CPU minutes and 21 minutes of
+       wall time. The six builds took 16.3 CPU minutes (the top-level model
+       and its harness 8.1), the control runs 8.0 (``test-dfft`` alone 5.1)
+       and the 30 rows 9.0. M02 is the longest row (3.2 minutes), because
+       ``test-top-capture_512`` fails only when it stops waiting for a
+       record after 539,264 cycles.
+   * - Mutant schema
+     - The rows of a testbench are compiled together behind
+       ``prs_mutant_sel`` instead of being edited in as text. That the
+       rewritten expression keeps the width and signedness of the original
+       was checked for every row by reading the rewritten lines, not by a
+       tool. M24 was also applied as text with
+       ``dv/mutants/mutants.py run --plain`` and survived in the same way.
+       No other row was run as text on the current tree, and every schema
+       verdict equals that of the last full textual run on an earlier tree.
+   * - Mutant runs stopped early
+     - A row's test is stopped at its first failure message, so a row that
+       fails a check and would later have reached a time-out counts as
+       killed.
    * - Mutant waiver
      - M24 of ``dv/mutants/table.csv`` survives its test and is waived in
        ``dv/mutants/waivers.csv`` with its reason.

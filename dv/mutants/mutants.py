@@ -153,6 +153,8 @@ BUILD_TARGETS = {
     "dfe": "build/dfe/Vprs_dfe_tb",
 }
 
+# the selector comes from a file rather than a plusarg, because the top-level harness does not pass its
+# command line on to the model
 SELECT_FILE = "build/mutant_select"
 
 
@@ -316,8 +318,9 @@ def apply_plain(copy, row):
 
 def make(copy, target, log, args, timeout, stop=False):
     # own process group, so that a time-out ends the simulator as well; the CPU time counts every process
-    # that make waited for
-    command = ["make", "--no-print-directory", "-C", copy, target, "BUILD=build", "COVERAGE=0",
+    # that make waited for. The tests write their log through stdbuf, line by line, so that a failure
+    # message is seen as soon as it is printed.
+    command = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", copy, target, "BUILD=build", "COVERAGE=0",
                "JOBS=%d" % args.jobs]
     start = time.time()
     with open(log, "w") as fh:
