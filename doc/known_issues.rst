@@ -314,10 +314,12 @@ Weaknesses
        ``prs_mutant_sel`` instead of being edited in as text. That the
        rewritten expression keeps the width and signedness of the original
        was checked for every row by reading the rewritten lines, not by a
-       tool. M24 was also applied as text with
-       ``dv/mutants/mutants.py run --plain`` and survived in the same way.
-       No other row was run as text on the current tree, and every schema
-       verdict equals that of the last full textual run on an earlier tree.
+       tool. Four rows were also applied as text with
+       ``dv/mutants/mutants.py run --plain``: M24 survived as it does in the
+       schema, and M10, M14 and M29, whose statements span several lines,
+       were killed with the same first failure message. No other row was
+       run as text on the current tree, and every schema verdict equals that
+       of the last full textual run on an earlier tree.
    * - Mutant runs stopped early
      - A row's test is stopped at its first failure message, so a row that
        fails a check and would later have reached a time-out counts as
