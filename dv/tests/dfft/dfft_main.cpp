@@ -947,9 +947,11 @@ int main(int argc, char **argv) {
   Verilated::commandArgs(argc, argv);
   uint32_t seed = 1;
   std::string only;
+  bool full = false;
   for (int i = 1; i < argc; ++i) {
     if (std::string(argv[i]).rfind("+seed=", 0) == 0) seed = uint32_t(std::atoi(argv[i] + 6));
     if (std::string(argv[i]).rfind("+only=", 0) == 0) only = argv[i] + 6;
+    if (std::string(argv[i]) == "+full") full = true;
   }
   Bench bench(seed);
   bench.reset();
@@ -1002,6 +1004,10 @@ int main(int argc, char **argv) {
   {
     Case busy = {"waits_busy_frame", 0, 20, 0, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(0, 0, 2, 2, 2, 2),
                  cfar1(300, 6, 1024)};
+    if (!full) {
+      busy.n_tx = 1;
+      busy.loops = 33;
+    }
     Case waiting = {"waits_aborted", 1, 21, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
     waiting.abort_at = 2000;
@@ -1040,12 +1046,13 @@ int main(int argc, char **argv) {
   }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
-                   {"nd128_tx2_l100_max_dets", 3, 6, 1, 8, 2, 100, 7, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1),
-                    cfar1(350, 5, 40)}},
+                   {"nd128_tx2_l100_max_dets", 3, 6, 1, full ? 8u : 7u, 2, 100, 7, 5, 0, -1, 2500,
+                    cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40)}},
                   slow_consumer);
-  bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,
-                    cfar0(0, 0, 2, 2, 2, 2), cfar1(280, 8, 1024)}},
-                  reference);
+  if (full)
+    bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,
+                      cfar0(0, 0, 2, 2, 2, 2), cfar1(280, 8, 1024)}},
+                    reference);
   bench.run_group({{"nd64_tx1_l40_os_wide", 0, 10, 0, 7, 1, 40, 6, 3, 0, -1, 3000,
                     cfar0(3, 0, 4, 3, 4, 4, 0, 12, 20), cfar1(300, 4, 1024)},
                    {"nd32_tx2_l20_os_narrow", 1, 11, 1, 7, 2, 20, 5, 3, 0, -1, 3000,
@@ -1109,10 +1116,11 @@ int main(int argc, char **argv) {
   bench.run_group({{"r1024_nd32_tx1", 3, 17, 1, 10, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)}},
                   random_memory);
-  // near full-scale cells over 192 channels carry the power sums into the upper accumulator part
+  // near full-scale cells over 192 channels carry the power sums into the upper accumulator part; without the
+  // full set this is also the run of 192 channels on the reference memory
   bench.run_group({{"nd32_tx12_l22_full_scale", 1, 18, 1, 7, 12, 22, 5, 0, 0, -1, 32000, cfar0(0, 0, 2, 2, 2, 2),
                     cfar1(280, 8, 1024)}},
-                  random_memory);
+                  full ? random_memory : reference);
   bench.run_group({{"nd32_tx1_drop", 1, 8, 1, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 1),
                     cfar1(300, 4, 1024)}},
                   slow_consumer);
@@ -1155,14 +1163,22 @@ int main(int argc, char **argv) {
                         cfar1(500, 5, 1024)},
                        2, 1)},
                   random_memory);
-  bench.run_group({ddm({"ddm_tx1_k2_tie", 1, 25, 1, 7, 1, 512, 9, 6, 0, -1, 3000, cfar0(0, 0, 1, 1, 2, 2),
-                        cfar1(350, 6, 1024)},
-                       1, 2)},
-                  random_memory);
-  bench.run_group({ddm({"ddm_tx12_k16_every_cell", 2, 28, 0, 8, 12, 128, 7, 0, 0, -1, 4000,
-                        cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
-                       4, 3)},
-                  random_memory);
+  if (full)
+    bench.run_group({ddm({"ddm_tx1_k2_tie", 1, 25, 1, 7, 1, 512, 9, 6, 0, -1, 3000, cfar0(0, 0, 1, 1, 2, 2),
+                          cfar1(350, 6, 1024)},
+                         1, 2)},
+                    random_memory);
+  else
+    bench.run_group({ddm({"ddm_tx1_k2_tie_nd64", 1, 25, 1, 7, 1, 64, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 2, 2),
+                          cfar1(350, 6, 1024)},
+                         1, 2)},
+                    random_memory);
+  // the flat map also runs below with an injection into the unfolded lines
+  if (full)
+    bench.run_group({ddm({"ddm_tx12_k16_every_cell", 2, 28, 0, 8, 12, 128, 7, 0, 0, -1, 4000,
+                          cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                         4, 3)},
+                    random_memory);
   // a frame aborted in mid-line leaves no candidate behind for the next frame
   bench.run_group({{"aborted_nd256", 3, 29, 1, 7, 1, 200, 8, 4, 0, 60000, 1000, cfar0(0, 0, 1, 1, 1, 1),
                     cfar1(30, 4, 1024)},
@@ -1170,12 +1186,13 @@ int main(int argc, char **argv) {
                         cfar1(500, 4, 1024)},
                        3, 1)},
                   slow_consumer);
-  bench.run_group({ddm({"ddm_tx4_k8_stall", 2, 26, 0, 7, 4, 200, 8, 4, 0, -1, 1000, cfar0(0, 0, 1, 1, 1, 1, 0),
-                        cfar1(30, 4, 1024)},
+  const unsigned policy_loops = full ? 200 : 100, policy_dop_log2 = full ? 8 : 7;
+  bench.run_group({ddm({"ddm_tx4_k8_stall", 2, 26, 0, 7, 4, policy_loops, policy_dop_log2, 4, 0, -1, 1000,
+                        cfar0(0, 0, 1, 1, 1, 1, 0), cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer, true);
-  bench.run_group({ddm({"ddm_tx4_k8_drop", 3, 27, 1, 7, 4, 200, 8, 4, 0, -1, 1000, cfar0(0, 0, 1, 1, 1, 1, 1),
-                        cfar1(30, 4, 1024)},
+  bench.run_group({ddm({"ddm_tx4_k8_drop", 3, 27, 1, 7, 4, policy_loops, policy_dop_log2, 4, 0, -1, 1000,
+                        cfar0(0, 0, 1, 1, 1, 1, 1), cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer);
 
