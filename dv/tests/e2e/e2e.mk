@@ -47,19 +47,28 @@ latency:
 	set -o pipefail; timeout 3600 $(E2E_BIN) latency $(E2E_SEED) | tee $(E2E_BUILD)/latency.log; rc=$$?; \
 	  grep '^frame latency:' $(E2E_BUILD)/latency.log || echo "frame latency: no figure"; exit $$rc
 
-# seeds run side by side and their targets are summed; each seed runs every profile ACCURACY_FRAMES times
+# seeds run side by side and their targets are summed; each seed runs all four profiles ACCURACY_FRAMES times, and
+# the single-transmitter run repeats accuracy_detect at its full size
 ACCURACY_SEEDS ?= 2 3 4 5 6 7
 ACCURACY_FRAMES ?= 4
+DETECT_FRAMES ?= 16
+DETECT_TARGETS ?= 25
 
 accuracy:
 	$(E2E_BUILD_ONCE)
 	rm -rf $(E2E_BUILD)/accuracy
 	mkdir -p $(E2E_BUILD)/accuracy
 	for seed in $(ACCURACY_SEEDS); do \
-	  ( E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 timeout 7200 $(E2E_BIN) accuracy_mimo $$seed \
-	    > $(E2E_BUILD)/accuracy/seed$$seed.log 2>&1; echo "seed $$seed exit $$?" >> $(E2E_BUILD)/accuracy/seed$$seed.log ) & \
-	done; wait
-	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log; true
+	  ( E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 E2E_ACCURACY_PROFILES=0123 timeout 7200 \
+	    $(E2E_BIN) accuracy_mimo $$seed > $(E2E_BUILD)/accuracy/seed$$seed.log 2>&1; \
+	    echo "seed $$seed exit $$?" >> $(E2E_BUILD)/accuracy/seed$$seed.log ) & \
+	done; \
+	( E2E_DETECT_FRAMES=$(DETECT_FRAMES) E2E_DETECT_TARGETS=$(DETECT_TARGETS) timeout 3600 $(E2E_BIN) accuracy_detect \
+	  $(E2E_SEED) > $(E2E_BUILD)/accuracy/detect.log 2>&1; echo "detect exit $$?" >> $(E2E_BUILD)/accuracy/detect.log ) & \
+	wait
+	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log $(E2E_BUILD)/accuracy/detect.log; true
+	grep -h -E 'targets 3 dB or more above threshold, ' $(E2E_BUILD)/accuracy/detect.log
 	$(PYTHON) dv/tests/e2e/accuracy_sum.py $(E2E_BUILD)/accuracy $(words $(ACCURACY_SEEDS))
+	! grep -q -E 'exit [^0]' $(E2E_BUILD)/accuracy/detect.log
 
 TEST_TARGETS += $(addprefix test-e2e-,$(E2E_CASES))

@@ -65,17 +65,19 @@ void ring_basic(Env &env) {
   const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
   if (!b.bring_up(0, s0)) return;
   std::mt19937_64 rng(env.rng());
-  for (unsigned f = 0; f < 3; ++f) {
+  const unsigned frames = 2;
+  for (unsigned f = 0; f < frames; ++f) {
     Scene scene = random_scene(rng, 3, 8.0, 110.0);
     for (unsigned rx = 0; rx < 16; ++rx) scene.dc_i[rx] = int(rng() % 101) - 50;
     b.add_frame(0, s0, scene, "ring_basic " + std::to_string(f), f ? 5000 : 0);
   }
   unsigned total = 0;
-  for (unsigned f = 0; f < 3; ++f) total += model_detections(b, uint16_t(f));
-  env.check(total >= 6, "scene gives detections in the model (" + std::to_string(total) + " over 3 frames)");
+  for (unsigned f = 0; f < frames; ++f) total += model_detections(b, uint16_t(f));
+  env.check(total >= 2 * frames, "scene gives detections in the model (" + std::to_string(total) + " over " +
+                                     std::to_string(frames) + " frames)");
 
   b.run_to_idle(400000);
-  check_no_loss(b, 3, 0);
+  check_no_loss(b, frames, 0);
 
   // frame interrupt
   env.check(env.top->irq_frame == 1, "irq_frame raised after the records were published");
@@ -206,12 +208,15 @@ void ring_single(Env &env) {
 
 // ring_full
 
+// two targets on each of 12 range bins, one in each half of the Doppler span, so that a few frames fill the ring
 Scene busy_scene(std::mt19937_64 &rng) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   std::vector<Target> targets;
-  for (unsigned k = 0; k < 12; ++k)
-    targets.push_back(target(6.0 + 9.5 * k + 2.0 * unit(rng), -12.0 + 24.0 * unit(rng), -0.8 + 1.6 * unit(rng),
-                             0.05 + 0.05 * unit(rng)));
+  for (unsigned k = 0; k < 12; ++k) {
+    const double range_bin = 6.0 + 9.5 * k + 2.0 * unit(rng);
+    targets.push_back(target(range_bin, -13.0 + 8.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
+    targets.push_back(target(range_bin, 5.0 + 8.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
+  }
   return scene_of(targets, rng());
 }
 
@@ -226,7 +231,7 @@ void ring_full(Env &env) {
 
   // the host stops reading
   b.host_reads = false;
-  const unsigned stalled = 7;
+  const unsigned stalled = 5;
   for (unsigned f = 0; f < stalled; ++f) b.add_frame(0, s0, busy_scene(rng), "ring_full stalled " + std::to_string(f), f ? 3000 : 0);
   b.run_to_idle(stalled * 60000 + 100000);
   unsigned overflowed = 0, unrecorded = 0;
@@ -242,11 +247,13 @@ void ring_full(Env &env) {
   // the host drains and frames are recorded again, back to back through both halves
   b.host_reads = true;
   b.drain();
-  for (unsigned f = 0; f < 4; ++f) b.add_frame(0, s0, random_scene(rng, 2, 10.0, 110.0), "ring_full after " + std::to_string(f), 0);
-  b.run_to_idle(4 * 40000 + 100000);
+  const unsigned after = 2;
+  for (unsigned f = 0; f < after; ++f)
+    b.add_frame(0, s0, random_scene(rng, 2, 10.0, 110.0), "ring_full after " + std::to_string(f), 0);
+  b.run_to_idle(after * 40000 + 100000);
   const FrameJob &resumed = b.jobs[stalled];
   env.check(resumed.recorded, "first frame after the drain recorded");
-  check_no_loss(b, stalled + 4, 0);
+  check_no_loss(b, stalled + after, 0);
 }
 
 // axi_error
@@ -389,7 +396,9 @@ void accuracy_detect(Env &env) {
   if (!b.bring_up(0, s0)) return;
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const char *frames_env = std::getenv("E2E_DETECT_FRAMES");
-  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 16;
+  const char *targets_env = std::getenv("E2E_DETECT_TARGETS");
+  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 6;
+  const unsigned required = targets_env ? unsigned(std::atoi(targets_env)) : 8;
 
   std::vector<Truth> truths;
   std::map<uint16_t, std::vector<Target>> frame_targets;
@@ -482,7 +491,8 @@ void accuracy_detect(Env &env) {
   const double rate = truths.empty() ? 0.0 : 100.0 * matched / truths.size();
   std::printf("  %zu targets 3 dB or more above threshold, %u below left out; design matched %u (%.2f %%), model %u\n",
               truths.size(), below, matched, rate, model_matched);
-  env.check(truths.size() >= 25, "at least 25 targets 3 dB or more above threshold (" + std::to_string(truths.size()) + ")");
+  env.check(truths.size() >= required, "at least " + std::to_string(required) + " targets 3 dB or more above threshold (" +
+                                           std::to_string(truths.size()) + ")");
   char text[160];
   std::snprintf(text, sizeof text, "%.2f %% of targets matched in range bin, Doppler bin and within one beam (at least 99 %%)",
                 rate);

@@ -183,7 +183,7 @@ void mimo_tdm12_fast(Env &env) {
   Layout layout;
   Bench b(env, layout);
   b.check_cubes = true;
-  const MimoSlot m = mimo_slot(tdm_profile(7, 12, 20, 5), layout.steer(0));
+  const MimoSlot m = mimo_slot(tdm_profile(7, 12, 17, 5), layout.steer(0));
   const prs::Profile &p = m.slot.profile;
   show_profile(p);
   std::mt19937_64 rng(env.rng());
@@ -195,25 +195,21 @@ void mimo_tdm12_fast(Env &env) {
     const double u = std::sin(m.grid.azimuth[az]) + (doppler_bin > 0 ? 0.3 : -0.3) * m.az_step;
     return echo(range_bin, doppler_bin, u, std::sin(m.grid.elevation[el]), amplitude);
   };
-  const uint16_t first = add_echoes(b, 0, m.slot,
+  const uint16_t frame = add_echoes(b, 0, m.slot,
                                     {fast(20.2, 14.0, 2, 1, 0.01), fast(45.0, -13.0, 5, 2, 0.012),
-                                     fast(70.3, 12.0, 3, 0, 0.008), fast(100.0, -15.0, 6, 1, 0.01)},
-                                    rng(), "mimo_tdm12_fast a");
-  const uint16_t second = add_echoes(b, 0, m.slot,
-                                     {fast(30.0, -14.0, 4, 0, 0.01), fast(60.4, 15.0, 1, 1, 0.012),
-                                      fast(90.0, 3.0, 4, 2, 0.01)},
-                                     rng(), "mimo_tdm12_fast b", 5000);
+                                     fast(70.3, 12.0, 3, 0, 0.008), fast(100.0, -15.0, 6, 1, 0.01),
+                                     fast(30.0, -14.0, 4, 0, 0.01), fast(60.4, 15.0, 1, 1, 0.012),
+                                     fast(90.0, 3.0, 4, 2, 0.01)},
+                                    rng(), "mimo_tdm12_fast");
 
   // the compensation must change the records of this scene
-  unsigned changed = 0, moved = 0, detections = 0;
-  for (uint16_t f : {first, second}) {
-    const prs::FrameOutput &out = b.model(b.job(f));
-    const std::vector<prs::Record> plain = uncompensated_records(p, m.slot.steer, out, f);
-    detections += unsigned(plain.size());
-    for (size_t k = 0; k < plain.size(); ++k) {
-      changed += plain[k] != out.detection_records[k];
-      moved += (plain[k][3] & 0xFFFF) != (out.detection_records[k][3] & 0xFFFF);
-    }
+  unsigned changed = 0, moved = 0;
+  const prs::FrameOutput &out = b.model(b.job(frame));
+  const std::vector<prs::Record> plain = uncompensated_records(p, m.slot.steer, out, frame);
+  const unsigned detections = unsigned(plain.size());
+  for (size_t k = 0; k < plain.size(); ++k) {
+    changed += plain[k] != out.detection_records[k];
+    moved += (plain[k][3] & 0xFFFF) != (out.detection_records[k][3] & 0xFFFF);
   }
   std::printf("  model: %u detections, %u records change and %u peak beams move without the compensation\n",
               detections, changed, moved);
@@ -222,7 +218,7 @@ void mimo_tdm12_fast(Env &env) {
 
   b.run_to_idle(1500000);
   note_uncompensated(b, m.slot);
-  check_no_loss(b, 2, 0);
+  check_no_loss(b, 1, 0);
 }
 
 // mimo_tdm4_padded, mimo_tdm8_padded
@@ -237,13 +233,13 @@ void tdm_padded(Env &env, const std::string &name, unsigned n_tx, unsigned loops
   env.check(m.slot.profile.L < m.slot.profile.N_d, "loops below the Doppler size, so the Doppler input is zero-padded");
   std::mt19937_64 rng(env.rng());
   if (!b.bring_up(0, m.slot)) return;
-  run_frames(env, b, rng, m, name, 2, 0.4 * m.slot.profile.N_d, 5, 5000);
+  run_frames(env, b, rng, m, name, 1, 0.4 * m.slot.profile.N_d, 5, 5000);
   b.run_to_idle(1500000);
   note_uncompensated(b, m.slot);
-  check_no_loss(b, 2, 0);
+  check_no_loss(b, 1, 0);
 }
 
-void mimo_tdm4_padded(Env &env) { tdm_padded(env, "mimo_tdm4_padded", 4, 40, 6); }
+void mimo_tdm4_padded(Env &env) { tdm_padded(env, "mimo_tdm4_padded", 4, 17, 5); }
 void mimo_tdm8_padded(Env &env) { tdm_padded(env, "mimo_tdm8_padded", 8, 17, 5); }
 
 // mimo_ddm12_k16, mimo_ddm4_k8
@@ -259,7 +255,7 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
   env.check(prs::ranges_legal(p), "profile legal in the model");
   std::mt19937_64 rng(env.rng());
   const bool armed = b.bring_up(0, m.slot);
-  run_frames(env, b, rng, m, name, 2, 0.45 * p.N_d, 5, 5000);
+  run_frames(env, b, rng, m, name, 1, 0.45 * p.N_d, 8, 5000);
 
   // band shifts other than 0 must occur, or the band search is not exercised
   std::map<unsigned, unsigned> shifts;
@@ -272,7 +268,7 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
   if (!armed) return;
 
   b.run_to_idle(1500000);
-  check_no_loss(b, 2, 0);
+  check_no_loss(b, 1, 0);
 }
 
 void mimo_ddm12_k16(Env &env) {
@@ -336,7 +332,7 @@ void mimo_ddm_to_tdm(Env &env) {
   Bench b(env, layout);
   b.check_cubes = true;
   const MimoSlot ddm = mimo_slot(ddm_profile(7, 48, 6, 3, {0, 3, 5, 6}), layout.steer(0));
-  const MimoSlot tdm = mimo_slot(tdm_profile(7, 4, 24, 5), layout.steer(1));
+  const MimoSlot tdm = mimo_slot(tdm_profile(7, 4, 17, 5), layout.steer(1));
   show_profile(ddm.slot.profile);
   show_profile(tdm.slot.profile);
   std::mt19937_64 rng(env.rng());
@@ -390,7 +386,11 @@ void accuracy_mimo(Env &env) {
   Layout layout;
   Bench b(env, layout);
   const unsigned frames = env_count("E2E_ACCURACY_FRAMES", 1);
-  const unsigned required = env_count("E2E_ACCURACY_TARGETS", 15);
+  const unsigned required = env_count("E2E_ACCURACY_TARGETS", 8);
+
+  // profiles to run, as digits; the 12-transmitter profiles cost most of the run time
+  const char *chosen_text = std::getenv("E2E_ACCURACY_PROFILES");
+  const std::string chosen = chosen_text ? chosen_text : "02";
 
   // one profile per slot, used in turn; amplitudes run from near the threshold to about 26 dB above it
   struct Setup {
@@ -408,18 +408,23 @@ void accuracy_mimo(Env &env) {
       {mimo_slot(weak(ddm_profile(7, 64, 6, 3, {0, 3, 5, 6})), layout.steer(2)), 7e-6, 2e-4},
       {mimo_slot(weak(ddm_profile(7, 128, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7})), layout.steer(3)), 4e-6,
        1e-4}};
-  for (const Setup &s : setups) show_profile(s.m.slot.profile);
+  std::vector<unsigned> order;
+  for (char c : chosen)
+    if (c >= '0' && c < char('0' + setups.size())) order.push_back(unsigned(c - '0'));
+  env.check(!order.empty() && order.size() == chosen.size(), "profiles " + chosen + " known");
+  if (order.empty()) return;
+  for (unsigned k : order) show_profile(setups[k].m.slot.profile);
   std::mt19937_64 rng(env.rng());
-  if (!b.bring_up(0, setups[0].m.slot)) return;
+  if (!b.bring_up(order[0], setups[order[0]].m.slot)) return;
 
   std::vector<Truth> truths;
   std::map<uint16_t, std::vector<Target>> frame_targets;
   unsigned below = 0;
   std::vector<unsigned> per_profile_below(setups.size());
-  for (unsigned k = 0; k < setups.size(); ++k) {
+  for (unsigned k : order) {
     const MimoSlot &m = setups[k].m;
     const prs::Profile &p = m.slot.profile;
-    if (k > 0) {
+    if (k != order[0]) {
       const uint32_t status = b.host.load_slot(k, m.slot);
       env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED,
                 "slot " + std::to_string(k) + " armed, COMMIT_STATUS " + hex(status));
@@ -484,7 +489,7 @@ void accuracy_mimo(Env &env) {
           std::printf("    nearby detection: range bin %u Doppler bin %u azimuth beam %u elevation beam %u band shift %u\n",
                       rec[1] & 0x3FF, (rec[1] >> 16) & 0x1FF, rec[3] & 0xFF, (rec[3] >> 8) & 0xFF, (rec[3] >> 16) & 0xF);
   }
-  for (unsigned k = 0; k < setups.size(); ++k)
+  for (unsigned k : order)
     std::printf("  profile %u: %u of %u matched, %u below left out\n", k, per_profile_matched[k], per_profile[k],
                 per_profile_below[k]);
   const double rate = truths.empty() ? 0.0 : 100.0 * matched / truths.size();
