@@ -50,6 +50,53 @@ Tests
      - none
      - the reference model against NumPy, no RTL
 
+CI and long versions
+--------------------
+
+The suite must fit the CI time limit, so some cases run smaller in ``make
+test`` than their long version. Every check of a case stays in its CI
+version unless the table below names it. Frame counts and sizes are cut
+where the point of a case does not need them. The MIMO cases of one profile
+run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
+``ring_basic`` runs two frames and ``ring_full`` fills the ring with five
+frames of 24 targets and resumes with two. The long versions run outside CI.
+
+Short loop counts are kept out of cases that queue frames back to back. At
+17 loops of 32 Doppler points a 128-bin frame is captured faster than it is
+processed, so frames sent without a gap break the frame timing rule and may
+be dropped with ``NO_HALF``. The main lobe of a 17-point Hann window is
+also about 7.5 Doppler bins wide, so it reaches past the one-cell guard into
+the training cells and a target raises its own CA-CFAR threshold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI runs
+     - Long target runs
+   * - ``test-e2e-accuracy_mimo``
+     - the 4-transmitter TDM and the K = 8 DDM profiles, one frame each,
+       at least 8 targets 3 dB or more above threshold, 99 % matched
+     - ``accuracy``: all four profiles, including 12-transmitter TDM and
+       K = 16 DDM, 4 frames each over six seeds, at least 500 targets,
+       99 % matched
+   * - ``test-e2e-accuracy_detect``
+     - 6 frames, at least 8 targets 3 dB or more above threshold, 99 %
+       matched
+     - ``accuracy``: 16 frames, at least 25 targets, 99 % matched
+   * - ``test-dfft``
+     - the busy frame of the waiting-job groups with one transmitter,
+       the ``max_dets`` frame at 128 range bins, the DDM STALL and DROP
+       frames at 128 Doppler points, the K = 2 tie at 64 Doppler points,
+       and the 192-channel full-scale frame on the reference memory
+     - ``dfft-full``: the busy frame with three transmitters, ``max_dets``
+       at 256 range bins, STALL and DROP at 256 Doppler points, the K = 2
+       tie at 512 Doppler points, a separate 192-channel frame on the
+       reference memory, and the flat DDM map without an injection
+   * - ``test-switch-short``
+     - 12 frames on seed 2, rotating through the profiles
+     - ``switching``: 1,002 frames over three seeds
+
 Coverage
 --------
 
@@ -155,7 +202,7 @@ A frame closed by ``prs_post`` with status good or truncated, on a profile with 
      - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error``, ``test-e2e-ring_basic`` and 9 more
    * - ``cov_tdm_tx12``
      - TDM with 12 transmitters
-     - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_tdm12_fast``
+     - ``test-e2e-mimo_tdm12_fast``
    * - ``cov_tdm_padded``
      - TDM with fewer loops than Doppler bins
      - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm_to_tdm``, ``test-e2e-mimo_tdm12_fast``, ``test-e2e-mimo_tdm4_padded`` and 3 more
@@ -164,7 +211,7 @@ A frame closed by ``prs_post`` with status good or truncated, on a profile with 
      - none
    * - ``cov_ddm_k16``
      - DDM with *K* = 16
-     - ``test-e2e-accuracy_mimo``, ``test-e2e-mimo_ddm12_k16``
+     - ``test-e2e-mimo_ddm12_k16``
    * - ``cov_cfar_ca``
      - CFAR CA
      - ``test-e2e-accuracy_detect``, ``test-e2e-accuracy_mimo``, ``test-e2e-accuracy_sqnr``, ``test-e2e-axi_error`` and 17 more
