@@ -1,5 +1,6 @@
 #include "prs_tb.h"
 
+#include "Vprs_top___024root.h"
 #include "prs_coverage.h"
 
 #include <algorithm>
@@ -392,7 +393,16 @@ Env::Env(uint64_t seed, int argc, char** argv)
   top = new Vprs_top(ctx.get());
   top->core_clk = 0;
   top->ing_clk = 0;
-  // the resets start high and fall, so that flops with an asynchronous reset see its edge
+
+  // The reset synchronizer outputs start high. One whose random initial value is low would pass no edge to the
+  // flops behind it, and the simulator would leave them at their initial values up to the first clock edge,
+  // where silicon holds them in reset from power-up.
+  auto* root = top->rootp;
+  root->prs_top__DOT__u_core_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
+  root->prs_top__DOT__u_ing_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
+  root->prs_top__DOT__u_ingress__DOT__u_ing_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
+
+  // both resets fall before the first clock edge
   top->core_rst_n = 1;
   top->ing_rst_n = 1;
   top->eval();
