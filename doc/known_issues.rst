@@ -237,11 +237,24 @@ Weaknesses
        The ports give at most about 0.56 vectors per cycle, so only the unit
        testbench could reach it.
    * - Power-up in the testbench
-     - The harness samples the ports before the first clock edge. From some
-       random initial states the AXI valids, an interrupt and the error pair
-       read 1 there, and the FIFO checker's Gray-code step fires at the first
-       ingress edge. ``test-top-ready_powerup`` switches the checkers off for
-       the first four core cycles for that reason.
+     - Verilator runs the asynchronous reset branch of a flop only on an edge
+       of its reset. The flops behind a reset synchronizer are reset by its
+       output flop, whose initial value is random, so when that value was
+       already low they kept their random contents up to the first clock
+       edge, although silicon clears them at power-up. The testbench
+       therefore sets the output flops of the three reset synchronizers
+       (``u_core_rst_sync`` and ``u_ing_rst_sync`` in ``prs_top``,
+       ``u_ing_rst_sync`` in ``prs_ingress``) high before the first
+       evaluation of the model, and then drives both reset inputs from high
+       to low, so every reset falls before the first clock edge. These three
+       flops are the only state that does not start random. They are
+       reached by the simulator's internal names, so a reset synchronizer
+       added to the RTL must also be added to the testbench, or the flops
+       behind it are again reset only at the first clock edge.
+       ``test-top-ready_powerup`` runs with every checker on from time zero
+       over 64 random initial states and requires the AXI valids,
+       ``apb_pready``, the interrupts and the error pair to be low while
+       ``core_rst_n`` is asserted, before the first clock edge as well.
    * - Safety test coverage
      - ``make ecc-sweep`` arms a double-bit injection into every instance of
        the RAM table, one group of RAMs per run, and requires that exactly
@@ -308,18 +321,15 @@ Weaknesses
        ``dv/coverage/exclusions.txt`` are given by line number and must
        follow the RTL when it moves.
    * - Start-up with other seeds
-     - Built with ``COVERAGE=1``, the top-level case ``drain`` with
-       ``--seed`` 3, 4, 5, 9 or 10, and ``pipeline``, ``capture_128`` and
-       ``cover_modes`` with seed 3, stop at core cycle 1, while
-       ``core_rst_n`` is low, on ``a_no_accept_in_reset`` of
-       ``prs_axi_chk``: a request port of ``prs_axi`` shows ready in reset.
-       ``drain`` starts normally with seeds 6, 7, 8 and 11, ``cover_modes``
-       passes with seeds 1 and 2, and ``make test`` runs
-       seed 1 only. The seed sets the random initial state of the model,
-       so some ready path appears to depend on a flop that the reset does
-       not clear. ``make abort-sweep`` uses seeds 2 to 9, so its seeds 3, 4,
-       5 and 9 are likely to stop the same way (not run). The cause has not
-       been traced.
+     - CI runs the top-level cases with seed 1 only. Other seeds stopped at
+       core cycle 1 on ``a_no_accept_in_reset`` of ``prs_axi_chk`` when the
+       core reset synchronizer started with its output low (seeds 3, 4, 5, 9
+       and 10 of 1 to 11), which was the testbench's power-up and not a fault
+       of ``prs_axi`` (see Power-up in the testbench). Built with
+       ``COVERAGE=1``, ``capture_128`` with seeds 1 to 11, ``drain`` with
+       seeds 3, 4, 5, 9 and 10, and ``pipeline`` and ``cover_modes`` with
+       seed 3 now pass. ``make abort-sweep`` (seeds 2 to 9) has not been
+       run since.
    * - Saturation burst of ``test-top-capture_blank``
      - The case places its bursts at ``p.R - 12`` of a profile whose
        derived values are not yet set, so every burst starts past the end
