@@ -5,6 +5,7 @@
 #include <deque>
 #include <map>
 #include <random>
+#include <set>
 #include <string>
 #include <vector>
 
@@ -113,12 +114,34 @@ bool read_stall = true;
 ReadStats read_stats;
 unsigned outstanding_beats = 0;
 
+// probe RAM: writes due by cycle, and the cycle of each stored word
+std::set<uint64_t> probe_due;
+std::vector<uint64_t> probe_written;
+int probe_read_addr = -1;
+
+// ring head model: the head returns to 0 in this cycle, and irq_ring seen since the last clear
+uint64_t ring_head_zero_at = ~0ull;
+bool irq_ring_seen = false;
+
 uint32_t mem_word(uint64_t byte_addr) {
   auto it = memory.find(byte_addr >> 2);
   return it == memory.end() ? 0 : it->second;
 }
 
 void drive_models() {
+  if (cycle == ring_head_zero_at) top->ring_head = 0;
+  top->probe_req = 0;
+  top->probe_we = 0;
+  if (probe_due.count(cycle)) {
+    top->probe_req = 1;
+    top->probe_we = 1;
+    top->probe_addr = probe_written.size() & 15;
+    top->probe_wdata = uint16_t(0x5A00 + probe_written.size());
+    probe_written.push_back(cycle);
+  } else if (probe_read_addr >= 0) {
+    top->probe_req = 1;
+    top->probe_addr = probe_read_addr;
+  }
   top->rd_ready = read_stall ? (rng() % 10) < 7 : 1;
   top->job_ready = job_hold ? 0 : job_ready_always ? 1 : (rng() % 4) == 0;
   top->rdat_valid = 0;
@@ -153,6 +176,7 @@ void drive_models() {
 }
 
 void sample_outputs() {
+  if (top->irq_ring) irq_ring_seen = true;
   if (top->rd_valid && top->rd_ready) {
     uint64_t addr = top->rd_addr;
     rd_addrs.push_back(addr);
@@ -508,6 +532,10 @@ void init_inputs() {
   top->log_err_reason = 0;
   top->log_err_frame = 0;
   top->prof_sel = 0;
+  top->probe_req = 0;
+  top->probe_we = 0;
+  top->probe_addr = 0;
+  top->probe_wdata = 0;
   // a falling reset edge clears the asynchronous flops before any clock edge
   top->core_rst_n = 1;
   top->eval();
@@ -1862,6 +1890,10 @@ int main(int argc, char **argv) {
     check((first & PRS_ERR_REASON_MASK) == PRS_RSN_COMMIT_FRAME && (last & PRS_ERR_REASON_MASK) == PRS_RSN_NO_SLOT &&
               (last >> PRS_ERR_FRAME_SHIFT) == 0,
           "first COMMIT_FRAME, last NO_SLOT of frame 0 (%08x, %08x)", first, last);
+    // the dropped frame is closed like any other before the half size may change
+    close_frame(0, start_rsps.empty() ? 0 : start_rsps[0].slot, 3, false);
+    steps(4);
+    check((rd(PRS_STATUS) & PRS_STATUS_PROCESS) == 0, "dropped frame 0 closed");
   }
 
   // a capture overrun while the write port holds one burst of the frame: the abort request marks the
@@ -2045,6 +2077,165 @@ int main(int argc, char **argv) {
           rd(PRS_ECC_CORR_COUNT));
     check(rd(PRS_ERR_MINOR_COUNT) == expect, "ERR_MINOR_COUNT %u (%u)", expect, rd(PRS_ERR_MINOR_COUNT));
     run_frame(1);
+  }
+
+  // ECC_INJECT written in, or in the cycles after, the cycle in which the armed injection is stored
+  printf("ecc injection written around a store\n");
+  {
+    const uint32_t probe = PRS_ECC_ARM | PRS_ECC_INJECT_INST(0) | PRS_RAM_CUBE_BUF;
+    const uint32_t elsewhere = PRS_ECC_ARM | PRS_ECC_INJECT_INST(1) | PRS_RAM_CUBE_BUF;
+    auto flips_from = [](size_t first) {
+      std::vector<bool> flips;
+      for (size_t n = first; n < probe_written.size(); ++n) {
+        probe_read_addr = int(n & 15);
+        step();
+        probe_read_addr = -1;
+        top->eval();
+        flips.push_back(top->probe_corr);
+        check(!top->probe_uncorr, "probe word %zu has no double error", n);
+      }
+      steps(2);
+      return flips;
+    };
+
+    // baseline: one flip on the first write, none after
+    wr(PRS_ECC_INJECT, probe);
+    size_t first = probe_written.size();
+    for (uint64_t n = 1; n <= 4; ++n) probe_due.insert(cycle + n);
+    steps(8);
+    check((rd(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "probe: bit 31 cleared after the store");
+    std::vector<bool> flips = flips_from(first);
+    check(flips.size() == 4 && flips[0] && !flips[1] && !flips[2] && !flips[3],
+          "probe: only the first of four writes flipped");
+
+    // the rewrite lands 0 to 3 cycles after the store, naming the same or another instance
+    for (int same = 1; same >= 0; --same) {
+      for (uint64_t delay = 0; delay <= 3; ++delay) {
+        wr(PRS_ECC_INJECT, probe);
+        steps(3);
+        first = probe_written.size();
+        const uint64_t store = cycle + (delay == 0 ? 1 : 0);
+        probe_due.insert(store);
+        while (cycle + 1 < store + delay) step();
+        const uint64_t access = cycle + 1;
+        wr(PRS_ECC_INJECT, same ? probe : elsewhere);
+        check(cycle == access + 1 && access == store + delay, "rewrite %llu cycles after the store",
+              (unsigned long long)delay);
+        for (uint64_t n = 2; n <= 5; ++n) probe_due.insert(access + n);
+        steps(10);
+        const bool armed = rd(PRS_ECC_INJECT) & PRS_ECC_ARM;
+        flips = flips_from(first);
+        bool later_ok = flips.size() == 5;
+        for (size_t n = 1; later_ok && n < flips.size(); ++n) later_ok = flips[n] == (same && n == 1);
+        check(flips.size() == 5 && flips[0], "%s, %llu cycles: the armed injection is stored",
+              same ? "same instance" : "other instance", (unsigned long long)delay);
+        check(later_ok, "%s, %llu cycles: the rewrite is stored %s", same ? "same instance" : "other instance",
+              (unsigned long long)delay, same ? "once, on the first write from the second cycle" : "never");
+        check(armed == !same, "%s, %llu cycles: bit 31 reads %d", same ? "same instance" : "other instance",
+              (unsigned long long)delay, !same);
+        wr(PRS_ECC_INJECT, 0);
+      }
+    }
+  }
+
+  // ring and cube settings stay locked until no frame is captured or processed
+  printf("settings locked while frames drain\n");
+  {
+    struct Locked {
+      uint32_t addr;
+      uint32_t value;
+      uint32_t other;
+      const char *name;
+    };
+    const Locked locked[] = {
+        {PRS_CUBE0_LO, 0x00AB0000u, 0x00AC0000u, "CUBE0_LO"},
+        {PRS_CUBE0_HI, 0x12u, 0x13u, "CUBE0_HI"},
+        {PRS_CUBE1_LO, 0x00CD0000u, 0x00CE0000u, "CUBE1_LO"},
+        {PRS_CUBE1_HI, 0x34u, 0x35u, "CUBE1_HI"},
+        {PRS_HALF_SIZE, 0x00200000u, 0x00300000u, "HALF_SIZE"},
+        {PRS_RING_LO, 0x00400000u, 0x00500000u, "RING_LO"},
+        {PRS_RING_HI, 0x56u, 0x57u, "RING_HI"},
+        {PRS_RING_SIZE, 256u, 512u, "RING_SIZE"},
+    };
+    auto try_all = [&](const char *phase, bool expect_lock) {
+      for (const Locked &l : locked) {
+        const uint32_t before = rd(l.addr);
+        const uint32_t value = before != l.value ? l.value : l.other;
+        const bool err = wr(l.addr, value);
+        const uint32_t after = rd(l.addr);
+        if (expect_lock)
+          check(err && after == before, "%s %s: PSLVERR and no change (err %d, %08x -> %08x)", l.name, phase, err,
+                before, after);
+        else
+          check(!err && after == value, "%s %s: written (err %d, %08x)", l.name, phase, err, after);
+      }
+    };
+    reset_dut();
+    next_frame = 0;
+    wr(PRS_HALF_SIZE, uint32_t(half_size_bytes));
+    Params pl;
+    pl.steer_base = 0x70000;
+    Slot slot_l = make_slot(pl);
+    write_image(0, slot_l.image);
+    commit_write(0, crc_words(slot_l.image, PRS_IMG_WORDS));
+    check(cs_result(wait_commit()) == PRS_CS_ARMED, "slot 0 armed");
+    check(rd(PRS_STATUS) == 0, "no frame in flight after reset");
+    wr(PRS_CTRL, PRS_CTRL_ENABLE);
+    const unsigned frame = next_frame;
+    StartRsp r = start_frame();
+    check(r.accept, "frame %u accepted", frame);
+    wr(PRS_CTRL, 0);
+    uint32_t status = rd(PRS_STATUS);
+    check((status & PRS_STATUS_CAPTURE) && !(status & PRS_STATUS_ENABLED), "frame %u captured, ENABLE clear (%08x)",
+          frame, status);
+    try_all("during capture", true);
+    evt(frame, false, false, true);
+    cube_done(frame);
+    steps(4);
+    status = rd(PRS_STATUS);
+    check(!(status & PRS_STATUS_CAPTURE) && (status & PRS_STATUS_PROCESS), "frame %u processed (%08x)", frame, status);
+    try_all("during processing", true);
+    close_frame(frame, r.slot, 0);
+    steps(4);
+    status = rd(PRS_STATUS);
+    check((status & (PRS_STATUS_ENABLED | PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0, "frame %u closed (%08x)",
+          frame, status);
+    try_all("once idle", false);
+    wr(PRS_RING_SIZE, 64);
+  }
+
+  // a ring restart while the old head equals the tail: the tail and head both read 0 at once, and
+  // the unread count never shows the old head against the new tail
+  printf("ring settings and the head\n");
+  {
+    check((rd(PRS_STATUS) & (PRS_STATUS_ENABLED | PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0, "idle");
+    top->ring_head = 37;
+    wr(PRS_RING_TAIL, 37);
+    wr(PRS_RING_THRESH, 1);
+    wr(PRS_IRQ_ENABLE, PRS_IRQ_RING);
+    steps(8);
+    irq_ring_seen = false;
+    const uint32_t settings[] = {PRS_RING_SIZE, PRS_RING_LO, PRS_RING_HI};
+    const uint32_t values[] = {128u, 0x00800000u, 0x02u};
+    const char *names[] = {"RING_SIZE", "RING_LO", "RING_HI"};
+    for (int n = 0; n < 3; ++n) {
+      // prs_post sets the head to 0 two cycles after the access phase
+      ring_head_zero_at = cycle + 1 + 3;
+      check(!wr(settings[n], values[n]), "%s written", names[n]);
+      const uint32_t head = rd(PRS_RING_HEAD);
+      const uint32_t tail = rd(PRS_RING_TAIL);
+      check(head == 0 && tail == 0, "%s: RING_HEAD %u and RING_TAIL %u read 0 right after", names[n], head, tail);
+      steps(12);
+      check(!irq_ring_seen && (rd(PRS_IRQ_STATUS) & PRS_IRQ_RING) == 0, "%s: irq_ring stays low", names[n]);
+      top->ring_head = 37;
+      wr(PRS_RING_TAIL, 37);
+      steps(8);
+      irq_ring_seen = false;
+    }
+    ring_head_zero_at = ~0ull;
+    check(rd(PRS_RING_HEAD) == 37 && !irq_ring_seen, "head follows prs_post again");
+    wr(PRS_IRQ_ENABLE, 0);
+    wr(PRS_RING_THRESH, 0);
   }
 
   top->final();

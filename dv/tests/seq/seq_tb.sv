@@ -144,7 +144,15 @@ module seq_tb
     output logic [ 8:0] prof_beams,
     output logic [23:0] prof_chirp_timeout,
     output logic [31:0] prof_watchdog,
-    output logic [31:0] prof_steer_crc
+    output logic [31:0] prof_steer_crc,
+
+    // a RAM of another unit, for ecc injection
+    input  logic        probe_req,
+    input  logic        probe_we,
+    input  logic [ 3:0] probe_addr,
+    input  logic [15:0] probe_wdata,
+    output logic        probe_corr,
+    output logic        probe_uncorr
 );
 
   logic                                    core_rst_sync_n;
@@ -276,7 +284,31 @@ module seq_tb
     all_regs_err[ERR_SRC_SEQ] = seq_regs_err;
     all_regs_ecc_evt[ECC_SRC_SEQ] = seq_regs_ecc_evt;
     all_regs_ecc_inj_done[ECC_SRC_SEQ] = seq_regs_ecc_inj_done;
+    all_regs_ecc_inj_done[ECC_SRC_CUBE] = probe_inj_done;
   end
+
+  logic probe_inj_done;
+
+  // stands in for the first capture buffer instance
+  prs_ram_1p #(
+      .DEPTH (16),
+      .DATA_W(16)
+  ) u_probe_ram (
+      .clk       (core_clk),
+      .rst_n     (core_rst_sync_n),
+      .req       (probe_req),
+      .we        (probe_we),
+      .addr      (probe_addr),
+      .wdata     (probe_wdata),
+      .rdata     (),
+      .ecc_corr  (probe_corr),
+      .ecc_uncorr(probe_uncorr),
+      .ecc_addr  (),
+      .inj_arm   (regs_all_ecc_inj.arm && regs_all_ecc_inj.ram == RAM_CUBE_BUF &&
+                  regs_all_ecc_inj.inst == '0),
+      .inj_double(regs_all_ecc_inj.double_bit),
+      .inj_done  (probe_inj_done)
+  );
 
   prs_err_evt_t seq_regs_err;
   prs_ecc_evt_t seq_regs_ecc_evt;

@@ -119,7 +119,10 @@ module prs_safe_regs
   logic                               reg_read;
   logic              [APB_ADDR_W-1:0] addr;
   logic                               mapped;
+  logic                               settings_busy;
   logic                               locked;
+  logic                               ring_write;
+  logic              [  RING_IDX_W:0] ring_head;
   logic                               size_legal;
   logic              [RING_IDX_W-6:0] size_bits;
   logic                               reg_err;
@@ -151,6 +154,8 @@ module prs_safe_regs
   logic              [           4:0] cube_reserve_q;
   logic              [           4:0] dfft_limit_q;
   prs_ecc_inj_t                       inj_q;
+  logic                               inj_written_q;
+  logic              [           1:0] ring_restart_q;
   logic              [          31:0] frame_count_q;
   logic              [   FRAME_W-1:0] seen_next_frame_q;
   logic              [          31:0] frames_done_q;
@@ -199,9 +204,11 @@ module prs_safe_regs
     endcase
   end
 
-  // ring and cube settings are frozen while enabled, and the ring size must be a legal power of two
-  assign locked = enable_q & (addr inside {A_CUBE0_LO, A_CUBE0_HI, A_CUBE1_LO, A_CUBE1_HI,
-                                           A_HALF_SIZE, A_RING_LO, A_RING_HI, A_RING_SIZE});
+  // ring and cube settings are frozen while enabled or while any frame is captured or processed,
+  // and the ring size must be a legal power of two
+  assign settings_busy = enable_q | seq_regs_stat.capture_busy | seq_regs_stat.process_busy;
+  assign locked = settings_busy & (addr inside {A_CUBE0_LO, A_CUBE0_HI, A_CUBE1_LO, A_CUBE1_HI,
+                                                A_HALF_SIZE, A_RING_LO, A_RING_HI, A_RING_SIZE});
   assign size_bits = apb_pwdata[RING_IDX_W:6];
   assign size_legal = (apb_pwdata[31:RING_IDX_W+1] == '0) && (apb_pwdata[5:0] == '0)
       && (size_bits != '0) && ((size_bits & (size_bits - 1'b1)) == '0);
@@ -233,7 +240,7 @@ module prs_safe_regs
       A_RING_LO: rdata = {ring_lo_q, 5'd0};
       A_RING_HI: rdata = {24'd0, ring_hi_q};
       A_RING_SIZE: rdata = 32'(ring_size_q);
-      A_RING_HEAD: rdata = {post_regs_head[RING_IDX_W], 11'd0, post_regs_head[RING_IDX_W-1:0]};
+      A_RING_HEAD: rdata = {ring_head[RING_IDX_W], 11'd0, ring_head[RING_IDX_W-1:0]};
       A_RING_TAIL: rdata = {ring_tail_q[RING_IDX_W], 11'd0, ring_tail_q[RING_IDX_W-1:0]};
       A_RING_THRESH: rdata = 32'(ring_thresh_q);
       A_COMMIT_CRC: rdata = commit_crc_q;
@@ -356,10 +363,12 @@ module prs_safe_regs
   end
 
   // ring tail and threshold; a new ring starts empty
+  assign ring_write = write_ok & (addr inside {A_RING_LO, A_RING_HI, A_RING_SIZE});
+
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       ring_tail_q <= '0;
-    end else if (write_ok && addr inside {A_RING_LO, A_RING_HI, A_RING_SIZE}) begin
+    end else if (ring_write) begin
       ring_tail_q <= '0;
     end else if (write_ok && addr == A_RING_TAIL) begin
       ring_tail_q <= {apb_pwdata[31], apb_pwdata[RING_IDX_W-1:0]};
@@ -437,6 +446,15 @@ module prs_safe_regs
   // ecc injection, disarmed once the flip has been written
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
+      inj_written_q <= 1'b0;
+    end else begin
+      inj_written_q <= write_ok & (addr == A_ECC_INJECT);
+    end
+  end
+
+  // a done seen in the cycle after a write belongs to the arm it replaced
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       inj_q <= '{arm: 1'b0, double_bit: 1'b0, ram: RAM_SHADOW, inst: '0};
     end else if (write_ok && addr == A_ECC_INJECT) begin
       inj_q <= '{
@@ -445,7 +463,7 @@ module prs_safe_regs
           ram: prs_ram_id_e'(apb_pwdata[4:0]),
           inst: apb_pwdata[16+:ECC_INST_W]
       };
-    end else if (|all_regs_ecc_inj_done) begin
+    end else if (|all_regs_ecc_inj_done && !inj_written_q) begin
       inj_q.arm <= 1'b0;
     end
   end
@@ -481,6 +499,18 @@ module prs_safe_regs
     end
   end
 
+  // prs_post sets its head to 0 two cycles after the settings change, so the old head is hidden
+  // until then to keep it away from the new tail
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      ring_restart_q <= '0;
+    end else begin
+      ring_restart_q <= {ring_restart_q[0], ring_write};
+    end
+  end
+
+  assign ring_head = (ring_restart_q != '0) ? '0 : post_regs_head;
+
   // unread ring records, head minus tail with the wrap bits
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -490,9 +520,9 @@ module prs_safe_regs
       unread_q         <= '0;
       ring_level_q     <= 1'b0;
     end else begin
-      unread_partial_q <= (RING_IDX_W + 2)'(post_regs_head[RING_IDX_W-1:0])
+      unread_partial_q <= (RING_IDX_W + 2)'(ring_head[RING_IDX_W-1:0])
                         - (RING_IDX_W + 2)'(ring_tail_q[RING_IDX_W-1:0]);
-      wrap_differs_q <= post_regs_head[RING_IDX_W] ^ ring_tail_q[RING_IDX_W];
+      wrap_differs_q <= ring_head[RING_IDX_W] ^ ring_tail_q[RING_IDX_W];
       ring_size_2q <= ring_size_q;
       unread_q <= unread_partial_q + (wrap_differs_q ? (RING_IDX_W + 2)'(ring_size_2q) : '0);
       ring_level_q <= (ring_thresh_q != '0) && (unread_q >= (RING_IDX_W + 2)'(ring_thresh_q));
@@ -580,7 +610,12 @@ module prs_safe_regs
 
   assign regs_seq_commit_valid           = commit_valid_q;
   assign regs_seq_commit                 = commit_q;
-  assign regs_all_ecc_inj                = inj_q;
+  // the arm drops for the cycle after a write, so a RAM that has just taken the replaced arm is
+  // free to take the new one
+  assign regs_all_ecc_inj.arm            = inj_q.arm & ~inj_written_q;
+  assign regs_all_ecc_inj.double_bit     = inj_q.double_bit;
+  assign regs_all_ecc_inj.ram            = inj_q.ram;
+  assign regs_all_ecc_inj.inst           = inj_q.inst;
 
   assign irq_frame                       = irq_out_q[IRQ_FRAME];
   assign irq_ring                        = irq_out_q[IRQ_RING];
