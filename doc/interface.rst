@@ -1478,24 +1478,22 @@ port 0 are only granted to other ports while at least the reserve remains
 free for port 0. The arbiter applies a change of these settings, and the start
 or end of a capture, one cycle after it is made.
 
-Register writes with ``CTRL.ENABLE`` set to CUBE*, HALF_SIZE, RING_LO,
-RING_HI and RING_SIZE get ``PSLVERR`` and no change. A RING_SIZE write that is
-not a power of two from 64 to 2\ :sup:`20` gets ``PSLVERR`` and no change.
-Writing RING_SIZE, RING_LO or RING_HI also resets the tail to 0 at once.
-``prs_post`` takes the new base and size and sets the head to 0 two cycles
-after the write's access phase, or, when it still holds a frame started
-before ``CTRL.ENABLE`` was cleared, once it has closed that frame, whose
-records go to the old ring. No frame is started in ``prs_post`` meanwhile.
-RING_HEAD reads 0 from the third cycle after the write's access phase at the
-earliest.
+Register writes to CUBE*, HALF_SIZE, RING_LO, RING_HI and RING_SIZE get
+``PSLVERR`` and no change while ``CTRL.ENABLE`` is set or a frame is still
+captured or processed (STATUS bit 0, 1 or 2 set in the cycle of the access
+phase). Each unit takes the base of a cube half when it starts its own work
+on a frame (``prs_cube_wr`` and ``prs_angle`` at the start marker,
+``prs_dfft`` when it takes the job), and ``prs_post`` writes a frame's records
+to the ring it started in, so the lock keeps every frame on the settings it
+started with. Software clears ``CTRL.ENABLE`` and waits until STATUS bits 1
+and 2 read 0 before it writes these registers.
 
-Each unit takes the base of a cube half when it starts its own work on a
-frame: ``prs_cube_wr`` and ``prs_angle`` at the start marker, ``prs_dfft``
-when it takes the job. A frame that is still captured or processed when
-CUBE0_* or CUBE1_* is written after ``CTRL.ENABLE`` was cleared therefore uses
-the new base in every unit that starts it later, and its results are not
-defined. Software must wait until STATUS bits 1 and 2 read 0 before it writes
-these registers.
+A RING_SIZE write that is not a power of two from 64 to 2\ :sup:`20` gets
+``PSLVERR`` and no change. Writing RING_SIZE, RING_LO or RING_HI also resets
+the tail to 0 at once. ``prs_post`` takes the new base and size and sets its
+head to 0 two cycles after the write's access phase. RING_HEAD, the unread
+count and ``irq_ring`` use a head of 0 from the cycle after the access phase,
+so they never combine the old head with the new tail.
 
 A write to a shadow word of a slot that is not IDLE gets ``PSLVERR``, no
 change, and logs ``APB_BUSY_SLOT`` as minor. The slot state is taken in the
@@ -1718,22 +1716,22 @@ its report, which gives the bound of 160 cycles. A checker asserts that the
 queue never overflows.
 
 Each RAM instance is named by its RAM identifier and instance number. Writing
-ECC_INJECT with bit 31 set arms an injection into that instance: its next
-write stores the word with code bit 0 inverted, or bits 0 and 1 with bit 8
-set, and bit 31 reads 0 from the second cycle after that write. An instance
-that is not written keeps the injection armed. A new ECC_INJECT write
-replaces it, and one with bit 31 clear cancels it. An identifier or instance
-that is not in the table below never takes an injection. The error shows
-when the word is read.
+ECC_INJECT with bit 31 set arms an injection into that instance: its first
+write from the second cycle after the access phase stores the word with code
+bit 0 inverted, or bits 0 and 1 with bit 8 set, and bit 31 reads 0 from the
+second cycle after that write. An instance that is not written keeps the
+injection armed. A new ECC_INJECT write replaces it, and one with bit 31
+clear cancels it. An injection stored in or before the cycle of the access
+phase belongs to the replaced arm. Every write with bit 31 set is therefore
+stored exactly once unless a later write replaces or cancels it, whatever
+the cycle of the previous injection. An identifier or instance that is not
+in the table below never takes an injection. The error shows when the word
+is read.
 
-An instance takes one injection each time it is named with bit 31 set after
-a cycle in which it was not, and bit 31 is cleared in the cycle after an
-instance has taken one. An ECC_INJECT write whose access phase falls in the
-cycle in which the armed injection is stored therefore has its bit 31
-cleared in the next cycle, and its own injection is stored only if it names another
-instance that writes in that cycle. A write whose access phase falls in the
-next cycle, and which names the same instance, stays armed and is never
-stored. A write with bit 31 clear ahead of the new one avoids both.
+The arm seen by the RAMs is low in the cycle after every ECC_INJECT write.
+An instance takes one injection each time it sees the arm after a cycle
+without it, so the gap lets an instance that has just stored the replaced
+injection take the new one.
 
 .. list-table:: RAMs
    :header-rows: 1
@@ -1963,21 +1961,19 @@ Where requests meet
    * - ``RING_TAIL`` write and a reservation or head move
      - reservations see the new tail from the second cycle after the access
        phase
-   * - RING_SIZE, RING_LO or RING_HI write while ``prs_post`` still holds a
-       frame
-     - the frame finishes in the old ring, then the head is set to 0
-   * - CUBE0_* or CUBE1_* write while frames are still captured or processed
-     - the results of those frames are not defined
+   * - CUBE*, HALF_SIZE, RING_LO, RING_HI or RING_SIZE write while
+       ``CTRL.ENABLE`` is set or a frame is still captured or processed
+     - ``PSLVERR``, no change
    * - ``CTRL.ENABLE`` cleared while frames are open or processed
      - they run to their records, later frame starts are discarded
    * - port limit lowered below the bursts the port holds
      - no burst is withdrawn, the port waits until it holds fewer
    * - error responses of a read and a write burst in one cycle
      - reported in turn, one per cycle, each counted once
-   * - ECC_INJECT write while an injection is armed
-     - the new write replaces it, with the exceptions given under ECC and
-       error injection for the cycle in which the old one is stored and the
-       cycle after
+   * - ECC_INJECT write while an injection is armed, also in or right after
+       the cycle in which it is stored
+     - the new write replaces it and is stored exactly once (see ECC and
+       error injection)
 
 .. _dfe-coefficients:
 

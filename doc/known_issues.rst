@@ -197,43 +197,19 @@ Weaknesses
      - An abort that reaches ``prs_seq`` in the cycle in which ``prs_post``
        closes the same frame is logged only, like an abort after the close,
        so the published record stays good.
-   * - ECC_INJECT written around an injection
-     - The arm of an instance is a level, and an instance takes a new
-       injection only after a cycle without it. An ECC_INJECT write whose
-       access phase falls in the cycle in which the armed injection is
-       stored is disarmed in the next cycle, usually without being stored. A
-       write in the cycle after that names the same instance stays armed and
-       is never stored. The specification states both, but they go against
-       "a new write replaces it". Software avoids them by writing bit 31
-       clear first.
-   * - Ring settings and the head
-     - A RING_SIZE, RING_LO or RING_HI write resets the tail at once, but
-       ``prs_post`` resets the head only when it holds no frame, two cycles
-       later at the earliest. While a frame started before ``CTRL.ENABLE``
-       was cleared is still written, RING_HEAD, the unread count and
-       ``irq_ring`` combine the old ring's head with the new tail.
-   * - Cube bases while frames drain
-     - CUBE0_* and CUBE1_* are locked only while ``CTRL.ENABLE`` is set.
-       Written after it was cleared, while frames are still captured or
-       processed, they move the later reads and writes of those frames to
-       the new base, which can overwrite memory there. The specification
-       asks software to wait for STATUS bits 1 and 2, but nothing enforces
-       it.
    * - Meetings without a test
      - These outcomes in the interface specification were settled by
        reading the RTL, and no test places the two requests in one cycle: an
        IRQ_STATUS clear and an event on the same bit, a counter read in the
        cycle it steps, a write to a read-only register and a read of a
        write-only register, a write to ECC_CORR_COUNT or ECC_UNCORR_COUNT
-       around a report, an ECC_INJECT write in or right after the cycle of
-       an injection, several aborts of one frame in one cycle, an abort in
+       around a report, several aborts of one frame in one cycle, an abort in
        the cycle of the close, error responses to two bursts of one frame or
        to a read and a write burst in one cycle, a commit request and an
        abort in one cycle, an armed slot taken by a frame dropped with
-       ``NO_HALF``, a RING_TAIL write in the cycle of a reservation, ring or
-       cube settings written while frames drain, ``CTRL.ENABLE`` cleared
-       during a frame, and a port limit lowered below the bursts the port
-       holds.
+       ``NO_HALF``, a RING_TAIL write in the cycle of a reservation,
+       ``CTRL.ENABLE`` cleared during a frame, and a port limit lowered below
+       the bursts the port holds.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on

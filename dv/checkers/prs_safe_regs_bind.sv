@@ -11,6 +11,8 @@ bind prs_safe_regs prs_safe_regs_chk u_prs_safe_regs_chk (
     .regs_seq_shadow_valid(regs_seq_shadow_valid),
     .seq_regs_shadow_ready(seq_regs_shadow_ready),
     .regs_all_ecc_inj     (regs_all_ecc_inj),
+    .regs_all_cfg         (regs_all_cfg),
+    .seq_regs_stat        (seq_regs_stat),
     .irq_frame            (irq_frame),
     .irq_ring             (irq_ring),
     .irq_profile          (irq_profile),

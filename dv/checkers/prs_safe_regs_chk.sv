@@ -1,36 +1,38 @@
 module prs_safe_regs_chk
   import prs_pkg::*;
 (
-    input logic                          core_clk,
-    input logic                          core_rst_n,
-    input logic                          apb_psel,
-    input logic                          apb_penable,
-    input logic                          apb_pwrite,
-    input logic         [APB_ADDR_W-1:0] apb_paddr,
-    input logic                          apb_pready,
-    input logic                          apb_pslverr,
-    input logic                          regs_seq_commit_valid,
-    input logic                          regs_seq_shadow_valid,
-    input logic                          seq_regs_shadow_ready,
-    input prs_ecc_inj_t                  regs_all_ecc_inj,
-    input logic                          irq_frame,
-    input logic                          irq_ring,
-    input logic                          irq_profile,
-    input logic                          irq_error,
-    input logic                          err_minor,
-    input logic                          err_major,
+    input logic                           core_clk,
+    input logic                           core_rst_n,
+    input logic                           apb_psel,
+    input logic                           apb_penable,
+    input logic                           apb_pwrite,
+    input logic          [APB_ADDR_W-1:0] apb_paddr,
+    input logic                           apb_pready,
+    input logic                           apb_pslverr,
+    input logic                           regs_seq_commit_valid,
+    input logic                           regs_seq_shadow_valid,
+    input logic                           seq_regs_shadow_ready,
+    input prs_ecc_inj_t                   regs_all_ecc_inj,
+    input prs_regs_cfg_t                  regs_all_cfg,
+    input prs_seq_stat_t                  seq_regs_stat,
+    input logic                           irq_frame,
+    input logic                           irq_ring,
+    input logic                           irq_profile,
+    input logic                           irq_error,
+    input logic                           err_minor,
+    input logic                           err_major,
     // error log
-    input prs_err_evt_t [ERR_SRCS-1:0]   all_regs_err,
-    input prs_ecc_evt_t [ECC_SRCS-1:0]   all_regs_ecc_evt,
-    input logic                          busy_slot_valid,
-    input logic                          clear_minor,
-    input logic                          clear_major,
-    input logic                          clear_ecc_corr,
-    input logic                          clear_ecc_uncorr,
-    input logic         [          31:0] minor_count,
-    input logic         [          31:0] major_count,
-    input logic         [          31:0] ecc_corr_count,
-    input logic         [          31:0] ecc_uncorr_count
+    input prs_err_evt_t  [  ERR_SRCS-1:0] all_regs_err,
+    input prs_ecc_evt_t  [  ECC_SRCS-1:0] all_regs_ecc_evt,
+    input logic                           busy_slot_valid,
+    input logic                           clear_minor,
+    input logic                           clear_major,
+    input logic                           clear_ecc_corr,
+    input logic                           clear_ecc_uncorr,
+    input logic          [          31:0] minor_count,
+    input logic          [          31:0] major_count,
+    input logic          [          31:0] ecc_corr_count,
+    input logic          [          31:0] ecc_uncorr_count
 );
 
   // apb protocol as seen by the slave
@@ -168,6 +170,19 @@ module prs_safe_regs_chk
   a_ecc_uncorr_count :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
       !uncorr_ref_q[31] |-> ecc_uncorr_count == uncorr_ref_q);
+
+  // ring and cube settings held while enabled or while a frame is captured or processed
+  a_settings_held :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      regs_all_cfg.enable || seq_regs_stat.capture_busy || seq_regs_stat.process_busy |=> $stable(
+      {
+        regs_all_cfg.cube_base0,
+        regs_all_cfg.cube_base1,
+        regs_all_cfg.half_size,
+        regs_all_cfg.ring_base,
+        regs_all_cfg.ring_size
+      }
+  ));
 
   a_error_pair :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
