@@ -197,6 +197,11 @@ Weaknesses
      - An abort that reaches ``prs_seq`` in the cycle in which ``prs_post``
        closes the same frame is logged only, like an abort after the close,
        so the published record stays good.
+   * - Ring settings written unchanged
+     - A RING_SIZE, RING_LO or RING_HI write that leaves the base and size
+       as they were still resets the tail to 0, but ``prs_post`` sees no new
+       ring and keeps its head. RING_HEAD, the unread count and ``irq_ring``
+       then count the records between 0 and the head again.
    * - Meetings without a test
      - These outcomes in the interface specification were settled by
        reading the RTL, and no test places the two requests in one cycle: an
