@@ -328,8 +328,9 @@ Weaknesses
        of ``prs_axi`` (see Power-up in the testbench). Built with
        ``COVERAGE=1``, ``capture_128`` with seeds 1 to 11, ``drain`` with
        seeds 3, 4, 5, 9 and 10, and ``pipeline`` and ``cover_modes`` with
-       seed 3 now pass. ``make abort-sweep`` (seeds 2 to 9) has not been
-       run since.
+       seed 3 now pass. Of ``make abort-sweep`` (seeds 2 to 9) only
+       ``abort_capture`` with seeds 3 and 9 has been run since, and it
+       passed.
    * - Saturation burst of ``test-top-capture_blank``
      - The case places its bursts at ``p.R - 12`` of a profile whose
        derived values are not yet set, so every burst starts past the end
