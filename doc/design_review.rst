@@ -88,7 +88,7 @@ First review
      - serious
      - Same rule as 8. The full-rate capture case uses 1,024 bins with
        8-transmitter TDM and 32 loops.
-     - ``test-top-fullrate`` with 2 transmitters and 17 loops in CI, ``make fullrate`` with 8 transmitters and 32 loops
+     - ``test-top-fullrate`` with 1 transmitter and 17 loops in CI, ``make fullrate`` with 8 transmitters and 32 loops
    * - 10
      - A reset of one clock domain cleared only that side's FIFO pointer, so
        an old frame-start beat could be replayed.

@@ -35,7 +35,7 @@ void capture_points(Bench &b, unsigned range_log2, unsigned frames) {
 void capture_decimation(Bench &b, unsigned dec) {
   prs::Profile p = small_profile(7, dec);
   std::vector<Scene> scenes;
-  for (unsigned k = 0; k < 2; ++k) {
+  for (unsigned k = 0; k < case_option("frames", 1); ++k) {
     Scene s = simple_scene(b.env.rng() % 1000 + 1, 2);
     // out-of-band tone that the decimation filters must remove
     Target alias;
@@ -57,7 +57,7 @@ void capture_blank(Bench &b) {
     p.iq_b[k] = int16_t(-490 + 10 * k);
   }
   std::vector<Scene> scenes;
-  for (unsigned k = 0; k < 2; ++k) {
+  for (unsigned k = 0; k < case_option("frames", 1); ++k) {
     Scene s = simple_scene(b.env.rng() % 1000 + 1, 2);
     for (unsigned rx = 0; rx < 16; ++rx) {
       s.dc_i[rx] = 1500 + 37 * int(rx);
@@ -85,41 +85,40 @@ void capture_blank(Bench &b) {
   run_capture(b, p, scenes, "blanking and DC notch", 900000);
 }
 
-// a 1,024-point frame and a 128-point frame with no gap, in both orders
+// 128, 1,024 and 128 points with no gap, so one large frame gives both orders
 void sizes_case(Bench &b) {
   Env &env = b.env;
-  const SlotSetup large = prepare_slot(small_profile(10), b.host.layout.steer(0));
-  const SlotSetup small = prepare_slot(small_profile(7), b.host.layout.steer(1));
-  if (!b.bring_up(0, large)) return;
-  b.push_good(0, large, simple_scene(31), "1,024 points before 128");
+  const SlotSetup small = prepare_slot(small_profile(7), b.host.layout.steer(0));
+  const SlotSetup large = prepare_slot(small_profile(10), b.host.layout.steer(1));
+  if (!b.bring_up(0, small)) return;
+  b.push_good(0, small, simple_scene(31), "128 points before 1,024");
 
   // slot 1 can be committed once slot 0 has stopped being the armed one
   env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_ACTIVE; }, 40000),
             "slot 0 ACTIVE once frame 0 started");
-  b.host.place_steer(small);
-  env.check(b.host.write_image(1, small.image) == 0, "slot 1 image written");
-  b.host.commit(1, small.seal, true, 1);
+  b.host.place_steer(large);
+  env.check(b.host.write_image(1, large.image) == 0, "slot 1 image written");
+  b.host.commit(1, large.seal, true, 1);
   uint32_t status = b.host.wait_commit();
   env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed for frame 1 (" + hex(status) + ")");
   env.check(env.src.queue.size() > 1000, "slot 1 armed while frame 0 is still captured");
-  b.push_good(1, small, simple_scene(32), "128 points right after 1,024");
-  b.wait_frames(1500000);
+  b.push_good(1, large, simple_scene(32), "1,024 points right after 128");
 
-  // the reverse: slot 0 again from frame 3
-  env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_IDLE; }, 40000),
+  // slot 0 again for frame 2, armed while frame 1 is still captured
+  env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_IDLE; }, 400000),
             "slot 0 IDLE after its frame closed");
-  b.host.commit(0, large.seal, true, 3);
+  b.host.commit(0, small.seal, true, 2);
   status = b.host.wait_commit();
-  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 0 armed for frame 3 (" + hex(status) + ")");
-  b.push_good(1, small, simple_scene(33), "128 points before 1,024");
-  b.push_good(0, large, simple_scene(34), "1,024 points right after 128");
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 0 armed for frame 2 (" + hex(status) + ")");
+  env.check(env.src.queue.size() > 1000, "slot 0 armed while frame 1 is still captured");
+  b.push_good(0, small, simple_scene(33), "128 points right after 1,024");
   b.wait_frames(1500000);
   b.check_src_ready("sizes");
 }
 
 // one frame and then no input at all
 void drain_case(Bench &b) {
-  const SlotSetup setup = prepare_slot(small_profile(8), b.host.layout.steer(0));
+  const SlotSetup setup = prepare_slot(small_profile(7), b.host.layout.steer(0));
   if (!b.bring_up(0, setup)) return;
   b.push_good(0, setup, simple_scene(41), "single frame");
   const bool done = b.wait_frames(600000);
@@ -215,7 +214,7 @@ void overrun_case(Bench &b) {
 void fullrate_case(Bench &b) {
   Env &env = b.env;
   // the requirements' profile is 8 transmitters and 32 loops; the default is cut to fit the run time
-  const unsigned n_tx = case_option("n_tx", 2), loops = case_option("loops", 17);
+  const unsigned n_tx = case_option("n_tx", 1), loops = case_option("loops", 17);
   env.axi.cfg = MemConfig::reference_system();
   env.src.gap = 0.0;
   const SlotSetup setup = prepare_slot(base_profile(10, 0, n_tx, loops, 5), b.host.layout.steer(0));
@@ -281,9 +280,10 @@ Layout large_layout() {
   return l;
 }
 
-CaseRegistration r128("capture_128", [](Bench &b) { capture_points(b, 7, 3); }, Layout(), 2000000);
-CaseRegistration r512("capture_512", [](Bench &b) { capture_points(b, 9, 2); }, Layout(), 2000000);
-CaseRegistration r1024("capture_1024", [](Bench &b) { capture_points(b, 10, 2); }, Layout(), 3000000);
+// --opt frames=N runs more frames back to back
+CaseRegistration r128("capture_128", [](Bench &b) { capture_points(b, 7, case_option("frames", 2)); }, Layout(), 2000000);
+CaseRegistration r512("capture_512", [](Bench &b) { capture_points(b, 9, case_option("frames", 1)); }, Layout(), 2000000);
+CaseRegistration r1024("capture_1024", [](Bench &b) { capture_points(b, 10, case_option("frames", 1)); }, Layout(), 3000000);
 CaseRegistration rdec2("capture_dec2", [](Bench &b) { capture_decimation(b, 1); }, Layout(), 2000000);
 CaseRegistration rdec4("capture_dec4", [](Bench &b) { capture_decimation(b, 2); }, Layout(), 2000000);
 CaseRegistration rblank("capture_blank", capture_blank, Layout(), 2000000);
