@@ -40,27 +40,44 @@ void framing_case(Bench &b) {
        [](std::vector<Beat> &v, unsigned per, unsigned) { v.resize(size_t(per) * 5 + 60); }},
   };
 
+  // one error of each reason, or every error with --opt all=1
+  std::vector<const FramingError *> chosen;
+  for (const FramingError &error : errors) {
+    bool seen = false;
+    for (const FramingError *c : chosen) seen |= c->reason == error.reason;
+    if (case_option("all", 0) || !seen) chosen.push_back(&error);
+  }
+
+  // Each faulty frame follows a good frame that is still in processing and is itself followed by
+  // the frame that must come out exact, which is the good frame before the next error.
   b.push_good(0, setup, simple_scene(70), "frame before the errors");
   b.wait_frames(400000);
   unsigned aborted = 0, good = 1;
-  for (const FramingError &error : errors) {
-    // a good frame still in processing, the faulty frame, and the frame that must come out exact
-    b.push_good(0, setup, simple_scene(71 + good), std::string("good frame before: ") + error.name);
+  b.push_good(0, setup, simple_scene(71), std::string("good frame before: ") + chosen[0]->name);
+  good++;
+  for (const FramingError *error : chosen) {
     FrameSamples bad = make_frame(setup.profile, simple_scene(90 + aborted));
     std::vector<Beat> beats = frame_beats(bad);
-    error.corrupt(beats, 2 * instants, setup.profile.Nc);
+    error->corrupt(beats, 2 * instants, setup.profile.Nc);
     push_beats(env.src, beats);
     const uint16_t number = b.next_frame++;
-    b.expect_closed(number, 0, prs::kAborted, error.reason, error.name);
-    b.push_good(0, setup, simple_scene(80 + good), std::string("frame after: ") + error.name);
-    b.wait_frames(700000);
+    b.expect_closed(number, 0, prs::kAborted, error->reason, error->name);
+    b.push_good(0, setup, simple_scene(80 + good), std::string("frame after: ") + error->name);
+    good++;
     aborted++;
-    good += 2;
+    const bool recorded = env.run_until([&] {
+      if ((env.core_cycle & 1023) == 0) b.service();
+      for (const Expect &e : b.expected)
+        if (e.frame == number) return false;
+      return true;
+    }, 700000);
+    env.check(recorded, std::string(error->name) + ": frame " + std::to_string(number) + " recorded");
     const uint32_t last = b.reg(PRS_ERR_LAST_MINOR);
-    env.check((last & PRS_ERR_REASON_MASK) == error.reason && (last >> PRS_ERR_FRAME_SHIFT) == number,
-              std::string(error.name) + ": ERR_LAST_MINOR " + reason_name(error.reason) + " frame " + std::to_string(number) +
+    env.check((last & PRS_ERR_REASON_MASK) == error->reason && (last >> PRS_ERR_FRAME_SHIFT) == number,
+              std::string(error->name) + ": ERR_LAST_MINOR " + reason_name(error->reason) + " frame " + std::to_string(number) +
                   " (" + hex(last) + ")");
   }
+  b.wait_frames(700000);
   b.check_reg(PRS_FRAMES_ABORTED, aborted, "FRAMES_ABORTED");
   b.check_reg(PRS_FRAMES_DONE, good, "FRAMES_DONE");
   b.check_reg(PRS_FRAMES_DROPPED, 0, "FRAMES_DROPPED");

@@ -1,4 +1,6 @@
+#include <array>
 #include <cstdio>
+#include <map>
 
 #include "top_bench.h"
 
@@ -23,7 +25,8 @@ void commit_frame_passed_case(Bench &b) {
 
   unsigned running = 0, armed = 0, rejected = 0;
   std::array<unsigned, 4> profile_of{0, 1, 0, 1};
-  for (unsigned delay = 0; delay <= 4800; delay += 200) {
+  std::map<unsigned, bool> in_time;
+  auto trial = [&](unsigned delay) {
     const unsigned slot = 1 + (running % 3);
     const SlotSetup &setup = setups[profile_of[slot]];
     const std::string who = "delay " + std::to_string(delay) + ", slot " + std::to_string(slot);
@@ -39,16 +42,18 @@ void commit_frame_passed_case(Bench &b) {
     const unsigned reason = (status & PRS_CS_REASON_MASK) >> PRS_CS_REASON_SHIFT;
     if (result == PRS_CS_REJECTED) {
       rejected++;
+      in_time[delay] = false;
       env.check(reason == PRS_RSN_COMMIT_FRAME, who + ": rejected with COMMIT_FRAME (" + hex(status) + ")");
       env.run_core(200);
       const uint32_t states = b.reg(PRS_SLOT_STATE);
       env.check(PRS_SLOT_STATE_OF(states, slot) == PRS_SLOT_IDLE, who + ": slot IDLE after the rejection (SLOT_STATE " + hex(states) + ")");
       b.wait_frames(400000);
-      continue;
+      return;
     }
     // armed before the frame started: the frame must have run on the new slot, so its expectation is
     // corrected only if the commit armed in time
     armed++;
+    in_time[delay] = true;
     env.check(result == PRS_CS_ARMED || result == PRS_CS_ACTIVE, who + ": armed or active (" + hex(status) + ")");
     b.expected.back().slot = slot;
     b.expected.back().setup = &setup;
@@ -57,6 +62,21 @@ void commit_frame_passed_case(Bench &b) {
     env.check((after & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE && uint16_t(after >> PRS_CS_FRAME_SHIFT) == target,
               who + ": active from frame " + std::to_string(target) + " (" + hex(after) + ")");
     running = slot;
+  };
+
+  // every delay with --opt all=1; otherwise both ends and a search for the end of loading between them
+  const unsigned step = 200, last = 4800;
+  if (case_option("all", 0)) {
+    for (unsigned delay = 0; delay <= last; delay += step) trial(delay);
+  } else {
+    trial(0);
+    trial(last);
+    unsigned lo = 0, hi = last;
+    while (!in_time[lo] && in_time[hi] && hi - lo > step) {
+      const unsigned mid = (lo + hi) / 2 / step * step;
+      trial(mid);
+      (in_time[mid] ? hi : lo) = mid;
+    }
   }
   std::printf("  %u commits armed in time, %u rejected with COMMIT_FRAME\n", armed, rejected);
   env.check(armed > 0 && rejected > 0, "the sweep crosses the end of loading");
