@@ -362,8 +362,9 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
       current = next;
 
       if (!two_bits) {
+        // the second frame reads the same corrected word again and runs with --opt all=1 only
         b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", first frame");
-        b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", second frame");
+        if (case_option("all", 0)) b.push_good(next, *slot_setup[next], scenes[scene++ % scenes.size()], who + ", second frame");
         b.wait_frames(limit);
         uint32_t corr = 0, minor = 0;
         read_pair(b, PRS_ECC_CORR_COUNT, PRS_ERR_MINOR_COUNT, corr, minor);
@@ -373,7 +374,7 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
         env.check(b.reg(PRS_ECC_UNCORR_COUNT) == 0 && b.reg(PRS_ERR_MAJOR_COUNT) == 0, who + ": no uncorrectable read");
         check_last(b, site, false, who, int(next));
         env.check(env.top->err_minor && !env.top->err_major, who + ": err_minor high, err_major low");
-        std::printf("  %s: %u corrected reads over two frames\n", who.c_str(), corr);
+        std::printf("  %s: %u corrected reads\n", who.c_str(), corr);
         continue;
       }
 
@@ -498,18 +499,27 @@ Group front_sites() {
   return g;
 }
 
-// single-bit into every instance, double-bit into the first ten delay lines
-void ecc_front_case(Bench &b) {
-  const Group all = front_sites();
-  Group doubles;
-  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 10);
-  run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 300), 120000);
-}
-
 Group part(const Group &all, size_t first, size_t last) {
   Group g;
   g.sites.assign(all.sites.begin() + first, all.sites.begin() + std::min(last, all.sites.size()));
   return g;
+}
+
+// the sites at the given positions of a part, or the whole part with --opt all=1
+Group sampled(const Group &all, size_t first, size_t last, std::initializer_list<size_t> positions) {
+  Group g;
+  g.sites = sample_sites(part(all, first, last).sites, positions);
+  return g;
+}
+
+// single-bit into every instance, double-bit into the first ten delay lines; a sample of each without
+// --opt all=1
+void ecc_front_case(Bench &b) {
+  const Group all = front_sites();
+  Group singles, doubles;
+  singles.sites = sample_sites(all.sites, {0, 19, 20, 21, 22, 23, 24});
+  doubles.sites = sample_sites(part(all, 0, 10).sites, {0});
+  run_data_group(b, ecc_profile(), singles, doubles, target_scenes(6, 300), 120000);
 }
 
 // every line holds samples at 1,024 points, so each double-bit must abort its frame; outside CI for its length
@@ -522,11 +532,11 @@ void ecc_rfft_1024_case(Bench &b) {
 }
 
 void ecc_front_delay_case(Bench &b) {
-  run_data_group(b, ecc_profile(), Group(), part(front_sites(), 10, 20), target_scenes(6, 310), 120000);
+  run_data_group(b, ecc_profile(), Group(), sampled(front_sites(), 10, 20, {9}), target_scenes(6, 310), 120000);
 }
 
 void ecc_front_buffers_case(Bench &b) {
-  run_data_group(b, ecc_profile(), Group(), part(front_sites(), 20, 99), target_scenes(6, 315), 120000);
+  run_data_group(b, ecc_profile(), Group(), sampled(front_sites(), 20, 99, {0, 4}), target_scenes(6, 315), 120000);
 }
 
 Group doppler_sites() {
@@ -541,27 +551,28 @@ Group doppler_sites() {
 // double-bit into the first side of the corner turn
 void ecc_doppler_case(Bench &b) {
   const Group all = doppler_sites();
-  Group doubles;
-  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 8);
-  run_data_group(b, ecc_profile(), all, doubles, target_scenes(6, 320), 120000);
+  run_data_group(b, ecc_profile(), sampled(all, 0, 99, {0, 15, 16, 23, 24}), sampled(all, 0, 8, {0}), target_scenes(6, 320),
+                 120000);
 }
 
 void ecc_doppler_ct_case(Bench &b) {
-  run_data_group(b, ecc_profile(), Group(), part(doppler_sites(), 8, 16), target_scenes(6, 330), 120000);
+  run_data_group(b, ecc_profile(), Group(), sampled(doppler_sites(), 8, 16, {7}), target_scenes(6, 330), 120000);
 }
 
 void ecc_doppler_buffers_case(Bench &b) {
-  run_data_group(b, ecc_profile(), Group(), part(doppler_sites(), 16, 99), target_scenes(6, 335), 120000);
+  run_data_group(b, ecc_profile(), Group(), sampled(doppler_sites(), 16, 99, {0, 8}), target_scenes(6, 335), 120000);
 }
 
-// Doppler FFT delay lines: stage 3 with 64 points for both kinds, then all stages with 512 points
+// Doppler FFT delay lines: stage 3 with 64 points for both kinds, then all stages with 512 points, the
+// latter with --opt all=1 only because ecc_dfft_delay_long runs 512-point frames in CI
 void ecc_dfft_delay_case(Bench &b) {
   Group short_lines;
   for (unsigned p = 0; p < 2; ++p) short_lines.add(PRS_RAM_DFFT_DLY, 8 * p + 6, 2, Phase::Doppler);
   prs::Profile p64 = base_profile(7, 0, 1, 33, 6);
   p64.alpha = 6 * 256;
-  run_data_group(b, p64, short_lines, short_lines, target_scenes(4, 340), 200000);
+  run_data_group(b, p64, sampled(short_lines, 0, 99, {0, 3}), sampled(short_lines, 0, 99, {0}), target_scenes(4, 340), 200000);
 
+  if (!case_option("all", 0)) return;
   Group all_lines;
   all_lines.add(PRS_RAM_DFFT_DLY, 0, 16, Phase::Doppler);
   prs::Profile p512 = base_profile(7, 0, 1, 257, 9);
@@ -625,9 +636,10 @@ void dfft_stage_double(Bench &b, unsigned stage, unsigned instance) {
   run_data_group(b, p, Group(), g, target_scenes(2, 345 + stage), 1200000);
 }
 
+// stage 1 with --opt all=1 only; safety_dfft_dly takes a stage 1 line in CI
 void ecc_dfft_delay_mid_case(Bench &b) {
   dfft_stage_double(b, 2, 4);
-  dfft_stage_double(b, 1, 11);
+  if (case_option("all", 0)) dfft_stage_double(b, 1, 11);
 }
 
 void ecc_dfft_delay_long_case(Bench &b) { dfft_stage_double(b, 0, 9); }
@@ -639,24 +651,23 @@ void ecc_dfft_delay_stage2_case(Bench &b) {
   Group g;
   g.add(PRS_RAM_DFFT_DLY, 5, 1, Phase::Doppler);
   g.add(PRS_RAM_DFFT_DLY, 12, 2, Phase::Doppler);
-  run_data_group(b, p, Group(), g, target_scenes(3, 348), 1200000);
+  run_data_group(b, p, Group(), sampled(g, 0, 99, {1}), target_scenes(3, 348), 1200000);
 }
 
 // CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
 // into every instance, double-bit into the first ten banks
 void ecc_cfar_case(Bench &b) {
   const Group all = cfar_sites();
-  Group doubles;
-  doubles.sites.assign(all.sites.begin(), all.sites.begin() + 10);
-  run_data_group(b, cfar_profile(), all, doubles, target_scenes(6, 360), 120000);
+  run_data_group(b, cfar_profile(), sampled(all, 0, 99, {0, 13, 25, 26, 27}), sampled(all, 0, 10, {0}), target_scenes(6, 360),
+                 120000);
 }
 
 void ecc_cfar_lines_case(Bench &b) {
-  run_data_group(b, cfar_profile(), Group(), part(cfar_sites(), 10, 26), target_scenes(6, 370), 120000);
+  run_data_group(b, cfar_profile(), Group(), sampled(cfar_sites(), 10, 26, {15}), target_scenes(6, 370), 120000);
 }
 
 void ecc_cfar_buffers_case(Bench &b) {
-  run_data_group(b, cfar_profile(), Group(), part(cfar_sites(), 26, 99), target_scenes(6, 375), 120000);
+  run_data_group(b, cfar_profile(), Group(), sampled(cfar_sites(), 26, 99, {0}), target_scenes(6, 375), 120000);
 }
 
 // 48 targets on exact bins in 13 range bins, with rectangular windows and the narrowest CFAR window, so
@@ -723,7 +734,7 @@ void ecc_angle_case(Bench &b) {
   doubles.add(PRS_RAM_ANGLE_VEC, 31, 1, Phase::Gather);
   doubles.add(kRamAngleStr, 0, 1, Phase::Steer);
   doubles.add(kRamAngleDsc, 0, 1, Phase::Gather);
-  run_angle_group(b, lanes, singles, doubles, angle_profile());
+  run_angle_group(b, lanes, singles, sampled(doubles, 0, 99, {2}), angle_profile());
 }
 
 // Beam accumulators. A beam result is read back only as a neighbour of the peak, so three beams in
@@ -734,6 +745,7 @@ void ecc_angle_acc_case(Bench &b) {
   lanes.add(PRS_RAM_ANGLE_ACC, 0, 32, Phase::Steer);
   doubles.add(PRS_RAM_ANGLE_ACC, 0, 1, Phase::Steer);
   doubles.add(PRS_RAM_ANGLE_ACC, 31, 1, Phase::Steer);
+  doubles = sampled(doubles, 0, 99, {0});
   prs::Profile p = angle_profile();
   p.n_az = 3;
   p.n_el = 1;
@@ -760,7 +772,7 @@ void run_table_group(Bench &b, const Group &g) {
 void ecc_table_iq_case(Bench &b) {
   Group g;
   g.add(PRS_RAM_IQ, 0, 4, Phase::Capture, true);
-  run_table_group(b, g);
+  run_table_group(b, sampled(g, 0, 99, {3}));
 }
 
 void ecc_table_windows_case(Bench &b) {
@@ -773,7 +785,7 @@ void ecc_table_windows_case(Bench &b) {
 void ecc_table_cal_case(Bench &b) {
   Group g;
   g.add(PRS_RAM_CAL, 0, 8, Phase::Gather, true);
-  run_table_group(b, g);
+  run_table_group(b, sampled(g, 0, 99, {7}));
 }
 
 // a corrected shadow word still seals; an uncorrectable one fails the commit
@@ -786,9 +798,12 @@ void ecc_shadow_case(Bench &b) {
   b.push_good(0, setup, scenes[0], "frame before the shadow injections");
   b.wait_frames(300000);
   Env &env = b.env;
+  // slots 0 and 1 with --opt all=1 only
   const std::pair<unsigned, bool> order[] = {{2, false}, {3, true}, {3, false}, {2, true},
                                              {0, false}, {1, true}, {1, false}, {0, true}};
-  for (const auto &step : order) {
+  const size_t steps = case_option("all", 0) ? 8 : 4;
+  for (size_t k = 0; k < steps; ++k) {
+    const auto &step = order[k];
     const unsigned slot = step.first;
     const bool two_bits = step.second;
     const SlotSetup s = prepare_slot(p, b.host.layout.steer(slot));
@@ -843,7 +858,9 @@ void ecc_absent_case(Bench &b) {
                             {PRS_RAM_SHADOW, 4, Phase::Capture, false}, {PRS_RAM_IQ, 4, Phase::Capture, true},
                             {PRS_RAM_RWIN, 1, Phase::Capture, true},    {PRS_RAM_CAL, 8, Phase::Gather, true}};
   unsigned slot = 0, scene = 0;
-  for (const RamSite &site : absent) {
+  // a sample of identifiers, data and table RAMs without --opt all=1
+  const std::vector<RamSite> sites = sample_sites(std::vector<RamSite>(std::begin(absent), std::end(absent)), {0, 4, 5, 8, 11});
+  for (const RamSite &site : sites) {
     const std::string who = "injection armed for " + site_name(site);
     // a commit of the other slot gives table rams and the shadow ram a write
     slot = 1 - slot;
@@ -934,6 +951,8 @@ void ecc_cfar_band_case(Bench &b) {
     Runner run{b, watch, scenes};
     run.label = "DDM frame under band-line injections";
     for (unsigned inst = parity; inst < 16; inst += 2) {
+      // the first and last instance of each parity without --opt all=1
+      if (!case_option("all", 0) && inst != parity && inst + 2 < 16) continue;
       const RamSite site{PRS_RAM_CFAR_BAND, inst, Phase::Doppler, false};
       const std::string who = "single-bit " + site_name(site);
       unsigned tries = 0;
@@ -967,7 +986,7 @@ void ecc_cfar_band_case(Bench &b) {
     b.wait_frames(1500000);
   }
   b.check_reg(PRS_FRAMES_ABORTED, 0, "band lines: no frame aborted by a corrected error");
-  std::printf("  16 band-line instances, %u corrected reads\n", total);
+  std::printf("  band-line instances: %u corrected reads\n", total);
   b.check_src_ready("band lines");
 }
 

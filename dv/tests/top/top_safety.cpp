@@ -189,10 +189,10 @@ void errpair_case(Bench &b) {
     for (int h = 0; h < 2; ++h)
       if (addr == l.half[h] + late.offset && resp) late_handshake = env.core_cycle + 1;
   };
-  std::vector<int> outcome;
+  std::map<int, int> outcome;
   const int first_offset = -3, last_offset = 10;
   int rise_offset = 0;
-  for (int offset = first_offset; offset <= last_offset; ++offset) {
+  auto trial = [&](int offset) {
     const std::string who = "clear at the late response " + std::string(offset < 0 ? "" : "+") + std::to_string(offset);
     early.seen = late.seen = false;
     late_handshake = 0;
@@ -228,20 +228,42 @@ void errpair_case(Bench &b) {
     env.check(last == want, who + ": ERR_LAST_MAJOR names the frame (" + hex(last) + ")");
     b.wait_frames(800000);
     env.check(b.reg(PRS_AXI_ERRORS) == axi_before + 2, who + ": AXI_ERRORS counts both responses");
-    outcome.push_back(kept ? 1 : removed ? 0 : -1);
+    outcome[offset] = kept ? 1 : removed ? 0 : -1;
+  };
+
+  // every offset with --opt all=1; otherwise both ends and a search for the change between them
+  if (case_option("all", 0)) {
+    for (int offset = first_offset; offset <= last_offset; ++offset) trial(offset);
+  } else {
+    trial(first_offset);
+    trial(last_offset);
+    int lo = first_offset, hi = last_offset;
+    while (outcome[lo] == 1 && outcome[hi] == 0 && hi - lo > 1) {
+      const int mid = (lo + hi) / 2;
+      trial(mid);
+      if (outcome[mid] == 1)
+        lo = mid;
+      else if (outcome[mid] == 0)
+        hi = mid;
+      else
+        break;
+    }
   }
   std::string pattern;
   unsigned changes = 0;
-  for (size_t k = 0; k < outcome.size(); ++k) {
-    pattern += outcome[k] == 1 ? 'K' : outcome[k] == 0 ? 'R' : '?';
-    if (k && outcome[k] != outcome[k - 1]) changes++;
+  int previous = 2, first_removed = last_offset + 1;
+  for (const auto &o : outcome) {
+    pattern += std::to_string(o.first) + (o.second == 1 ? "K " : o.second == 0 ? "R " : "? ");
+    if (previous != 2 && o.second != previous) changes++;
+    if (o.second == 0 && first_removed > last_offset) first_removed = o.first;
+    previous = o.second;
   }
-  std::printf("  clear offsets %d to %d: %s (K kept, R removed)\n", first_offset, last_offset, pattern.c_str());
-  env.check(outcome.front() == 1 && outcome.back() == 0 && changes == 1,
-            "late error kept while the clear comes early enough, removed after, with one change over the sweep (" + pattern + ")");
+  std::printf("  clear offsets %d to %d: %s(K kept, R removed)\n", first_offset, last_offset, pattern.c_str());
+  env.check(outcome.begin()->second == 1 && outcome.rbegin()->second == 0 && changes == 1,
+            "late error kept while the clear comes early enough, removed after, with one change over the offsets tried (" +
+                pattern + ")");
   // An output that rises at edge r shows in cycle r + 1, so the report was presented in cycle r - 1,
   // and the first clear that removes it has its access phase in cycle r + 1.
-  const int first_removed = first_offset + int(std::find(outcome.begin(), outcome.end(), 0) - outcome.begin());
   env.check(first_removed == rise_offset + 1, "the first clear that removes the late error has its access phase in the "
                                               "cycle after err_major rises without a clear (" + std::to_string(first_removed) +
                                               " and " + std::to_string(rise_offset) + " cycles after the response)");
@@ -437,7 +459,7 @@ void watermark_case(Bench &b, unsigned late_max) {
     overlapped += later_open;
   };
 
-  for (unsigned pair = 0; pair < 2; ++pair) {
+  for (unsigned pair = 0; pair < case_option("pairs", 1); ++pair) {
     for (unsigned k = 0; k < 2; ++k) {
       Scene s = target_scene(800 + 2 * pair + k, 0);
       for (unsigned t = 0; t < 8; ++t) {

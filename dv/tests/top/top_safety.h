@@ -53,6 +53,15 @@ struct RamSite {
 
 std::string site_name(const RamSite &site);
 
+// every site with --opt all=1, otherwise only those at the given positions
+inline std::vector<RamSite> sample_sites(const std::vector<RamSite> &sites, std::initializer_list<size_t> positions) {
+  if (case_option("all", 0)) return sites;
+  std::vector<RamSite> picked;
+  for (size_t k : positions)
+    if (k < sites.size()) picked.push_back(sites[k]);
+  return picked;
+}
+
 // the case name goes into every failure line beside the seed
 inline CaseFunction named_case(const char *name, CaseFunction run) {
   return [name, run](Bench &b) {

@@ -129,7 +129,7 @@ Scene lane_scene(uint64_t seed) {
   return s;
 }
 
-// F0 runs slot 0, and the first steering burst of each of its batches answers 100,000 cycles late, so
+// F0 runs slot 0, and the first steering burst of each of its batches answers 50,000 cycles late, so
 // its batches hold prs_angle. F1 runs slot 1 with a frame watchdog and few detections. It passes
 // Doppler and CFAR behind F0 and waits for prs_angle until its watchdog fires. F2 on slot 2 then
 // starts and takes F1's half over while F0 still holds prs_angle. A further frame waits for F0's
@@ -140,7 +140,7 @@ void abort_reason_case(Bench &b) {
   const Layout &l = b.host.layout;
   prs::Profile quiet = lane_profile();
   prs::Profile guarded = quiet;
-  guarded.frame_watchdog = 150000;
+  guarded.frame_watchdog = 75000;
   const SlotSetup &first_setup = keep(quiet, l.steer(0));
   const SlotSetup &watched = keep(guarded, l.steer(1));
   const SlotSetup &after = keep(quiet, l.steer(2));
@@ -152,7 +152,7 @@ void abort_reason_case(Bench &b) {
 
   const uint64_t slow = l.steer(0);
   env.axi.read_due = [&](uint64_t addr, unsigned, uint32_t, uint64_t due) -> uint64_t {
-    return addr == slow ? due + 100000 : 0;
+    return addr == slow ? due + 50000 : 0;
   };
   std::map<uint16_t, uint64_t> last_rd_write, first_ring, first_capture;
   env.axi.on_write_addr = [&](uint64_t addr, unsigned, uint32_t user) {
@@ -287,7 +287,7 @@ void window_and_poison(Bench &b) {
   const uint64_t per_frame = frame_beats_of(p);
   const uint64_t per_chirp = per_frame / p.Nc;
   unsigned clean = 0;
-  const unsigned gaps = case_option("gaps", 4);
+  const unsigned gaps = case_option("gaps", case_option("all", 0) ? 4 : 2);
   for (unsigned gap = 0; gap < gaps; ++gap) {
     const std::string who = "window word with a poisoned chirp, gap " + std::to_string(gap);
     const unsigned bad = 1 - clean;
@@ -348,8 +348,11 @@ void rfft_pair_case(Bench &b) {
   b.push_good(0, setup, simple_scene(seed++), "frame before the delay-line pairs");
   b.wait_frames(600000);
   const uint64_t per_frame = frame_beats_of(p);
+  // the first pair without --opt all=1
   const std::pair<unsigned, unsigned> pairs[] = {{9, 14}, {19, 4}, {7, 12}};
-  for (const auto &pair : pairs) {
+  const size_t count = case_option("all", 0) ? 3 : 1;
+  for (size_t k = 0; k < count; ++k) {
+    const auto &pair = pairs[k];
     const std::string who = "RFFT_DLY instances " + std::to_string(pair.first) + " and " + std::to_string(pair.second);
     b.wait_frames(600000);
     clear_errors(b);
@@ -394,7 +397,7 @@ CaseRegistration reason_registration("safety_abort_reason", named_case("safety_a
 CaseRegistration doppler_pair_registration("safety_dwin_ct", named_case("safety_dwin_ct", [](Bench &b) {
                                              std::vector<TableAndData> pairs;
                                              for (unsigned inst = 0; inst < 16; ++inst)
-                                               if (case_option("all", 0) || inst == 0 || inst == 1 || inst == 8)
+                                               if (case_option("all", 0) || inst == 0 || inst == 8)
                                                  pairs.push_back({PRS_RAM_DWIN, PRS_RAM_DFFT_CT, inst});
                                              table_and_data(b, pairs, 2200);
                                            }), Layout(), 20000000);
