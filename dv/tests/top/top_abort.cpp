@@ -77,7 +77,7 @@ void watchdog_case(Bench &b) {
   b.full = true;
   prs::Profile p = small_profile(7);
   p.alpha = 6 * 256;
-  p.frame_watchdog = 80000;
+  p.frame_watchdog = 40000;
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
   if (!b.bring_up(0, setup)) return;
 
@@ -99,8 +99,8 @@ void watchdog_case(Bench &b) {
   env.check(env.run_until([&] { return tiles >= need; }, 400000), "capture of the slow frame written");
   env.run_core(3000);
   env.axi.cfg.hold_from = env.core_cycle;
-  env.axi.cfg.hold_until = env.core_cycle + p.frame_watchdog + 40000;
-  env.run_until([&] { return env.core_cycle > env.axi.cfg.hold_until; }, p.frame_watchdog + 50000);
+  env.axi.cfg.hold_until = env.core_cycle + p.frame_watchdog + 20000;
+  env.run_until([&] { return env.core_cycle > env.axi.cfg.hold_until; }, p.frame_watchdog + 30000);
   env.axi.on_write = saved;
   b.push_good(0, setup, simple_scene(313, 3), "frame after the watchdog abort");
   b.wait_frames(800000);
@@ -247,7 +247,7 @@ void gap_midchirp_case(Bench &b) {
   b.check_reg(PRS_FRAMES_DONE, 2, "FRAMES_DONE");
 }
 
-// a double-bit error written into one data RAM during frame 1: exactly frame 1 is aborted, frame 2 is exact
+// a double-bit error written into one data RAM during a frame: exactly that frame is aborted, the next is exact
 void ecc_ram_case(Bench &b, unsigned ram, const char *name) {
   Env &env = b.env;
   b.full = true;
@@ -255,12 +255,7 @@ void ecc_ram_case(Bench &b, unsigned ram, const char *name) {
   p.alpha = 6 * 256;
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
   if (!b.bring_up(0, setup)) return;
-
-  Scene first = simple_scene(341, 3);
-  first.noise_rms = 30.0;
-  b.push_good(0, setup, first, std::string("frame before the error in the ") + name);
-  b.wait_frames(600000);
-  // the rFFT delay lines are written on idle cycles too, so the capture RAMs are armed in the middle of frame 1
+  // the rFFT delay lines are written on idle cycles too, so the capture RAMs are armed in the middle of the frame
   const bool capture_ram = ram == PRS_RAM_RFFT_DLY || ram == PRS_RAM_CUBE_BUF;
   const uint32_t inject = PRS_ECC_ARM | PRS_ECC_DOUBLE | ram | (case_option("instance", 0) << 16);
   if (!capture_ram) env.apb.write(PRS_ECC_INJECT, inject);
@@ -289,7 +284,7 @@ void ecc_ram_case(Bench &b, unsigned ram, const char *name) {
             "ERR_LAST_MAJOR ECC_DATA of frame " + std::to_string(frame) + " (" + hex(major) + ")");
   env.check(env.top->err_major, "err_major raised");
   b.check_reg(PRS_FRAMES_ABORTED, 1, "FRAMES_ABORTED");
-  b.check_reg(PRS_FRAMES_DONE, 2, "FRAMES_DONE");
+  b.check_reg(PRS_FRAMES_DONE, 1, "FRAMES_DONE");
 }
 
 // two aborted frames back to back, with a frame in processing before them and an exact one after

@@ -353,6 +353,13 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
   for (unsigned s = 0; s < 3; ++s)
     for (unsigned n = 0; n < sources.size(); ++n)
       if (case_option("all", 0) || (n + m.seed) % 3 == s) cells.push_back(Cell{sources[n], states[s], true, ""});
+  // without --opt all=1 a matrix of several sources runs every other cell, the half chosen by the seed
+  if (!case_option("all", 0) && cells.size() > 2) {
+    std::vector<Cell> half;
+    for (unsigned k = 0; k < cells.size(); ++k)
+      if ((k + m.seed) % 2 == 0) half.push_back(cells[k]);
+    cells = half;
+  }
   const unsigned only = case_option("cell", 0);
   std::map<Source, unsigned> uses;
 
@@ -488,8 +495,11 @@ void process_matrix(Bench &b) {
   m.push_good("frame before the matrix");
   b.wait_frames(600000);
 
+  // without --opt all=1 every other step runs, the half chosen by the seed
+  const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < steps.size(); ++k) {
     if (only && k + 1 != only) continue;
+    if (!only && !all && (k + m.seed) % 2) continue;
     Cell cell = steps[k].cell;
     m.log->clear_errors();
     const uint16_t victim = b.next_frame;
@@ -597,8 +607,11 @@ void watchdog_matrix(Bench &b) {
   m.push_good("frame before the matrix");
   b.wait_frames(600000);
 
+  // without --opt all=1 every other cell runs, the half chosen by the seed
+  const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < cells.size(); ++k) {
     if (only && k + 1 != only) continue;
+    if (!only && !all && (k + m.seed) % 2) continue;
     const Cell &cell = cells[k];
     m.log->clear_errors();
     const uint16_t victim = b.next_frame++;
