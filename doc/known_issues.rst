@@ -275,9 +275,11 @@ Weaknesses
        be placed in the exact cycle of a corner-turn error or of a poisoned
        chirp's report, so ``test-top-safety_dwin_ct`` and
        ``test-top-safety_rwin_dly`` put both errors in one frame or at a
-       frame boundary, step their distance (three corner-turn instances,
-       ingress gaps of 0 to 3 cycles) and check the window repair through
-       the next frame. These three cases pass, and none of them shows the
+       frame boundary, step their distance (in CI two corner-turn instances
+       and ingress gaps of 0 and 1 cycles, in ``make ecc-sweep`` every
+       instance and gaps of 0 to 3 cycles) and check the window repair
+       through the next frame. These three cases passed with three
+       corner-turn instances and gaps of 0 to 3 cycles, and none of them shows the
        range FFT delay-line or Doppler window weaknesses above.
 
        The report hold is tested in ``test-rfft`` with reports forced at its

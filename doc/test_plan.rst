@@ -50,6 +50,90 @@ Tests
      - none
      - the reference model against NumPy, no RTL
 
+CI and long versions
+--------------------
+
+The top-level cases are sized for the time that CI allows. They use the
+small profile (128 range points, one transmitter, 17 loops, 32 Doppler
+points) and as few frames as their point needs, unless the point is a size.
+A case that sweeps instances, offsets or delays runs a sample of the sweep
+in CI, and ``--opt all=1`` runs the whole sweep. The make targets below run the long
+versions. Every check of a case runs in both versions, on fewer instances,
+offsets or frames in CI, except where the table says otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - CI runs
+     - Long target runs
+   * - ``framing``
+     - one framing error of each reason (six errors), each between two good frames
+     - ``make top-long``: all eight errors
+   * - ``errpair``
+     - clear offsets -3 and +10 and a search for the change between them
+     - ``make top-long``: every offset from -3 to +10. The check that the
+       outcome changes exactly once is made over the offsets tried, so only
+       the long version makes it over the whole range
+   * - ``commit_frame_passed``
+     - delays 0 and 4,800 cycles and a search, in steps of 200, for the
+       end of loading between them
+     - ``make top-long``: every delay from 0 to 4,800 in steps of 200
+   * - ``timing_rule``
+     - decimation 1 with four frames, decimation 4 with the frame after
+       idle input and one back to back
+     - ``make top-long``: decimations 1, 2 and 4 with four frames each. The
+       rule for a third frame back to back is checked at decimation 1 only
+   * - ``ecc_front``, ``ecc_doppler``, ``ecc_cfar``
+     - single-bit into a sample of the instances (first and last of each
+       RAM), double-bit into the first instance
+     - ``make ecc-sweep``: single-bit into every instance, double-bit into
+       the first ten (eight for the corner turn)
+   * - ``ecc_front_delay``, ``ecc_front_buffers``, ``ecc_doppler_ct``,
+       ``ecc_doppler_buffers``, ``ecc_cfar_lines``, ``ecc_cfar_buffers``,
+       ``ecc_dfft_delay_stage2``
+     - double-bit into one or two instances of the group
+     - ``make ecc-sweep``: every instance of the group
+   * - ``ecc_dfft_delay``
+     - with 64 Doppler points single-bit into the first and last line of
+       stage 3 and double-bit into the first
+     - ``make ecc-sweep``: all four stage-3 lines for both kinds, then
+       single-bit into all 16 lines in a 512-point frame. In CI
+       ``ecc_dfft_delay_long`` runs the 512-point frames
+   * - ``ecc_dfft_delay_mid``
+     - stage 2 (instance 4)
+     - ``make ecc-sweep``: stage 2 and stage 1 (instance 11)
+   * - ``ecc_cfar_band``
+     - single-bit into the first and last instance of each parity
+     - ``make ecc-sweep``: all 16 instances
+   * - ``ecc_angle``, ``ecc_angle_acc``
+     - single-bit into every lane, double-bit into the steering buffer or
+       accumulator lane 0
+     - ``make ecc-sweep``: double-bit also into lanes 0 and 31 and the
+       descriptor buffer, or accumulator lane 31
+   * - ``ecc_table_iq``, ``ecc_table_cal``, ``ecc_table_windows``
+     - the last instance (both RAMs for the windows), one frame after a
+       single-bit load
+     - ``make ecc-sweep``: every instance, two frames after a single-bit load
+   * - ``ecc_shadow``
+     - slots 2 and 3, single-bit and double-bit each
+     - ``make ecc-sweep``: all four slots
+   * - ``ecc_absent``
+     - five of the 14 absent identifiers and instances
+     - ``make ecc-sweep``: all 14
+   * - ``safety_dwin_ct``
+     - corner-turn instances 0 and 8
+     - ``make ecc-sweep``: all 16 instances
+   * - ``safety_rwin_dly``
+     - gaps of 0 and 1 ingress cycles between the two frames
+     - ``make ecc-sweep``: gaps of 0 to 3 cycles
+   * - ``safety_rfft_pair``
+     - the pair of instances 9 and 14
+     - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12
+   * - ``abort_capture``, ``abort_process``, ``abort_watchdog``
+     - every other cell, the half chosen by the seed
+     - ``make abort-sweep``: every cell on seeds 2 to 9
+
 Coverage
 --------
 

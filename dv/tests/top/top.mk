@@ -37,7 +37,7 @@ build-top:
 
 $(addprefix test-top-,$(TOP_CASES)): test-top-%:
 	$(MAKE) --no-print-directory build-top
-	timeout 1800 $(TOP_BIN) --case $* --seed $(TOP_SEED)
+	timeout 1200 $(TOP_BIN) --case $* --seed $(TOP_SEED)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
 
@@ -57,12 +57,22 @@ ecc-rfft-1024:
 # double-bit injection into every instance of the RAM table, one group of RAMs per run
 ECC_SWEEP_GROUPS ?= front doppler dfft_dly_stage0 dfft_dly_stage1 dfft_dly_stage2 dfft_dly_stage3 cfar fold band \
   vec acc angle_buffers tables shadow steer_reo
+# then the ECC cases whose CI runs take a sample of their sites, each with every site
+ECC_FULL_CASES ?= ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler_ct ecc_doppler_buffers \
+  ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_stage2 ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_cfar_band \
+  ecc_angle ecc_angle_acc ecc_table_iq ecc_table_cal ecc_table_windows ecc_shadow ecc_absent safety_dwin_ct \
+  safety_rwin_dly safety_rfft_pair
 .PHONY: ecc-sweep
 ecc-sweep:
 	$(MAKE) --no-print-directory build-top
 	status=0; for group in $(ECC_SWEEP_GROUPS); do \
 	  timeout 14400 $(TOP_BIN) --case ecc_sweep --seed $(TOP_SEED) --opt group=$$group > $(TOP_BUILD)/ecc_sweep.$$group.log; \
 	  result=$$?; echo "ecc_sweep $$group: exit $$result"; grep -E '^FAIL|passed' $(TOP_BUILD)/ecc_sweep.$$group.log; \
+	  [ $$result = 0 ] || status=1; \
+	done; \
+	for name in $(ECC_FULL_CASES); do \
+	  timeout 7200 $(TOP_BIN) --case $$name --seed $(TOP_SEED) --opt all=1 > $(TOP_BUILD)/$$name.all.log; \
+	  result=$$?; echo "$$name --opt all=1: exit $$result"; grep -E '^FAIL|passed' $(TOP_BUILD)/$$name.all.log; \
 	  [ $$result = 0 ] || status=1; \
 	done; exit $$status
 
@@ -75,3 +85,14 @@ abort-sweep:
 	  timeout 1800 $(TOP_BIN) --case $$name --seed $$seed --opt all=1 > $(TOP_BUILD)/$$name.$$seed.log; result=$$?; \
 	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
 	done; done; exit $$status
+
+# the other cases whose CI runs take a sample of a sweep, each run whole
+TOP_LONG_CASES ?= framing errpair commit_frame_passed timing_rule
+.PHONY: top-long
+top-long:
+	$(MAKE) --no-print-directory build-top
+	status=0; for name in $(TOP_LONG_CASES); do \
+	  timeout 7200 $(TOP_BIN) --case $$name --seed $(TOP_SEED) --opt all=1 > $(TOP_BUILD)/$$name.all.log; \
+	  result=$$?; echo "$$name --opt all=1: exit $$result"; grep -E '^FAIL|passed' $(TOP_BUILD)/$$name.all.log; \
+	  [ $$result = 0 ] || status=1; \
+	done; exit $$status
