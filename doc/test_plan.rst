@@ -81,9 +81,9 @@ offsets or frames in CI, except where the table says otherwise.
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
    * - ``timing_rule``
      - decimation 1 with four frames, decimation 4 with the frame after
-       idle input and one back to back
-     - ``make top-long``: decimations 1, 2 and 4 with four frames each. The
-       rule for a third frame back to back is checked at decimation 1 only
+       idle input
+     - ``make top-long``: decimations 1, 2 and 4 with four frames each. In
+       CI the bound for frames back to back is checked at decimation 1 only
    * - ``ecc_front``, ``ecc_doppler``, ``ecc_cfar``
      - single-bit into a sample of the instances (first and last of each
        RAM), double-bit into the first instance
