@@ -129,7 +129,7 @@ Scene lane_scene(uint64_t seed) {
   return s;
 }
 
-// F0 runs slot 0, and the first steering burst of each of its batches answers 50,000 cycles late, so
+// F0 runs slot 0, and the first steering burst of each of its batches answers 35,000 cycles late, so
 // its batches hold prs_angle. F1 runs slot 1 with a frame watchdog and few detections. It passes
 // Doppler and CFAR behind F0 and waits for prs_angle until its watchdog fires. F2 on slot 2 then
 // starts and takes F1's half over while F0 still holds prs_angle. A further frame waits for F0's
@@ -140,7 +140,7 @@ void abort_reason_case(Bench &b) {
   const Layout &l = b.host.layout;
   prs::Profile quiet = lane_profile();
   prs::Profile guarded = quiet;
-  guarded.frame_watchdog = 75000;
+  guarded.frame_watchdog = 40000;
   const SlotSetup &first_setup = keep(quiet, l.steer(0));
   const SlotSetup &watched = keep(guarded, l.steer(1));
   const SlotSetup &after = keep(quiet, l.steer(2));
@@ -152,7 +152,7 @@ void abort_reason_case(Bench &b) {
 
   const uint64_t slow = l.steer(0);
   env.axi.read_due = [&](uint64_t addr, unsigned, uint32_t, uint64_t due) -> uint64_t {
-    return addr == slow ? due + 50000 : 0;
+    return addr == slow ? due + 35000 : 0;
   };
   std::map<uint16_t, uint64_t> last_rd_write, first_ring, first_capture;
   env.axi.on_write_addr = [&](uint64_t addr, unsigned, uint32_t user) {
