@@ -106,11 +106,16 @@ offsets or frames in CI, except where the table says otherwise.
    * - ``ecc_cfar_band``
      - single-bit into the first and last instance of each parity
      - ``make ecc-sweep``: all 16 instances
-   * - ``ecc_angle``, ``ecc_angle_acc``
-     - single-bit into every lane, double-bit into the steering buffer or
-       accumulator lane 0
+   * - ``ecc_angle``
+     - single-bit into every lane vector, double-bit into the steering
+       buffer
      - ``make ecc-sweep``: double-bit also into lanes 0 and 31 and the
-       descriptor buffer, or accumulator lane 31
+       descriptor buffer
+   * - ``ecc_angle_acc``
+     - single-bit into accumulator lanes 0, 15 and 31, double-bit into
+       lane 0
+     - ``make ecc-sweep``: single-bit into every lane, double-bit also
+       into lane 31
    * - ``ecc_table_iq``, ``ecc_table_cal``, ``ecc_table_windows``
      - the last instance (both RAMs for the windows), one frame after a
        single-bit load
@@ -119,7 +124,8 @@ offsets or frames in CI, except where the table says otherwise.
      - slots 2 and 3, single-bit and double-bit each
      - ``make ecc-sweep``: all four slots
    * - ``ecc_absent``
-     - five of the 14 absent identifiers and instances
+     - three of the 14 absent identifiers and instances (identifier 5,
+       range FFT delay line 20, I/Q table 4)
      - ``make ecc-sweep``: all 14
    * - ``safety_dwin_ct``
      - corner-turn instances 0 and 8

@@ -743,6 +743,7 @@ void ecc_angle_case(Bench &b) {
 void ecc_angle_acc_case(Bench &b) {
   Group lanes, doubles;
   lanes.add(PRS_RAM_ANGLE_ACC, 0, 32, Phase::Steer);
+  lanes = sampled(lanes, 0, 99, {0, 15, 31});
   doubles.add(PRS_RAM_ANGLE_ACC, 0, 1, Phase::Steer);
   doubles.add(PRS_RAM_ANGLE_ACC, 31, 1, Phase::Steer);
   doubles = sampled(doubles, 0, 99, {0});
@@ -859,7 +860,7 @@ void ecc_absent_case(Bench &b) {
                             {PRS_RAM_RWIN, 1, Phase::Capture, true},    {PRS_RAM_CAL, 8, Phase::Gather, true}};
   unsigned slot = 0, scene = 0;
   // a sample of identifiers, data and table RAMs without --opt all=1
-  const std::vector<RamSite> sites = sample_sites(std::vector<RamSite>(std::begin(absent), std::end(absent)), {0, 4, 5, 8, 11});
+  const std::vector<RamSite> sites = sample_sites(std::vector<RamSite>(std::begin(absent), std::end(absent)), {0, 5, 11});
   for (const RamSite &site : sites) {
     const std::string who = "injection armed for " + site_name(site);
     // a commit of the other slot gives table rams and the shadow ram a write
