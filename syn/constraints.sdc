@@ -33,9 +33,11 @@ foreach port [all_outputs] {
   }
 }
 
-# port delays, the far side taking 35% of the period at most and 10% at least. The far side
-# launches from the same balanced clock tree, so its minimum includes that insertion delay;
-# a smaller figure asks hold repair to buffer every input path against our own tree.
+# port delays, the far side taking 35% of the period at most. The far side launches from the
+# same balanced clock tree, so its minimum includes that insertion delay, which reached 490 ps
+# at the slow corner in the 5,500-flop tree of prs_axi. The core minimum of 30% covers it; with
+# 10% every reset pin and every input register failed hold after clock-tree synthesis. The
+# ingress minimum of 10% (625 ps) already covers it.
 if { $ing_domain } {
   set ing_period [get_property [get_clocks ing_clk] period]
   set_input_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_inputs
@@ -47,7 +49,7 @@ if { $ing_domain } {
 }
 
 set_input_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_inputs
-set_input_delay -clock core_clk -min [expr {0.1 * $core_period}] $core_inputs
+set_input_delay -clock core_clk -min [expr {0.3 * $core_period}] $core_inputs
 set_output_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_outputs
 set_output_delay -clock core_clk -min -10 $core_outputs
 
