@@ -35,9 +35,9 @@ foreach port [all_outputs] {
 
 # port delays, the far side taking 35% of the period at most. The far side launches from the
 # same balanced clock tree, so its minimum includes that insertion delay, which reached 490 ps
-# at the slow corner in the 5,500-flop tree of prs_axi. The core minimum of 30% covers it; with
-# 10% every reset pin and every input register failed hold after clock-tree synthesis. The
-# ingress minimum of 10% (625 ps) already covers it.
+# at the slow corner in the 5,500-flop tree of prs_axi. The core minimum of 30% covers it. With
+# 10%, 880 reset pins and 2,951 register and macro inputs of prs_axi failed hold after clock-tree
+# synthesis. The ingress minimum of 10% (625 ps) already covers it.
 if { $ing_domain } {
   set ing_period [get_property [get_clocks ing_clk] period]
   set_input_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_inputs
