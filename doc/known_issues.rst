@@ -93,14 +93,53 @@ Runs outside CI
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
        ``prs_post``). Only the runs named in README have finished.
        ``make pnr-prs_safe_regs`` stopped in clock-tree synthesis with
-       RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers
-       could not repair every hold violation. The likely cause, not yet
-       confirmed, is the minimum input delay of 10 ps against a clock that
-       the tree delays, which asks for hold buffers on every input path. The
-       larger units (``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar``,
+       RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers,
+       with a minimum input delay of 10 ps. With 10 % of the period it
+       passed clock-tree synthesis with 36 hold buffers, but its detailed
+       route had not finished when this list was last updated, so it has no
+       result. ``make pnr-prs_axi`` with a minimum core input delay of 10 %
+       stopped in clock-tree synthesis with RSZ-0060 after 11,372 hold
+       buffers. The tree's insertion delay reached 490 ps at the WC corner
+       (171 ps of it from the clock port to the first buffer), against a
+       minimum input delay of 174 ps, so 3,831 endpoints failed hold: 880
+       reset removal checks on the unit's ``core_rst_n`` and 2,951 input
+       registers and macro inputs. With a minimum of 30 % the run passed
+       clock-tree synthesis with 109 hold buffers on 97 endpoints, and it
+       was still in global routing when this list was last updated.
+       ``make pnr-prs_cube_wr`` has not run yet. ``prs_post`` (69,990
+       synthesized cells) was not laid out, because the flow needs about 18 GB
+       for 60,000 cells and at most 7 GB was free on the shared machine.
+       ``prs_seq`` was not laid out, because its timing is being changed.
+       The minimum core input delay of 30 % assumes that the far side
+       launches from a tree as slow as the unit's own. It is one figure for
+       both corners, so at the BC corner, where the tree is faster, it is
+       optimistic, and the paths between units are timed with the real tree
+       only in a whole-block layout, which has not been made. The larger
+       units (``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar``,
        ``prs_angle``) need reduced sizes set by parameters, which are not
-       built, and the gate-level test of the synthesized netlist and the
-       X-reset check in Icarus are not built.
+       built.
+   * - ``make gate-xreset`` and the gate-level top-level test
+     - The whole-block netlist was not checked, because ``make
+       synth-prs_top`` had not written it. On unit netlists, where inputs
+       from other units are held at 0, the synthesized ``prs_ingress``
+       (``make synth-prs_ingress``) and ``prs_axi`` (``make pnr-prs_axi``)
+       pass. The synthesized ``prs_safe_regs`` (``make pnr-prs_safe_regs``)
+       fails: ``apb_pready`` is unknown in every phase while ``apb_psel`` is
+       low and ``apb_paddr`` is X, because PREADY chooses between the
+       shadow port's ready and the register port by address bit 15 without
+       PSEL. With ``apb_paddr`` held at 0 it passes. In the block
+       ``seq_regs_shadow_ready`` is 0 when idle and ``apb_pready`` is the
+       unit's PREADY gated by the synchronized reset, so the RTL gives the
+       same unknown PREADY outside reset, but the whole block was not run.
+       The Icarus run of the whole block may not fit the machine: the
+       46,352-cell ``prs_axi`` netlist took 450 MB to compile and 250 MB to
+       run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and 80 MB,
+       about 8 KB and 6 KB more per cell, which is 38 GB and 27 GB for the
+       4.7 million cells of the block's last synthesis. The gate-level
+       top-level test is not built. Verilator took 1.3 GB and wrote 58 MB
+       of C++ for the ``prs_axi`` netlist, so the whole block would need
+       about 130 GB to Verilate and several GB of C++ to compile, far more
+       than the 24 GB of the machine.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both passed when
