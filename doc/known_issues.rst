@@ -95,9 +95,16 @@ Runs outside CI
        ``make pnr-prs_safe_regs`` stopped in clock-tree synthesis with
        RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers,
        with a minimum input delay of 10 ps. With 10 % of the period it
-       passed clock-tree synthesis with 36 hold buffers, but its detailed
-       route had not finished when this list was last updated, so it has no
-       result. ``make pnr-prs_axi`` with a minimum core input delay of 10 %
+       passed clock-tree synthesis with 36 hold buffers and routed every net
+       with 0 DRC violations, but ``syn/pnr_check.tcl`` found -2.3 ps of
+       setup slack at the WC corner (hold +13.0 and +20.2 ps, BC setup
+       +238.8 ps). The check times the routed database with parasitics
+       estimated from global routing. The flow's own final report, with the
+       parasitics extracted from the detailed route, gives +9.49 ps at the
+       WC corner on the worst path, from ``apb_paddr`` through the register
+       decode to ``apb_pslverr``, which is left 30 % of the period by the
+       two port budgets. The path that the check found was not printed, and
+       the check was not run on the extracted parasitics. ``make pnr-prs_axi`` with a minimum core input delay of 10 %
        stopped in clock-tree synthesis with RSZ-0060 after 11,372 hold
        buffers. The tree's insertion delay reached 490 ps at the WC corner
        (171 ps of it from the clock port to the first buffer), against a
@@ -106,7 +113,8 @@ Runs outside CI
        registers and macro inputs. With a minimum of 30 % the run passed
        clock-tree synthesis with 109 hold buffers on 97 endpoints, and it
        was still in global routing when this list was last updated.
-       ``make pnr-prs_cube_wr`` has not run yet. ``prs_post`` (69,990
+       ``make pnr-prs_cube_wr``, with a minimum core input delay of 10 %,
+       was in placement when this list was last updated. ``prs_post`` (69,990
        synthesized cells) was not laid out, because the flow needs about 18 GB
        for 60,000 cells and at most 7 GB was free on the shared machine.
        ``prs_seq`` was not laid out, because its timing is being changed.
@@ -123,8 +131,8 @@ Runs outside CI
        synth-prs_top`` had not written it. On unit netlists, where inputs
        from other units are held at 0, the synthesized ``prs_ingress``
        (``make synth-prs_ingress``) and ``prs_axi`` (``make pnr-prs_axi``)
-       pass. The synthesized ``prs_safe_regs`` (``make pnr-prs_safe_regs``)
-       fails: ``apb_pready`` is unknown in every phase while ``apb_psel`` is
+       pass. The synthesized and the routed ``prs_safe_regs`` (``make
+       pnr-prs_safe_regs``) fail: ``apb_pready`` is unknown in every phase while ``apb_psel`` is
        low and ``apb_paddr`` is X, because PREADY chooses between the
        shadow port's ready and the register port by address bit 15 without
        PSEL. With ``apb_paddr`` held at 0 it passes. In the block
