@@ -8,11 +8,19 @@ SYNTH_FLOW = TMPDIR=/tmp $(MAKE) -j 1 --no-print-directory -f $(FLOW_HOME)/Makef
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_WORK)) NUM_CORES=1
 SYNTH_REPORTS = $(SYNTH_WORK)/reports/asap7
 SYNTH_RESULTS = $(SYNTH_WORK)/results/asap7
+STA ?= sta
+
+# designs timed by OpenSTA alone on the netlist, because the flow's timing step needs more
+# memory than the machine has for them
+SYNTH_LEAN ?= prs_top
+# address-space cap in GB on each step, so that a run which outgrows the machine is the one stopped
+SYNTH_MEMORY ?= 16
+SYNTH_LIMIT = prlimit --as=$$(($(SYNTH_MEMORY) * 1024 * 1024 * 1024))
 
 .PHONY: synth synth-flow-home $(addprefix synth-,$(SYNTH_UNITS) prs_top)
 
 # every unit alone as top, side by side, then one summary. The whole block (synth-prs_top) is
-# kept for larger machines, because its timing run (4.7 million cells) was killed on 24 GB.
+# left out, because it takes about 90 minutes and most of the memory of a 24 GB machine.
 synth: synth-flow-home
 	$(MAKE) --no-print-directory -j $(SYNTH_CORES) $(addprefix synth-,$(SYNTH_RUNS))
 	$(PYTHON) syn/synth_summary.py $(foreach run,$(SYNTH_RUNS),$(SYNTH_REPORTS)/$(run)/base \
@@ -25,9 +33,16 @@ synth-flow-home:
 $(addprefix synth-,$(SYNTH_UNITS) prs_top): synth-%: synth-flow-home
 	mkdir -p $(SYNTH_WORK)/logs
 	rm -f $(SYNTH_REPORTS)/$*/base/synth_timing.rpt
-	$(SYNTH_FLOW) PRS_UNIT=$* synth > $(SYNTH_WORK)/logs/$*.log 2>&1 \
-	  || { tail -20 $(SYNTH_WORK)/logs/$*.log; exit 1; }
-	$(SYNTH_FLOW) PRS_UNIT=$* OPENROAD_HIERARCHICAL=0 run RUN_SCRIPT=$(abspath syn/synth_timing.tcl) \
-	  RUN_LOG_NAME_STEM=synth_timing >> $(SYNTH_WORK)/logs/$*.log 2>&1 \
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=$* \
+	  $(if $(filter $*,$(SYNTH_LEAN)),$(abspath $(SYNTH_RESULTS))/$*/base/1_2_yosys.v,synth) \
+	  > $(SYNTH_WORK)/logs/$*.log 2>&1 || { tail -20 $(SYNTH_WORK)/logs/$*.log; exit 1; }
+	$(if $(filter $*,$(SYNTH_LEAN)),$(SYNTH_LEAN_TIMING),$(SYNTH_FLOW_TIMING)) >> $(SYNTH_WORK)/logs/$*.log 2>&1 \
 	  || { tail -20 $(SYNTH_WORK)/logs/$*.log; exit 1; }
 	@echo "synth: $* done"
+
+SYNTH_FLOW_TIMING = $(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=$* OPENROAD_HIERARCHICAL=0 run \
+  RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
+SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) env DESIGN_NAME=$* SDC_FILE=$(abspath syn/constraints.sdc) \
+  NETLIST=$(SYNTH_RESULTS)/$*/base/1_2_yosys.v REPORTS_DIR=$(SYNTH_REPORTS)/$*/base \
+  LIB_FILES="$$($(SYNTH_FLOW) PRS_UNIT=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+  $(STA) -no_init -no_splash -exit syn/sta_block.tcl

@@ -20,6 +20,7 @@ LINE_FORMS = {
     "macro": re.compile(r"macro (\w+) count (\d+)$"),
     "path": re.compile(r"path (\S+) (?:none|slack (-?[\d.]+) from (\S+) to (\S+))$"),
     "internal": re.compile(r"internal (\S+) slack (-?[\d.]+) from (\S+) to (\S+)$"),
+    "crossing": re.compile(r"crossing (?:none (\S+)|(\S+) (\S+) slack (-?[\d.]+) from (\S+) to (\S+))$"),
 }
 
 
@@ -101,7 +102,7 @@ def read_run(reports, results):
         fail("writable memories over 4,096 bits outside the RAM wrappers: " + ", ".join(unmapped))
 
     run = {"sections": [], "clocks": {}, "units": {}, "total": None, "macros": {}, "paths": {},
-           "internal": {}}
+           "internal": {}, "crossings": []}
     for line in timing.read_text().splitlines():
         kind = line.split(" ", 1)[0]
         match = LINE_FORMS.get(kind, re.compile("$^")).match(line)
@@ -120,6 +121,10 @@ def read_run(reports, results):
             run["total"] = (int(match.group(1)), float(match.group(2)))
         elif kind == "macro":
             run["macros"][match.group(1)] = int(match.group(2))
+        elif kind == "crossing":
+            if match.group(2) is not None:
+                run["crossings"].append((float(match.group(4)), match.group(2), match.group(3),
+                                         match.group(5), match.group(6)))
         elif kind == "internal":
             run["internal"].setdefault(match.group(1), []).append(
                 (float(match.group(2)), match.group(3), match.group(4)))
@@ -134,6 +139,10 @@ def read_run(reports, results):
         if clock not in run["clocks"]:
             fail(f"no slack for {clock} in {design}")
     if design == "prs_top":
+        if "crossings" not in run["sections"]:
+            fail(f"section crossings missing from {timing}")
+        if not run["crossings"]:
+            fail("no timed path between units")
         for unit in UNITS:
             if unit not in run["units"]:
                 fail(f"unit {unit} was not kept as a hierarchy level")
@@ -192,6 +201,12 @@ def main():
             ranked = sorted((path for paths in run[key].values() for path in paths))
             for slack, start, end in ranked[:PATHS_SHOWN]:
                 print(f"{design:<14} {slack:8.1f}  {start} -> {end}")
+        print()
+    crossings = [(design, path) for design, run in runs for path in run["crossings"]]
+    if crossings:
+        print("worst paths between units, by the unit they enter (ps)")
+        for design, (slack, source, unit, start, end) in sorted(crossings, key=lambda item: item[1][0]):
+            print(f"{design:<14} {slack:8.1f}  {source} -> {unit}  {start} -> {end}")
         print()
     print("full paths: synth_paths.rpt beside each timing report")
 
