@@ -15,7 +15,7 @@ STA ?= sta
 SYNTH_LEAN ?= prs_top
 # address-space cap in GB on each step, so that a run which outgrows the machine is the one stopped
 SYNTH_MEMORY ?= 16
-SYNTH_LIMIT = prlimit --as=$$(($(SYNTH_MEMORY) * 1024 * 1024 * 1024))
+SYNTH_LIMIT = prlimit --as=$$(($(SYNTH_MEMORY) * 1024 * 1024 * 1024)) env
 
 .PHONY: synth synth-flow-home $(addprefix synth-,$(SYNTH_UNITS) prs_top)
 
@@ -42,7 +42,7 @@ $(addprefix synth-,$(SYNTH_UNITS) prs_top): synth-%: synth-flow-home
 
 SYNTH_FLOW_TIMING = $(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=$* OPENROAD_HIERARCHICAL=0 run \
   RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
-SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) env DESIGN_NAME=$* SDC_FILE=$(abspath syn/constraints.sdc) \
+SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constraints.sdc) \
   NETLIST=$(SYNTH_RESULTS)/$*/base/1_2_yosys.v REPORTS_DIR=$(SYNTH_REPORTS)/$*/base \
   LIB_FILES="$$($(SYNTH_FLOW) PRS_UNIT=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
   $(STA) -no_init -no_splash -exit syn/sta_block.tcl
