@@ -78,16 +78,22 @@ Runs outside CI
        the ``STEER_REO`` report was added. In the block the input comes
        from a register of ``prs_ingress`` whose output has 908 ps of slack,
        but the unit is timed against the 35 % port budget, so the path needs
-       the count moved behind a register. ``prs_angle`` synthesizes
-       (1,451,916 cells) but its timing run did not finish; a partial run
-       showed a lane RAM read into the ECC merge at -14.5 ps. The figures of
-       ``prs_rfft``, ``prs_dfft`` and ``prs_angle`` come from the tree before
-       the twiddle table was folded to one octant and before the held ECC
-       reports and delay-line changes, and the ``prs_rfft`` and ``prs_dfft``
-       runs of that tree were stopped before their path lists were written.
-       The whole block synthesized on an earlier tree, but its timing run was
-       stopped by lack of memory (24 GB), so paths between units are timed
-       only against the 35 % port budgets.
+       the count moved behind a register. ``prs_rfft`` synthesizes on
+       the current tree (901,851 cells), but the flow's timing step was
+       stopped unfinished for lack of time, so the unit was timed by OpenSTA
+       alone with ``SYNTH_LEAN=prs_rfft``. With no net buffered its worst
+       path fails by 8,573.6 ps (TNS -23,858,551 ps, 4,057 endpoints), 8,177 ps
+       of it in one inverter that drives a reorder-buffer read-address bit
+       to 257 loads. That figure measures the missing buffer trees and says
+       nothing yet about the logic depth. ``prs_dfft`` and ``prs_angle``
+       were not timed on the current tree. The ``prs_dfft`` figures and the
+       ``prs_angle`` path (a lane RAM read into the ECC merge at -14.5 ps in
+       a partial run) come from the tree before the twiddle table was folded
+       to one octant and before the held ECC reports and delay-line changes.
+       The whole block synthesized on an earlier tree, but its timing step
+       was stopped by lack of memory (24 GB). Its synthesis on the current
+       tree, to be timed by OpenSTA alone, had not finished after two hours,
+       so paths between units are timed only against the 35 % port budgets.
    * - ``make pnr``
      - Built for the units that fit whole (``prs_ingress``,
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
@@ -123,9 +129,11 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
-     - Met in every unit timed by ``make synth`` except ``prs_seq``
-       (-53.5 ps, see ``make synth`` above). ``prs_angle`` is not timed and
-       the whole block is not timed.
+     - Met in every unit timed by ``make synth`` with buffered nets except
+       ``prs_seq`` (-53.5 ps, see ``make synth`` above). ``prs_rfft`` was
+       timed only without buffering and fails there, ``prs_dfft`` and
+       ``prs_angle`` are not timed on the current tree, and the whole block
+       is not timed.
    * - CI time on a 2-core machine
      - Not measured. A run of ``.ci/run`` under ``taskset -c 0,1`` was
        stopped after 14 minutes with 3 targets done, because the unit
