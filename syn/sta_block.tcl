@@ -215,9 +215,11 @@ foreach unit [concat $units top] {
   set paths_file [open $paths_path a]
 }
 
-# paths between units, by the unit they enter, from a register or macro of another unit
+# paths between units, by the unit they enter, from a register or macro of another unit. A
+# unit run leaves them out, because each of its many levels takes a search of its own.
 puts $report "section crossings WC"
-foreach unit $units {
+set crossing_units [expr { $::env(CROSSINGS) ? $units : [list] }]
+foreach unit $crossing_units {
   set entries [get_pins -quiet $unit/* -filter "direction == input"]
   if { [llength $entries] == 0 } {
     continue

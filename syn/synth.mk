@@ -43,6 +43,7 @@ $(addprefix synth-,$(SYNTH_UNITS) prs_top): synth-%: synth-flow-home
 SYNTH_FLOW_TIMING = $(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=$* OPENROAD_HIERARCHICAL=0 run \
   RUN_SCRIPT=$(abspath syn/synth_timing.tcl) RUN_LOG_NAME_STEM=synth_timing
 SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constraints.sdc) \
+  CROSSINGS=$(if $(filter prs_top,$*),1,0) \
   NETLIST=$(SYNTH_RESULTS)/$*/base/1_2_yosys.v REPORTS_DIR=$(SYNTH_REPORTS)/$*/base \
   LIB_FILES="$$($(SYNTH_FLOW) PRS_UNIT=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
   $(STA) -no_init -no_splash -exit syn/sta_block.tcl
