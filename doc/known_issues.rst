@@ -78,18 +78,21 @@ Runs outside CI
        the ``STEER_REO`` report was added. In the block the input comes
        from a register of ``prs_ingress`` whose output has 908 ps of slack,
        but the unit is timed against the 35 % port budget, so the path needs
-       the count moved behind a register. ``prs_rfft`` synthesizes on
-       the current tree (901,851 cells), but the flow's timing step was
-       stopped unfinished for lack of time, so the unit was timed by OpenSTA
-       alone with ``SYNTH_LEAN=prs_rfft``. With no net buffered its worst
-       path fails by 8,573.6 ps (TNS -23,858,551 ps, 4,057 endpoints), 8,177 ps
-       of it in one inverter that drives a reorder-buffer read-address bit
-       to 257 loads. That figure measures the missing buffer trees and says
-       nothing yet about the logic depth. ``prs_dfft`` and ``prs_angle``
-       were not timed on the current tree. The ``prs_dfft`` figures and the
-       ``prs_angle`` path (a lane RAM read into the ECC merge at -14.5 ps in
-       a partial run) come from the tree before the twiddle table was folded
-       to one octant and before the held ECC reports and delay-line changes.
+       the count moved behind a register. ``prs_rfft`` (901,851 cells)
+       and ``prs_angle`` (1,451,813 cells) synthesize on the current tree,
+       but the flow's timing step was stopped unfinished for lack of time,
+       so both were timed by OpenSTA alone (``SYNTH_LEAN``). With no net
+       buffered, ``prs_rfft`` fails by 8,573.6 ps (TNS -23,858,551 ps, 4,057
+       endpoints), 8,177 ps of it in one inverter that drives a
+       reorder-buffer read-address bit to 257 loads, and ``prs_angle`` by
+       4,744.0 ps (TNS -4,447,881 ps, 1,966 endpoints), 5,227 ps of it in one
+       inverter that drives a vector RAM read-address bit to 192 loads.
+       These figures measure the missing buffer trees and say nothing yet
+       about logic depth, and whether the lane RAM read into the ECC merge
+       (-14.5 ps in a partial run on an earlier tree) still fails is not
+       known. ``prs_dfft`` was not timed on the current tree, and its figures
+       come from the tree before the twiddle table was folded to one octant
+       and before the held ECC reports and delay-line changes.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
@@ -130,9 +133,9 @@ Targets not met or not measured
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets except
-       ``prs_seq`` (-53.5 ps, see ``make synth`` above). ``prs_rfft`` was
-       timed only without buffering and fails there, ``prs_dfft`` and
-       ``prs_angle`` are not timed on the current tree, and the whole block
+       ``prs_seq`` (-53.5 ps, see ``make synth`` above). ``prs_rfft`` and
+       ``prs_angle`` were timed only without buffering and fail there,
+       ``prs_dfft`` is not timed on the current tree, and the whole block
        is not timed.
    * - CI time on a 2-core machine
      - Not measured. A run of ``.ci/run`` under ``taskset -c 0,1`` was
