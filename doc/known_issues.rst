@@ -59,14 +59,7 @@ Runs outside CI
        rule requires.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
-       unchecked before placement. ``prs_seq`` fails by 53.5 ps (TNS
-       -250.8 ps, 9 endpoints) from the ``ing_seq_start_frame`` input
-       through the armed-frame compare and the slot choice to the frames in
-       flight counter of ``prs_seq_commit``. It passed with +26.7 ps before
-       the ``STEER_REO`` report was added. In the block the input comes
-       from a register of ``prs_ingress`` whose output has 908 ps of slack,
-       but the unit is timed against the 35 % port budget, so the path needs
-       the count moved behind a register. ``prs_rfft`` (901,851 cells)
+       unchecked before placement. ``prs_rfft`` (901,851 cells)
        and ``prs_angle`` (1,451,813 cells) synthesize on the current tree,
        but the flow's timing step was stopped unfinished for lack of time,
        so both were timed by OpenSTA alone (``SYNTH_LEAN``). With no net
@@ -167,8 +160,9 @@ Targets not met or not measured
    * - Target
      - Status
    * - 575 MHz core clock and 160 MHz ingress clock
-     - Met in every unit timed by ``make synth`` with buffered nets except
-       ``prs_seq`` (-53.5 ps, see ``make synth`` above). ``prs_rfft`` and
+     - Met in every unit timed by ``make synth`` with buffered nets
+       (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
+       count through a register). ``prs_rfft`` and
        ``prs_angle`` were timed only without buffering and fail there,
        ``prs_dfft`` is not timed on the current tree, and the whole block
        is not timed.
