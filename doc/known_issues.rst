@@ -125,10 +125,9 @@ Runs outside CI
        pnr-prs_safe_regs``) fail: ``apb_pready`` is unknown in every phase while ``apb_psel`` is
        low and ``apb_paddr`` is X, because PREADY chooses between the
        shadow port's ready and the register port by address bit 15 without
-       PSEL. With ``apb_paddr`` held at 0 it passes. In the block
-       ``seq_regs_shadow_ready`` is 0 when idle and ``apb_pready`` is the
-       unit's PREADY gated by the synchronized reset, so the RTL gives the
-       same unknown PREADY outside reset, but the whole block was not run.
+       PSEL. With ``apb_paddr`` held at 0 it passes. The RTL now takes
+       the shadow port's ready only under PSEL, but the check has not been
+       run again on a netlist of that RTL.
        The Icarus run of the whole block may not fit the machine: the
        46,352-cell ``prs_axi`` netlist took 450 MB to compile and 250 MB to
        run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and 80 MB,
