@@ -69,9 +69,14 @@ def main():
             os.remove(stale)
         ran = open(os.path.join(coverage, "targets.txt"), "w")
 
+    # one target on the shared top-level model first, then the unit and model targets, so that the
+    # model builds while they run instead of every worker waiting for it
+    shared = [t for t in args.targets if t.startswith(("test-top-", "test-e2e-", "test-switch-"))]
+    order = shared[:1] + [t for t in args.targets if t not in shared] + shared[1:]
+
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        futures = [pool.submit(run, t, args.build, jobs, coverage) for t in args.targets]
+        futures = [pool.submit(run, t, args.build, jobs, coverage) for t in order]
         for fut in concurrent.futures.as_completed(futures):
             target, rc, secs, log = fut.result()
             if coverage:
