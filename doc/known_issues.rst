@@ -344,12 +344,14 @@ Weaknesses
        ``abort_capture`` with seeds 3 and 9 has been run since, and it
        passed.
    * - Saturation burst of ``test-top-capture_blank``
-     - The case places its bursts at ``p.R - 12`` of a profile whose
-       derived values are not yet set, so every burst starts past the end
-       of its frame. Its frames carry no saturated and no blanked sample,
-       so its full-scale and blanked counts compare 0 with 0. Blanking and
-       saturation across a chirp boundary are checked by
-       ``test-top-cover_modes`` instead.
+     - The burst starts 12 input samples before the end of chirp 3 and
+       runs 18 samples into chirp 4. Before the frame is sent, the case
+       runs the model's front end over it and requires full-scale and
+       blanked samples in both chirps. The frame record then compares
+       478 full-scale and 576 blanked samples with the model's counts. The
+       case has not been run with ``COVERAGE=1`` since, so it is not known
+       whether it hits ``cov_saturation_across_chirps``, which
+       ``test-top-cover_modes`` hits.
    * - Mutant run time
      - ``make mutants`` on two cores of the shared machine (``taskset``)
        killed 29 rows and waived M24 in 33.3 CPU minutes and 21 minutes of

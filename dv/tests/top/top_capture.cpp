@@ -56,6 +56,8 @@ void capture_blank(Bench &b) {
     p.iq_a[k] = int16_t(15600 + 20 * k);
     p.iq_b[k] = int16_t(-490 + 10 * k);
   }
+  const prs::Profile derived = prepare_slot(p, b.host.layout.steer(0)).profile;
+  const unsigned instants = derived.R * derived.D;
   std::vector<Scene> scenes;
   for (unsigned k = 0; k < case_option("frames", 1); ++k) {
     Scene s = simple_scene(b.env.rng() % 1000 + 1, 2);
@@ -68,7 +70,7 @@ void capture_blank(Bench &b) {
     // a saturating burst that runs from the end of one chirp into the next
     Interference burst;
     burst.chirp = 3 + 5 * k;
-    burst.start = p.R - 12;
+    burst.start = instants - 12;
     burst.length = 30;
     burst.amplitude = 1.6;
     s.bursts.push_back(burst);
@@ -81,6 +83,23 @@ void capture_blank(Bench &b) {
     weak.receivers = 0x00F0;
     s.bursts.push_back(weak);
     scenes.push_back(s);
+
+    // the model must see the burst saturate and be blanked on both sides of the chirp boundary
+    const std::vector<prs::Channels> chirps = frame_chirps(make_frame(derived, s));
+    prs::DfeState state;
+    prs::dfe_frame_start(state);
+    prs::DfeStats stats;
+    for (unsigned c = 0; c < derived.Nc; ++c) {
+      prs::Channels decimated;
+      const prs::DfeStats before = stats;
+      prs::dfe_chirp(derived, state, chirps[c], decimated, stats);
+      if (c == burst.chirp || c == burst.chirp + 1)
+        b.env.check(stats.full_scale > before.full_scale && stats.blanked > before.blanked,
+                    "model: full-scale and blanked samples in chirp " + std::to_string(c) + " of frame " +
+                        std::to_string(k));
+    }
+    std::printf("  frame %u: model counts %llu full-scale and %llu blanked samples\n", k,
+                (unsigned long long)stats.full_scale, (unsigned long long)stats.blanked);
   }
   run_capture(b, p, scenes, "blanking and DC notch", 900000);
 }
