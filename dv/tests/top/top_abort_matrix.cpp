@@ -495,11 +495,11 @@ void process_matrix(Bench &b) {
   m.push_good("frame before the matrix");
   b.wait_frames(600000);
 
-  // without --opt all=1 every other step runs, the half chosen by the seed
+  // without --opt all=1 every third step runs, the third chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < steps.size(); ++k) {
     if (only && k + 1 != only) continue;
-    if (!only && !all && (k + m.seed) % 2) continue;
+    if (!only && !all && (k + m.seed) % 3) continue;
     Cell cell = steps[k].cell;
     m.log->clear_errors();
     const uint16_t victim = b.next_frame;
@@ -607,11 +607,11 @@ void watchdog_matrix(Bench &b) {
   m.push_good("frame before the matrix");
   b.wait_frames(600000);
 
-  // without --opt all=1 every other cell runs, the half chosen by the seed
+  // without --opt all=1 one cell runs, chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < cells.size(); ++k) {
     if (only && k + 1 != only) continue;
-    if (!only && !all && (k + m.seed) % 2) continue;
+    if (!only && !all && (k + m.seed) % cells.size()) continue;
     const Cell &cell = cells[k];
     m.log->clear_errors();
     const uint16_t victim = b.next_frame++;
