@@ -100,6 +100,15 @@ the training cells and a target raises its own CA-CFAR threshold.
    * - ``test-switch-short``
      - 12 frames on seed 2, rotating through the profiles
      - ``switching``: 1,002 frames over three seeds
+   * - ``commit``
+     - a search for the frame-start switch point between 2 and 48 cycles
+       after the frame is queued. The first accepted second commit is
+       followed by its own frame. Each later one stays armed into the next
+       trial, whose frame shows it taking effect through ``STATUS`` and the
+       frame record, and the last one is followed by a frame
+     - ``make top-long``: the search between 2 and 160 cycles, with every
+       accepted second commit followed by its own frame and checked in
+       ``COMMIT_STATUS``
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors

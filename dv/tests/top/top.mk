@@ -89,7 +89,7 @@ abort-sweep:
 	done; done; exit $$status
 
 # the other cases whose CI runs take a sample of a sweep, each run whole
-TOP_LONG_CASES ?= framing errpair commit_frame_passed timing_rule
+TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top

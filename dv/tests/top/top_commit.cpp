@@ -280,19 +280,38 @@ void commit_case(Bench &b) {
   unsigned running = 1;
   auto setup_of = [&](unsigned slot) -> const SlotSetup & { return slot == 0 || slot == 2 ? setup_a : setup_b; };
   std::map<int, bool> outcome;   // offset from queueing the frame to the second COMMIT write: rejected as pending
+
+  // Without --opt all=1, a second commit accepted after the first check stays armed and serves as the next
+  // trial's first commit, so that trial's frame also shows it taking effect at the following frame.
+  const bool all = case_option("all", 0) != 0;
+  bool follow_checked = false;
+  int carried = -1;
+  int carried_from = 0;
   auto trial = [&](int offset) {
+    const std::string name = "trial " + std::to_string(offset);
     std::vector<unsigned> idle;
     for (unsigned s = 0; s < 4; ++s)
-      if (s != running && slot_state(b, s) == PRS_SLOT_IDLE) idle.push_back(s);
-    env.check(idle.size() >= 2, "trial " + std::to_string(offset) + ": two idle slots " + slot_states(b));
-    if (idle.size() < 2) return;
-    const unsigned first = idle[0];
-    const unsigned second = idle[1];
+      if (s != running && int(s) != carried && slot_state(b, s) == PRS_SLOT_IDLE) idle.push_back(s);
+    const size_t needed = carried >= 0 ? 1 : 2;
+    env.check(idle.size() >= needed, name + ": " + std::to_string(needed) + " idle slots " + slot_states(b));
+    if (idle.size() < needed) return;
     const uint16_t frame = b.next_frame;
-    b.host.commit(first, setup_of(first).seal);
-    const uint32_t armed_cs = b.host.wait_commit();
-    env.check((armed_cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED,
-              "trial " + std::to_string(offset) + ": first commit armed (" + hex(armed_cs) + ")");
+    unsigned first, second;
+    if (carried >= 0) {
+      first = unsigned(carried);
+      second = idle[0];
+      env.check(slot_state(b, first) == PRS_SLOT_ARMED,
+                name + ": slot " + std::to_string(first) + " still armed from trial " + std::to_string(carried_from) + " " +
+                    slot_states(b));
+    } else {
+      first = idle[0];
+      second = idle[1];
+      b.host.commit(first, setup_of(first).seal);
+      const uint32_t armed_cs = b.host.wait_commit();
+      env.check((armed_cs & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, name + ": first commit armed (" + hex(armed_cs) + ")");
+    }
+    const bool was_carried = carried >= 0;
+    carried = -1;
     env.apb.write(PRS_COMMIT_CRC, setup_of(second).seal);
     env.apb.write(PRS_COMMIT_FRAME, 0);
     accepted_at = 0;
@@ -318,11 +337,19 @@ void commit_case(Bench &b) {
     b.wait_frames(600000);
     uint32_t st = b.reg(PRS_STATUS);
     env.check((st & PRS_STATUS_RUN_VALID) && ((st & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == first,
-              "trial " + std::to_string(offset) + ": first slot running after the frame (" + hex(st) + ")");
+              name + ": first slot running after the frame (" + hex(st) + ")");
+    if (was_carried)
+      env.check(((st & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == first && (st >> 16) == uint16_t(frame + 1),
+                "trial " + std::to_string(carried_from) + ": second commit took effect at frame " + std::to_string(frame) +
+                    ", the frame after its own (" + hex(st) + ")");
     const unsigned old = running;
     running = first;
     env.check(wait_slot(b, old, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
-    if (armed) {
+    if (armed && !all && follow_checked) {
+      carried = int(second);
+      carried_from = offset;
+    } else if (armed) {
+      follow_checked = true;
       b.push_good(second, setup_of(second), simple_scene(200 + offset), "frame after an accepted second commit");
       b.wait_frames(600000);
       const uint32_t after = b.reg(PRS_COMMIT_STATUS);
@@ -334,7 +361,7 @@ void commit_case(Bench &b) {
     }
   };
   // the frame start leaves the FIFO some cycles after the ingress accepts it; search the switch point
-  int lo = 2, hi = 160;
+  int lo = 2, hi = all ? 160 : 48;
   trial(lo);
   trial(hi);
   env.check(outcome[lo] && !outcome[hi], "commit well before the frame start is pending, well after it is accepted");
@@ -342,6 +369,20 @@ void commit_case(Bench &b) {
     const int mid = (lo + hi) / 2;
     trial(mid);
     (outcome[mid] ? lo : hi) = mid;
+  }
+
+  // a second commit left armed by the last trial takes effect at the next frame
+  if (carried >= 0) {
+    const unsigned slot = unsigned(carried);
+    const uint16_t frame = b.push_good(slot, setup_of(slot), simple_scene(300), "frame after the last trial");
+    b.wait_frames(600000);
+    const uint32_t after = b.reg(PRS_COMMIT_STATUS);
+    env.check((after & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE && (after >> 16) == frame &&
+                  ((after & PRS_CS_SLOT_MASK) >> PRS_CS_SLOT_SHIFT) == slot,
+              "trial " + std::to_string(carried_from) + ": second commit takes effect at frame " + std::to_string(frame) +
+                  " (" + hex(after) + ")");
+    env.check(wait_slot(b, running, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
+    running = slot;
   }
   std::printf("  commit switch point: %d core cycles after the frame was queued at the source\n", hi);
   bool monotonic = true;
