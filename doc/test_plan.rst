@@ -179,7 +179,7 @@ the training cells and a target raises its own CA-CFAR threshold.
      - the pair of instances 9 and 14
      - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12
    * - ``abort_capture``
-     - every other cell, the half chosen by the seed
+     - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
    * - ``abort_process``
      - every third step, chosen by the seed, and the failing commit check

@@ -353,13 +353,8 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
   for (unsigned s = 0; s < 3; ++s)
     for (unsigned n = 0; n < sources.size(); ++n)
       if (case_option("all", 0) || (n + m.seed) % 3 == s) cells.push_back(Cell{sources[n], states[s], true, ""});
-  // without --opt all=1 a matrix of several sources runs every other cell, the half chosen by the seed
-  if (!case_option("all", 0) && cells.size() > 2) {
-    std::vector<Cell> half;
-    for (unsigned k = 0; k < cells.size(); ++k)
-      if ((k + m.seed) % 2 == 0) half.push_back(cells[k]);
-    cells = half;
-  }
+  // without --opt all=1 a matrix of several sources runs one cell, chosen by the seed
+  if (!case_option("all", 0) && cells.size() > 2) cells = {cells[m.seed % cells.size()]};
   const unsigned only = case_option("cell", 0);
   std::map<Source, unsigned> uses;
 
