@@ -98,7 +98,8 @@ the training cells and a target raises its own CA-CFAR threshold.
        tie at 512 Doppler points, a separate 192-channel frame on the
        reference memory, and the flat DDM map without an injection
    * - ``test-switch-short``
-     - 12 frames on seed 2, rotating through the profiles
+     - 10 frames on seed 2, rotating through the profiles. The run meets
+       four of the seven profiles and has no GO, 1,024-point or DDM frame
      - ``switching``: 1,002 frames over three seeds
    * - ``commit``
      - a search for the frame-start switch point between 2 and 48 cycles
