@@ -108,8 +108,9 @@ the training cells and a target raises its own CA-CFAR threshold.
        trial, whose frame shows it taking effect through ``STATUS`` and the
        frame record, and the last one is followed by a frame
      - ``make top-long``: the search between 2 and 160 cycles, with every
-       accepted second commit followed by its own frame and checked in
-       ``COMMIT_STATUS``
+       accepted second commit followed by its own frame. Only the long
+       version reads ``COMMIT_STATUS`` after every accepted second commit,
+       and CI reads it after the first and the last
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors
