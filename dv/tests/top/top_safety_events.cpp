@@ -146,8 +146,6 @@ void abort_reason_case(Bench &b) {
   const SlotSetup &after = keep(quiet, l.steer(2));
   if (!b.bring_up(0, first_setup)) return;
   const prs::Profile &q = first_setup.profile;
-  b.push_good(0, first_setup, simple_scene(1900), "frame before the watchdog case");
-  b.wait_frames(800000);
   clear_errors(b);
 
   const uint64_t slow = l.steer(0);
