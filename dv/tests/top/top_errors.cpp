@@ -50,9 +50,7 @@ void framing_case(Bench &b) {
 
   // Each faulty frame follows a good frame that is still in processing and is itself followed by
   // the frame that must come out exact, which is the good frame before the next error.
-  b.push_good(0, setup, simple_scene(70), "frame before the errors");
-  b.wait_frames(400000);
-  unsigned aborted = 0, good = 1;
+  unsigned aborted = 0, good = 0;
   b.push_good(0, setup, simple_scene(71), std::string("good frame before: ") + chosen[0]->name);
   good++;
   for (const FramingError *error : chosen) {
@@ -62,7 +60,7 @@ void framing_case(Bench &b) {
     push_beats(env.src, beats);
     const uint16_t number = b.next_frame++;
     b.expect_closed(number, 0, prs::kAborted, error->reason, error->name);
-    b.push_good(0, setup, simple_scene(80 + good), std::string("frame after: ") + error->name);
+    b.push_good(0, setup, simple_scene(81 + good), std::string("frame after: ") + error->name);
     good++;
     aborted++;
     const bool recorded = env.run_until([&] {
