@@ -487,9 +487,6 @@ void process_matrix(Bench &b) {
       {{Source::Axi, Traffic::Ring, false, "detection record, response after the frame record"}, 3, 3000},
       {{Source::Axi, Traffic::Ring, false, "frame record, after the detection records"}, 2, 0},
   };
-  m.push_good("frame before the matrix");
-  b.wait_frames(600000);
-
   // without --opt all=1 every third step runs, the third chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < steps.size(); ++k) {
@@ -599,9 +596,6 @@ void watchdog_matrix(Bench &b) {
                                    {Source::Watchdog, Traffic::DopplerWrite, false, ""},
                                    {Source::Watchdog, Traffic::Steer, false, ""},
                                    {Source::Watchdog, Traffic::Ring, false, "responses held after the frame record"}};
-  m.push_good("frame before the matrix");
-  b.wait_frames(600000);
-
   // without --opt all=1 one cell runs, chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < cells.size(); ++k) {
