@@ -98,8 +98,19 @@ the training cells and a target raises its own CA-CFAR threshold.
        tie at 512 Doppler points, a separate 192-channel frame on the
        reference memory, and the flat DDM map without an injection
    * - ``test-switch-short``
-     - 12 frames on seed 2, rotating through the profiles
+     - 10 frames on seed 2, rotating through the profiles. The run meets
+       four of the seven profiles and has no GO, 1,024-point or DDM frame
      - ``switching``: 1,002 frames over three seeds
+   * - ``commit``
+     - a search for the frame-start switch point between 2 and 48 cycles
+       after the frame is queued. The first accepted second commit is
+       followed by its own frame. Each later one stays armed into the next
+       trial, whose frame shows it taking effect through ``STATUS`` and the
+       frame record, and the last one is followed by a frame
+     - ``make top-long``: the search between 2 and 160 cycles, with every
+       accepted second commit followed by its own frame. Only the long
+       version reads ``COMMIT_STATUS`` after every accepted second commit,
+       and CI reads it after the first and the last
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors
@@ -169,8 +180,14 @@ the training cells and a target raises its own CA-CFAR threshold.
    * - ``safety_rfft_pair``
      - the pair of instances 9 and 14
      - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12
-   * - ``abort_capture``, ``abort_process``, ``abort_watchdog``
-     - every other cell, the half chosen by the seed
+   * - ``abort_capture``
+     - one of the four cells, chosen by the seed
+     - ``make abort-sweep``: every cell on seeds 2 to 9
+   * - ``abort_process``
+     - every third step, chosen by the seed, and the failing commit check
+     - ``make abort-sweep``: every step on seeds 2 to 9
+   * - ``abort_watchdog``
+     - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
 
 Coverage

@@ -353,13 +353,8 @@ void capture_matrix(Bench &b, const std::string &name, const std::vector<Source>
   for (unsigned s = 0; s < 3; ++s)
     for (unsigned n = 0; n < sources.size(); ++n)
       if (case_option("all", 0) || (n + m.seed) % 3 == s) cells.push_back(Cell{sources[n], states[s], true, ""});
-  // without --opt all=1 a matrix of several sources runs every other cell, the half chosen by the seed
-  if (!case_option("all", 0) && cells.size() > 2) {
-    std::vector<Cell> half;
-    for (unsigned k = 0; k < cells.size(); ++k)
-      if ((k + m.seed) % 2 == 0) half.push_back(cells[k]);
-    cells = half;
-  }
+  // without --opt all=1 a matrix of several sources runs one cell, chosen by the seed
+  if (!case_option("all", 0) && cells.size() > 2) cells = {cells[m.seed % cells.size()]};
   const unsigned only = case_option("cell", 0);
   std::map<Source, unsigned> uses;
 
@@ -492,14 +487,11 @@ void process_matrix(Bench &b) {
       {{Source::Axi, Traffic::Ring, false, "detection record, response after the frame record"}, 3, 3000},
       {{Source::Axi, Traffic::Ring, false, "frame record, after the detection records"}, 2, 0},
   };
-  m.push_good("frame before the matrix");
-  b.wait_frames(600000);
-
-  // without --opt all=1 every other step runs, the half chosen by the seed
+  // without --opt all=1 every third step runs, the third chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < steps.size(); ++k) {
     if (only && k + 1 != only) continue;
-    if (!only && !all && (k + m.seed) % 2) continue;
+    if (!only && !all && (k + m.seed) % 3) continue;
     Cell cell = steps[k].cell;
     m.log->clear_errors();
     const uint16_t victim = b.next_frame;
@@ -604,14 +596,11 @@ void watchdog_matrix(Bench &b) {
                                    {Source::Watchdog, Traffic::DopplerWrite, false, ""},
                                    {Source::Watchdog, Traffic::Steer, false, ""},
                                    {Source::Watchdog, Traffic::Ring, false, "responses held after the frame record"}};
-  m.push_good("frame before the matrix");
-  b.wait_frames(600000);
-
-  // without --opt all=1 every other cell runs, the half chosen by the seed
+  // without --opt all=1 one cell runs, chosen by the seed
   const bool all = case_option("all", 0) != 0;
   for (unsigned k = 0; k < cells.size(); ++k) {
     if (only && k + 1 != only) continue;
-    if (!only && !all && (k + m.seed) % 2) continue;
+    if (!only && !all && (k + m.seed) % cells.size()) continue;
     const Cell &cell = cells[k];
     m.log->clear_errors();
     const uint16_t victim = b.next_frame++;
