@@ -166,14 +166,22 @@ Targets not met or not measured
        ``prs_dfft`` is not timed on the current tree, and the whole block
        is not timed.
    * - CI time on a 2-core machine
-     - Not measured. A run of ``.ci/run`` under ``taskset -c 0,1`` was
-       stopped after 14 minutes with 3 targets done, because the unit
-       testbench builds compiled all their code at -O2 on one core each
-       (their one-time code is now compiled at -O0). On the shared 8-core
-       machine, with layout and synthesis runs beside it, lint, elaboration
-       and the suite with coverage took about 52 minutes before coverage,
-       formal and mutants began, so the half hour on eight cores is also
-       missed.
+     - Missed, and not measured on 2 cores. ``.ci/run`` from a clean clone,
+       with an empty HOME and limited to 6 of the 8 cores of the shared
+       machine (``taskset -c 2-7``), passed in 58.5 minutes of wall time and
+       195 CPU minutes: lint, elaboration and the suite with coverage (110
+       passed, 2 known failures), coverage (98.4 % of lines, 97.7 % of
+       branches, 89 of 89 cover points), formal (11 of 11) and mutants (29
+       killed, M24 waived, 29.8 CPU minutes). On 2 cores that is at least
+       about 98 minutes, against the budget of 60 and the limit of 120. The
+       run was made before the last cuts to the ``commit``, abort-matrix,
+       ``framing`` and ``safety_abort_reason`` cases and
+       ``test-switch-short``, which save about 6 CPU minutes. The top-level
+       model runs at about 2,400 core cycles per CPU second with coverage,
+       and about a quarter of that time goes to the 32 beamformer lanes,
+       which are evaluated every cycle. The top-level cases cost about 100
+       CPU minutes, the end-to-end, switching and unit cases about 45, the
+       builds of the shared model about 10 and the mutants about 30.
 
 Weaknesses
 ----------
