@@ -178,8 +178,9 @@ Targets not met or not measured
        ``framing`` and ``safety_abort_reason`` cases and
        ``test-switch-short``, which save about 6 CPU minutes. The top-level
        model runs at about 2,400 core cycles per CPU second with coverage,
-       and about a quarter of that time goes to the 32 beamformer lanes,
-       which are evaluated every cycle. The top-level cases cost about 100
+       and in a profile of ``test-top-capture_128`` about a quarter of the
+       time went to the 32 beamformer lanes, which are evaluated every
+       cycle. The top-level cases cost about 100
        CPU minutes, the end-to-end, switching and unit cases about 45, the
        builds of the shared model about 10 and the mutants about 30.
 

@@ -231,21 +231,19 @@ targets that hit it) into ``build/coverage``.
 Results
 ~~~~~~~
 
-The figures below are from ``make coverage`` over the whole suite built with
-``COVERAGE=1`` (110 targets). Three targets of that run stopped on checker
-assertions that have since been corrected (``test-top-apb``,
-``test-top-ecc_cfar_buffers``) or on the wall-clock guard under load
-(``test-top-commit_frame_passed``), so they left no data and are not
-counted. By unit, in percent: ``prs_angle`` 97.9 and 98.0, ``prs_axi`` 100
-and 100, ``prs_cfar`` 98.7 and 97.7, ``prs_cube_wr`` 100 and 100,
-``prs_dfe`` 92.5 and 90.1, ``prs_dfft`` 98.4 and 97.6, ``prs_ingress`` 100
-and 100, ``prs_post`` 98.0 and 97.2, primitives 97.3 and 96.9, ``prs_rfft``
-97.8 and 97.6, ``prs_safe_regs`` 99.0 and 98.6, ``prs_seq`` 99.5 and 98.4
-(lines and branches). In all, 6,896 of 7,009 lines (98.4 %) and 2,831 of
-2,897 branches (97.7 %). 81 of the 89 cover points were hit. The other
-eight were hit later by the tests named for them below, each run on its own
-with ``COVERAGE=1``, and the whole suite has not been run with coverage
-since.
+The figures below are from ``make coverage`` in a run of ``.ci/run`` over
+the whole suite built with ``COVERAGE=1`` (112 targets, every one leaving
+data). By unit, in percent of lines and branches: ``prs_angle`` 97.9 and
+98.0, ``prs_axi`` 100 and 100, ``prs_cfar`` 98.7 and 97.4, ``prs_cube_wr``
+99.0 and 99.2, ``prs_dfe`` 92.9 and 90.1, ``prs_dfft`` 98.4 and 97.6,
+``prs_ingress`` 100 and 100, ``prs_post`` 98.0 and 97.2, primitives 97.3
+and 96.9, ``prs_rfft`` 97.8 and 97.6, ``prs_safe_regs`` 99.0 and 98.6,
+``prs_seq`` 99.5 and 98.4. In all, 6,917 of 7,033 lines (98.4 %) and 2,840
+of 2,908 branches (97.7 %), and 89 of the 89 cover points. The run was made
+before the last cuts to the ``commit``, abort-matrix, ``framing`` and
+``safety_abort_reason`` cases and ``test-switch-short``, and before the new
+placement of the ``test-top-capture_blank`` burst, which were not run with
+coverage.
 
 Cover points
 ------------
