@@ -376,12 +376,12 @@ Weaknesses
        cases require the aborted frame's bursts to stop within 2,000
        cycles, a limit of the testbench.
    * - Cover points
-     - ``make coverage`` over the CI suite reached 98.4 % of lines and
-       97.7 % of branches, and 81 of the 89 cover points of
-       ``doc/test_plan.rst``. The other eight were hit later by the tests
-       that the test plan names for them, each run on its own with
-       ``COVERAGE=1``, and the whole suite has not been run with coverage
-       since. The two range-size points could not be met as first written,
+     - ``make coverage`` over the CI suite hits all 89 cover points of
+       ``doc/test_plan.rst``, but the last cuts to case sizes were not run
+       with coverage. The 12-transmitter TDM and the K = 16 DDM points each
+       rest on one CI case, and the DROP point on ``test-top-cover_modes``,
+       whose detection FIFO never fills, so dropping itself is checked only
+       by ``test-dfft``. The two range-size points could not be met as first written,
        because they required the frame-start request of ``prs_ingress`` and
        the answer of ``prs_seq`` in the same cycle, and the answer always
        comes in a later cycle. ``test-top-resets`` and
@@ -412,6 +412,22 @@ Weaknesses
        case has not been run with ``COVERAGE=1`` since, so it is not known
        whether it hits ``cov_saturation_across_chirps``, which
        ``test-top-cover_modes`` hits.
+   * - CI samples
+     - ``test-switch-short`` runs 10 frames and reaches four of the seven
+       profiles, with no GO-CFAR, 1,024-point or DDM frame, so switching
+       into those is checked only by ``make switching``. Several top-level
+       cases run a sample of their sweeps or matrix cells in CI, listed in
+       ``doc/test_plan.rst``, and some lost a leading good frame, so their
+       set-up checks were run on seed 1 only. The harness does not enforce
+       the frame-timing rule, so a case that queues short frames back to
+       back can see legal ``NO_HALF`` drops.
+   * - Reset synchronizers in the harness
+     - The harness sets the output flops of the three reset synchronizers
+       high before power-up through the simulator's internal names, so that
+       the asserted reset reaches every flop before the first clock edge. A
+       renamed synchronizer breaks the build, and one added without being
+       listed would bring back flops that leave power-up unreset in
+       simulation.
    * - Mutant run time
      - ``make mutants`` on two cores of the shared machine (``taskset``)
        killed 29 rows and waived M24 in 33.3 CPU minutes and 21 minutes of
