@@ -101,13 +101,14 @@ Runs outside CI
        minimum input delay of 174 ps, so 3,831 endpoints failed hold: 880
        reset removal checks on the unit's ``core_rst_n`` and 2,951 input
        registers and macro inputs. With a minimum of 30 % the run passed
-       clock-tree synthesis with 109 hold buffers on 97 endpoints, and it
-       was still in global routing when this list was last updated.
-       ``make pnr-prs_cube_wr``, with a minimum core input delay of 10 %,
-       was in placement when this list was last updated. ``prs_post`` (69,990
+       clock-tree synthesis with 109 hold buffers on 97 endpoints, but it
+       was stopped unfinished in global routing. ``make pnr-prs_cube_wr``,
+       with a minimum core input delay of 10 %, was stopped unfinished in
+       detailed routing. Both ran beside synthesis and simulation on the
+       shared machine. ``prs_post`` (69,990
        synthesized cells) was not laid out, because the flow needs about 18 GB
        for 60,000 cells and at most 7 GB was free on the shared machine.
-       ``prs_seq`` was not laid out, because its timing is being changed.
+       ``prs_seq`` was not laid out after its timing change.
        The minimum core input delay of 30 % assumes that the far side
        launches from a tree as slow as the unit's own. It is one figure for
        both corners, so at the BC corner, where the tree is faster, it is
