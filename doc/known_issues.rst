@@ -264,18 +264,21 @@ Weaknesses
        ring and keeps its head. RING_HEAD, the unread count and ``irq_ring``
        then count the records between 0 and the head again.
    * - Meetings without a test
-     - These outcomes in the interface specification were settled by
-       reading the RTL, and no test places the two requests in one cycle: an
-       IRQ_STATUS clear and an event on the same bit, a counter read in the
-       cycle it steps, a write to a read-only register and a read of a
-       write-only register, a write to ECC_CORR_COUNT or ECC_UNCORR_COUNT
-       around a report, several aborts of one frame in one cycle, an abort in
-       the cycle of the close, error responses to two bursts of one frame or
-       to a read and a write burst in one cycle, a commit request and an
-       abort in one cycle, an armed slot taken by a frame dropped with
-       ``NO_HALF``, a RING_TAIL write in the cycle of a reservation,
-       ``CTRL.ENABLE`` cleared during a frame, and a port limit lowered below
-       the bursts the port holds.
+     - No test places an abort in the cycle of the close, or error responses
+       to a read and a write burst of the same frame in one cycle
+       (``test-top-meet_axi_errors`` meets a failing commit-check read with a
+       failing capture write). The other meetings of the interface
+       specification are swept over a few cycles by the ``meet_*`` top-level
+       cases, but the ports do not show every meeting cycle. The cycle in
+       which a frame-start beat is taken on the core side, and the cycle of a
+       ring reservation, are not visible, so ``test-top-meet_enable`` and
+       ``test-top-meet_ring_tail`` check that each outcome is whole and that
+       the sweep crosses from one outcome to the other once, not the exact
+       cycle. ``test-top-meet_commit_abort`` and
+       ``test-top-meet_abort_order`` take the cycle of an abort from the
+       error log outputs, assuming that a unit presents an abort and its log
+       report in the same cycle, which the specification states for
+       ``prs_axi`` but not for ``prs_ingress``.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on

@@ -72,6 +72,15 @@ void AxiMemory::reset() {
   bvalid_ = rvalid_ = false;
 }
 
+bool AxiMemory::repin_write(uint64_t addr, uint64_t due) {
+  for (Burst& b : b_pending_)
+    if (b.pinned && b.addr == addr) {
+      b.due = due;
+      return true;
+    }
+  return false;
+}
+
 unsigned AxiMemory::reads_outstanding() const { return unsigned(read_ids_.size()); }
 unsigned AxiMemory::writes_outstanding() const { return unsigned(write_ids_.size()); }
 

@@ -98,6 +98,8 @@ class AxiMemory {
   std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> read_due;
 
   void reset();
+  // moves the response of a write burst pinned by write_due; false when none is waiting at that address
+  bool repin_write(uint64_t addr, uint64_t due);
   // sample the DUT outputs before the rising edge
   void sample(Vprs_top* top, uint64_t cycle);
   // drive the DUT inputs after the rising edge
