@@ -547,9 +547,15 @@ void meet_abort_order_case(Bench &b) {
     beats.resize(beats.size() - 2);
     push_beats(env.src, beats);
   };
+  // passes 0 and 1 measure each abort alone; later passes aim the response log at 1 cycle before,
+  // the cycle of and 1 cycle after the framing log, up to three tries each, because the ingress clock
+  // phase moves the framing error by a cycle
+  const int aims[] = {-1, 0, 1};
+  unsigned aim_index = 0, tries = 0, before = 0, after = 0;
+  int64_t correction = 0;
   push_cut(1400);
-  for (int pass = 0; pass < 8; ++pass) {
-    const int offset = pass - 5;   // passes 0 and 1 measure each abort alone
+  for (int pass = 0; pass < 13 && aim_index < 3; ++pass) {
+    const int aim = pass >= 2 ? aims[aim_index] : 0;
     target = b.next_frame++;
     with_error = pass != 0;
     tile = 0;
@@ -571,7 +577,7 @@ void meet_abort_order_case(Bench &b) {
       env.axi.repin_write(tile, response);
     }
     place = pass >= 2;
-    lead = std::max<int64_t>(framing_latency - response_latency + offset, -3);
+    lead = std::max<int64_t>(framing_latency - response_latency + aim + correction, -3);
     placed = 0;
     push_cut(1401 + pass);
     env.run_until([&] { return start_seen != 0; }, 20000);
@@ -591,6 +597,18 @@ void meet_abort_order_case(Bench &b) {
     unsigned want = PRS_RSN_FRAME_START;
     if (with_error && (!framing || apart <= 0)) want = PRS_RSN_AXI_RESP;
     hits += with_error && framing && apart == 0;
+    before += with_error && framing && apart < 0;
+    after += with_error && framing && apart > 0;
+    if (pass >= 2 && framing && apart == aim) {
+      aim_index++;
+      tries = 0;
+    } else if (pass >= 2) {
+      if (framing) correction += aim - apart;
+      if (++tries == 3) {
+        aim_index++;
+        tries = 0;
+      }
+    }
     std::printf("note: pass %d, %s, expect %s\n", pass,
                 !with_error ? "framing error alone"
                 : framing   ? ("AXI_RESP logged " + std::to_string(apart) + " cycles after FRAME_START").c_str()
@@ -600,7 +618,9 @@ void meet_abort_order_case(Bench &b) {
                                                       " cycles after the framing error");
     b.wait_frames(20000);
   }
-  env.check(hits > 0, "an error response and a framing error of one frame logged in one cycle");
+  env.check(hits > 0 && before > 0 && after > 0,
+            "error response logged before (" + std::to_string(before) + "), with (" + std::to_string(hits) +
+                ") and after (" + std::to_string(after) + ") the framing error of the same frame");
   env.axi.write_due = nullptr;
   env.src.on_accept = nullptr;
   b.check_src_ready("abort order");
