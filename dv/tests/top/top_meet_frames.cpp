@@ -266,9 +266,13 @@ void meet_no_half_case(Bench &b) {
   b.host.place_steer(setup[1]);
   env.check(b.host.write_image(1, setup[1].image) == 0, "slot 1 image written");
 
-  uint64_t doppler_reads = 0;
-  env.axi.on_read_addr = [&](uint64_t, unsigned, uint32_t user) { doppler_reads += uint16_t(user) == 0; };
-  push_frame(env.src, make_frame(setup[0].profile, simple_scene(800, 2)));
+  uint64_t doppler_reads = 0, failed_reads = 0;
+  env.axi.on_read_addr = [&](uint64_t addr, unsigned, uint32_t user) {
+    doppler_reads += uint16_t(user) == 0;
+    failed_reads += uint16_t(user) == 0 && !env.axi.errors.empty() && addr < layout.half[0] + setup[0].profile.rd_base;
+  };
+  const FrameSamples first = make_frame(setup[0].profile, simple_scene(800, 2));
+  push_frame(env.src, first);
   push_frame(env.src, make_frame(setup[0].profile, simple_scene(801, 2)));
   b.next_frame = 2;
   env.check(env.run_until([&] { return doppler_reads > 0; }, 40000), "Doppler reads of frame 0 started");
@@ -292,17 +296,28 @@ void meet_no_half_case(Bench &b) {
   const uint32_t status = b.reg(PRS_STATUS);
   env.check(((status & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == 1, "slot 1 running (STATUS " + hex(status) + ")");
 
-  // frames 0 and 1 end on their next Doppler read, on slot 0
+  // frames 0 and 1 end on their next Doppler read, on slot 0; frame 0 may have read its whole cube
+  // already and is then exact
   const uint64_t range_cube = setup[0].profile.rd_base;
   env.axi.errors = {ErrorRange{layout.half[0], range_cube, true, false, 2}, ErrorRange{layout.half[1], range_cube, true, false, 2}};
-  b.expect_closed(0, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame 0, ended in its Doppler reads");
+  env.run_core(400);
+  if (failed_reads) {
+    b.expect_closed(0, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame 0, ended in its Doppler reads");
+  } else {
+    Expect e;
+    e.frame = 0;
+    e.setup = &setup[0];
+    e.samples = std::make_shared<FrameSamples>(first);
+    e.label = "frame 0, past its Doppler reads";
+    b.expected.push_back(e);
+  }
   b.expect_closed(1, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame 1, ended in its Doppler reads");
   b.expect_closed(2, 1, prs::kDropped, PRS_RSN_NO_HALF, "frame 2 dropped with NO_HALF");
   b.wait_frames(40000);
   env.axi.errors.clear();
   env.axi.on_read_addr = nullptr;
   b.check_reg(PRS_FRAMES_DROPPED, 1, "FRAMES_DROPPED");
-  b.check_reg(PRS_FRAMES_ABORTED, 2, "FRAMES_ABORTED");
+  b.check_reg(PRS_FRAMES_ABORTED, failed_reads ? 2 : 1, "FRAMES_ABORTED");
   const uint32_t slots = b.reg(PRS_SLOT_STATE);
   env.check(PRS_SLOT_STATE_OF(slots, 0) == PRS_SLOT_IDLE && PRS_SLOT_STATE_OF(slots, 1) == PRS_SLOT_ACTIVE,
             "slot 0 IDLE and slot 1 ACTIVE once frames 0 and 1 are closed (" + hex(slots) + ")");
