@@ -208,8 +208,6 @@ module prs_angle_lane
   logic                valid_l4;
   logic                first_l4;
   logic                last_l4;
-  logic [        32:0] lo_sum_i;
-  logic [        32:0] lo_sum_q;
   logic [        31:0] acc_lo_i_q;
   logic [        31:0] acc_lo_q_q;
   logic [        31:0] snap_lo_i_q;
@@ -221,8 +219,10 @@ module prs_angle_lane
   logic [ACC_HI_W-1:0] acc_hi_i_q;
   logic [ACC_HI_W-1:0] acc_hi_q_q;
 
-  assign lo_sum_i = (first_l3 ? 33'd0 : {1'b0, acc_lo_i_q}) + {1'b0, term_i_l3[31:0]};
-  assign lo_sum_q = (first_l3 ? 33'd0 : {1'b0, acc_lo_q_q}) + {1'b0, term_q_l3[31:0]};
+  function automatic logic [32:0] low_sum(input logic first, input logic [31:0] acc,
+                                          input logic [31:0] term);
+    return (first ? 33'd0 : {1'b0, acc}) + {1'b0, term};
+  endfunction
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -245,10 +245,8 @@ module prs_angle_lane
       hi_term_i_l4 <= '0;
       hi_term_q_l4 <= '0;
     end else if (valid_l3) begin
-      acc_lo_i_q   <= lo_sum_i[31:0];
-      acc_lo_q_q   <= lo_sum_q[31:0];
-      carry_i_l4   <= lo_sum_i[32];
-      carry_q_l4   <= lo_sum_q[32];
+      {carry_i_l4, acc_lo_i_q} <= low_sum(first_l3, acc_lo_i_q, term_i_l3[31:0]);
+      {carry_q_l4, acc_lo_q_q} <= low_sum(first_l3, acc_lo_q_q, term_q_l3[31:0]);
       hi_term_i_l4 <= {ACC_HI_W{term_i_l3[32]}};
       hi_term_q_l4 <= {ACC_HI_W{term_q_l3[32]}};
     end
@@ -259,8 +257,8 @@ module prs_angle_lane
       snap_lo_i_q <= '0;
       snap_lo_q_q <= '0;
     end else if (valid_l3 && last_l3) begin
-      snap_lo_i_q <= lo_sum_i[31:0];
-      snap_lo_q_q <= lo_sum_q[31:0];
+      snap_lo_i_q <= 32'(low_sum(first_l3, acc_lo_i_q, term_i_l3[31:0]));
+      snap_lo_q_q <= 32'(low_sum(first_l3, acc_lo_q_q, term_q_l3[31:0]));
     end
   end
 
@@ -293,8 +291,6 @@ module prs_angle_lane
 
   // rounding, low word
   logic [        31:0] round_const;
-  logic [        32:0] round_lo_i;
-  logic [        32:0] round_lo_q;
   logic [        31:0] rlo_i_r1;
   logic [        31:0] rlo_q_r1;
   logic                rc_i_r1;
@@ -303,15 +299,11 @@ module prs_angle_lane
   logic [ACC_HI_W-1:0] rhi_q_r1;
 
   assign round_const = 32'd1 << (5'd14 + 5'(engine_lane_shift));
-  assign round_lo_i  = {1'b0, beam_i.lo} + {1'b0, round_const};
-  assign round_lo_q  = {1'b0, beam_q.lo} + {1'b0, round_const};
 
   always_ff @(posedge core_clk) begin
     if (end_q[0]) begin
-      rlo_i_r1 <= round_lo_i[31:0];
-      rlo_q_r1 <= round_lo_q[31:0];
-      rc_i_r1  <= round_lo_i[32];
-      rc_q_r1  <= round_lo_q[32];
+      {rc_i_r1, rlo_i_r1} <= {1'b0, beam_i.lo} + {1'b0, round_const};
+      {rc_q_r1, rlo_q_r1} <= {1'b0, beam_q.lo} + {1'b0, round_const};
       rhi_i_r1 <= beam_i.hi;
       rhi_q_r1 <= beam_q.hi;
     end
