@@ -13,6 +13,14 @@ module fakeram7_256x32 #(
 
   logic [BITS-1:0] memory[WORD_DEPTH];
 
+  // The output is unknown after a cycle without ce_in, so it is made random in the first idle cycle and
+  // held after that, because a fresh draw in every idle cycle slows the simulation.
+  logic read_q;
+
+  always_ff @(posedge clk) begin
+    read_q <= ce_in;
+  end
+
   // a read returns the word held before a write in the same cycle
   always_ff @(posedge clk) begin
     if (ce_in) begin
@@ -20,8 +28,7 @@ module fakeram7_256x32 #(
         memory[addr_in] <= wd_in;
       end
       rd_out <= memory[addr_in];
-    end else begin
-      // the output is unknown without ce_in, so it is made random
+    end else if (read_q) begin
       rd_out <= BITS'({8{$urandom()}});
     end
   end

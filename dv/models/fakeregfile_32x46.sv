@@ -22,12 +22,19 @@ module fakeregfile_32x46 #(
     end
   end
 
+  // The output is unknown after a cycle without ren_in, so it is made random in the first idle cycle and
+  // held after that, because a fresh draw in every idle cycle slows the simulation.
+  logic read_q;
+
+  always_ff @(posedge rclk) begin
+    read_q <= ren_in;
+  end
+
   // a read on a shared clock returns the word held before a write in the same cycle
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= memory[raddr_in];
-    end else begin
-      // the output is unknown without ren_in, so it is made random
+    end else if (read_q) begin
       rdata_out <= BITS'({8{$urandom()}});
     end
   end
