@@ -57,10 +57,8 @@ module prs_secded_dec #(
   end
 
   // locate and correct
-  always_comb begin
-    for (int column = 0; column < DATA_W; column++) begin
-      data_flip[column] = syndrome == COLUMNS[column];
-    end
+  for (genvar column = 0; column < DATA_W; column++) begin : g_locate
+    assign data_flip[column] = syndrome == COLUMNS[column];
   end
 
   // exactly one syndrome bit set: a flipped check bit
