@@ -101,6 +101,10 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
     write_ids_[b.id] = true;
     stats.max_writes_out = std::max(stats.max_writes_out, unsigned(write_ids_.size()));
     b.resp = error_for(b.addr, b.len + 1, true);
+    if (write_error) {
+      const uint8_t resp = write_error(b.addr, b.len + 1, b.user);
+      if (resp) b.resp = resp;
+    }
     if (on_write_addr) on_write_addr(b.addr, b.len + 1, b.user);
     aw_pending_.push_back(b);
     stats.write_bursts++;

@@ -94,6 +94,8 @@ class AxiMemory {
   // burst given a cycle here is answered ahead of the others once due, so a test can reorder
   // responses or place one on an exact cycle.
   std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> write_due;
+  // Gives the response of a write burst when its address is taken; 0 keeps the one of the error ranges.
+  std::function<uint8_t(uint64_t addr, unsigned beats, uint32_t user)> write_error;
   // the same for the first data beat of a read burst, set when its address is taken
   std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> read_due;
 
