@@ -136,6 +136,10 @@ module prs_top
   prs_tag_t                                angle_seq_abort_tag;
   logic                                    post_seq_close_valid;
   prs_close_t                              post_seq_close;
+  logic                                    post_seq_ask_valid;
+  logic             [         FRAME_W-1:0] post_seq_ask_frame;
+  prs_abort_t                              seq_post_answer;
+  logic                                    regs_post_ring_restart;
   logic             [        RING_IDX_W:0] post_regs_head;
 
   // memory requests
@@ -361,6 +365,7 @@ module prs_top
       .seq_post_prof         (seq_all_prof),
       .regs_post_cfg         (regs_all_cfg),
       .seq_post_abort        (seq_all_abort),
+      .regs_post_ring_restart(regs_post_ring_restart),
       .post_axi_wr_valid     (req_axi_wr_valid[WR_PORT_POST]),
       .axi_post_wr_ready     (axi_req_wr_ready[WR_PORT_POST]),
       .post_axi_wr           (req_axi_wr[WR_PORT_POST]),
@@ -371,6 +376,9 @@ module prs_top
       .axi_post_wrsp         (axi_req_wrsp[WR_PORT_POST]),
       .post_seq_close_valid  (post_seq_close_valid),
       .post_seq_close        (post_seq_close),
+      .post_seq_ask_valid    (post_seq_ask_valid),
+      .post_seq_ask_frame    (post_seq_ask_frame),
+      .seq_post_answer       (seq_post_answer),
       .post_regs_head        (post_regs_head),
       .post_regs_err         (all_regs_err[ERR_SRC_POST]),
       .regs_post_ecc_inj     (regs_all_ecc_inj),
@@ -481,6 +489,9 @@ module prs_top
       .angle_seq_abort_tag  (angle_seq_abort_tag),
       .post_seq_close_valid (post_seq_close_valid),
       .post_seq_close       (post_seq_close),
+      .post_seq_ask_valid   (post_seq_ask_valid),
+      .post_seq_ask_frame   (post_seq_ask_frame),
+      .seq_post_answer      (seq_post_answer),
       .seq_axi_rd_valid     (req_axi_rd_valid[RD_PORT_SEQ]),
       .axi_seq_rd_ready     (axi_req_rd_ready[RD_PORT_SEQ]),
       .seq_axi_rd           (req_axi_rd[RD_PORT_SEQ]),
@@ -498,41 +509,42 @@ module prs_top
   );
 
   prs_safe_regs u_safe_regs (
-      .core_clk             (core_clk),
-      .core_rst_n           (core_rst_sync_n),
-      .apb_psel             (regs_apb_psel),
-      .apb_penable          (apb_penable),
-      .apb_pwrite           (apb_pwrite),
-      .apb_paddr            (apb_paddr),
-      .apb_pwdata           (apb_pwdata),
-      .apb_pstrb            (apb_pstrb),
-      .apb_pprot            (apb_pprot),
-      .apb_prdata           (apb_prdata),
-      .apb_pready           (regs_apb_pready),
-      .apb_pslverr          (apb_pslverr),
-      .regs_all_cfg         (regs_all_cfg),
-      .regs_seq_commit_valid(regs_seq_commit_valid),
-      .regs_seq_commit      (regs_seq_commit),
-      .seq_regs_commit_stat (seq_regs_commit_stat),
-      .seq_regs_commit_event(seq_regs_commit_event),
-      .regs_seq_shadow_valid(regs_seq_shadow_valid),
-      .regs_seq_shadow      (regs_seq_shadow),
-      .seq_regs_shadow_ready(seq_regs_shadow_ready),
-      .seq_regs_shadow_rsp  (seq_regs_shadow_rsp),
-      .seq_regs_stat        (seq_regs_stat),
-      .post_regs_head       (post_regs_head),
-      .post_regs_close_valid(post_seq_close_valid),
-      .post_regs_close      (post_seq_close),
-      .all_regs_err         (all_regs_err),
-      .all_regs_ecc_evt     (all_regs_ecc_evt),
-      .regs_all_ecc_inj     (regs_all_ecc_inj),
-      .all_regs_ecc_inj_done(all_regs_ecc_inj_done),
-      .irq_frame            (irq_frame),
-      .irq_ring             (irq_ring),
-      .irq_profile          (irq_profile),
-      .irq_error            (irq_error),
-      .err_minor            (err_minor),
-      .err_major            (err_major)
+      .core_clk              (core_clk),
+      .core_rst_n            (core_rst_sync_n),
+      .apb_psel              (regs_apb_psel),
+      .apb_penable           (apb_penable),
+      .apb_pwrite            (apb_pwrite),
+      .apb_paddr             (apb_paddr),
+      .apb_pwdata            (apb_pwdata),
+      .apb_pstrb             (apb_pstrb),
+      .apb_pprot             (apb_pprot),
+      .apb_prdata            (apb_prdata),
+      .apb_pready            (regs_apb_pready),
+      .apb_pslverr           (apb_pslverr),
+      .regs_all_cfg          (regs_all_cfg),
+      .regs_seq_commit_valid (regs_seq_commit_valid),
+      .regs_seq_commit       (regs_seq_commit),
+      .seq_regs_commit_stat  (seq_regs_commit_stat),
+      .seq_regs_commit_event (seq_regs_commit_event),
+      .regs_seq_shadow_valid (regs_seq_shadow_valid),
+      .regs_seq_shadow       (regs_seq_shadow),
+      .seq_regs_shadow_ready (seq_regs_shadow_ready),
+      .seq_regs_shadow_rsp   (seq_regs_shadow_rsp),
+      .seq_regs_stat         (seq_regs_stat),
+      .regs_post_ring_restart(regs_post_ring_restart),
+      .post_regs_head        (post_regs_head),
+      .post_regs_close_valid (post_seq_close_valid),
+      .post_regs_close       (post_seq_close),
+      .all_regs_err          (all_regs_err),
+      .all_regs_ecc_evt      (all_regs_ecc_evt),
+      .regs_all_ecc_inj      (regs_all_ecc_inj),
+      .all_regs_ecc_inj_done (all_regs_ecc_inj_done),
+      .irq_frame             (irq_frame),
+      .irq_ring              (irq_ring),
+      .irq_profile           (irq_profile),
+      .irq_error             (irq_error),
+      .err_minor             (err_minor),
+      .err_major             (err_major)
   );
 
 endmodule

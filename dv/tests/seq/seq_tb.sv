@@ -163,6 +163,10 @@ module seq_tb
   logic                                    seq_all_cfg_valid;
   prs_cfg_wr_t                             seq_all_cfg;
   prs_abort_t                              seq_all_abort;
+  // close requests are checked at the top level only
+  /* verilator lint_off UNUSEDSIGNAL */
+  prs_abort_t                              seq_post_answer;
+  /* verilator lint_on UNUSEDSIGNAL */
   prs_half_t        [      NUM_HALVES-1:0] seq_all_half;
   prs_ecc_inj_t                            regs_all_ecc_inj;
   prs_ecc_evt_t     [        ECC_SRCS-1:0] all_regs_ecc_evt;
@@ -353,6 +357,9 @@ module seq_tb
       .angle_seq_abort_tag  (angle_seq_abort_tag),
       .post_seq_close_valid (close_valid),
       .post_seq_close       (post_seq_close),
+      .post_seq_ask_valid   (1'b0),
+      .post_seq_ask_frame   ('0),
+      .seq_post_answer      (seq_post_answer),
       .seq_axi_rd_valid     (rd_valid),
       .axi_seq_rd_ready     (rd_ready),
       .seq_axi_rd           (seq_axi_rd),

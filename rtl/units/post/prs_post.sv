@@ -14,6 +14,7 @@ module prs_post
     input prs_regs_cfg_t                 regs_post_cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input prs_abort_t                    seq_post_abort,
+    input logic                          regs_post_ring_restart,
 
     output logic        post_axi_wr_valid,
     input  logic        axi_post_wr_ready,
@@ -26,6 +27,9 @@ module prs_post
 
     output logic                        post_seq_close_valid,
     output prs_close_t                  post_seq_close,
+    output logic                        post_seq_ask_valid,
+    output logic         [ FRAME_W-1:0] post_seq_ask_frame,
+    input  prs_abort_t                  seq_post_answer,
     output logic         [RING_IDX_W:0] post_regs_head,
     output prs_err_evt_t                post_regs_err,
 
@@ -89,12 +93,13 @@ module prs_post
     end
   end
 
-  // ring settings, a new base or size restarts the ring at index 0
+  // ring settings, every write of them restarts the ring at index 0
   logic [AXI_ADDR_W-1:0] ring_base_q;
   logic [  RING_IDX_W:0] ring_size_q;
+  logic                  restart_q;
   logic                  cfg_changed;
 
-  assign cfg_changed = (port_base_q != ring_base_q) || (port_size_q != ring_size_q);
+  assign cfg_changed = (port_base_q != ring_base_q) || (port_size_q != ring_size_q) || restart_q;
 
   // frame state
   typedef enum logic [2:0] {
@@ -102,6 +107,7 @@ module prs_post
     FRM_OPEN,
     FRM_RECORD,
     FRM_DRAIN,
+    FRM_ASK,
     FRM_CLOSE
   } frame_state_e;
 
@@ -180,7 +186,8 @@ module prs_post
   assign buffer_space = (seq_q - sent) < SEQ_W'(BUF_RECORDS);
   assign fits = ring_used(resv_q, tail_q, ring_size_q) < ring_size_q;
 
-  assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN);
+  assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN)
+                        || (state_q == FRM_ASK);
   assign seq_hit = seq_post_abort.valid && (seq_post_abort.frame == frame_tag_q.frame);
   assign ecc_hit = buf_ecc_evt.uncorr && buf_ecc_evt.tag_valid
                    && (buf_ecc_evt.tag.frame == frame_tag_q.frame);
@@ -189,6 +196,14 @@ module prs_post
   assign abort_now = frame_active && !aborted_q && (seq_hit || local_hit);
   assign abort_now_reason = seq_hit ? seq_post_abort.reason : ecc_hit ? RSN_ECC_DATA : RSN_AXI_RESP;
   assign frame_aborted = aborted_q || abort_now;
+
+  // answer of prs_seq to a close request, a reason other than NONE refuses it
+  logic answer_hit;
+  logic answer_refused;
+
+  assign answer_hit = seq_post_answer.valid && (state_q == FRM_ASK)
+                      && (seq_post_answer.frame == frame_tag_q.frame);
+  assign answer_refused = answer_hit && (seq_post_answer.reason != RSN_NONE);
 
   // an abort that overtakes the start marker of its frame is kept for it
   assign sof_fire = in_fire && in_sof && (state_q == FRM_IDLE) && !cfg_changed;
@@ -325,6 +340,9 @@ module prs_post
       end else if (abort_now) begin
         aborted_q      <= 1'b1;
         abort_reason_q <= abort_now_reason;
+      end else if (answer_refused) begin
+        aborted_q      <= 1'b1;
+        abort_reason_q <= seq_post_answer.reason;
       end
       unique case (state_q)
         FRM_IDLE: begin
@@ -374,7 +392,22 @@ module prs_post
           // a frame record written as good before the abort is written again once its
           // first write has its response, because AXI does not order writes on two IDs
           if (ring_idle) begin
-            state_q <= (frame_aborted && record_good_q) ? FRM_RECORD : FRM_CLOSE;
+            if (frame_aborted && record_good_q) begin
+              state_q <= FRM_RECORD;
+            end else if (record_good_q) begin
+              state_q <= FRM_ASK;
+            end else begin
+              state_q <= FRM_CLOSE;
+            end
+          end
+        end
+        FRM_ASK: begin
+          // a good record is published only once prs_seq has granted the close, which it does
+          // after the last burst of the frame has its response and no abort of it is pending
+          if (frame_aborted) begin
+            state_q <= FRM_RECORD;
+          end else if (answer_hit) begin
+            state_q <= answer_refused ? FRM_RECORD : FRM_CLOSE;
           end
         end
         default: begin
@@ -392,6 +425,31 @@ module prs_post
           state_q <= FRM_IDLE;
         end
       endcase
+    end
+  end
+
+  // close request
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      post_seq_ask_valid <= 1'b0;
+      post_seq_ask_frame <= '0;
+    end else begin
+      post_seq_ask_valid <= ((state_q == FRM_DRAIN) && ring_idle && record_good_q && !frame_aborted)
+                            || ((state_q == FRM_ASK) && !frame_aborted && !answer_hit);
+      if (state_q == FRM_DRAIN) begin
+        post_seq_ask_frame <= frame_tag_q.frame;
+      end
+    end
+  end
+
+  // a ring restart is held until the frame sequence is idle
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      restart_q <= 1'b0;
+    end else if (regs_post_ring_restart) begin
+      restart_q <= 1'b1;
+    end else if (state_q == FRM_IDLE) begin
+      restart_q <= 1'b0;
     end
   end
 

@@ -32,11 +32,12 @@ module prs_safe_regs
     input  prs_seq_stat_t    seq_regs_stat,
 
     // ring and frame closes
-    input logic       [RING_IDX_W:0] post_regs_head,
-    input logic                      post_regs_close_valid,
+    output logic                      regs_post_ring_restart,
+    input  logic       [RING_IDX_W:0] post_regs_head,
+    input  logic                      post_regs_close_valid,
     // the tag and detection count of a close are not counted here
     /* verilator lint_off UNUSEDSIGNAL */
-    input prs_close_t                post_regs_close,
+    input  prs_close_t                post_regs_close,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // errors and ecc
@@ -511,6 +512,7 @@ module prs_safe_regs
   end
 
   assign ring_head = (ring_restart_q != '0) ? '0 : post_regs_head;
+  assign regs_post_ring_restart = ring_restart_q[0];
 
   // unread ring records, head minus tail with the wrap bits
   always_ff @(posedge core_clk or negedge core_rst_n) begin

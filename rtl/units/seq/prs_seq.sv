@@ -44,13 +44,16 @@ module prs_seq
     input  prs_tag_t             cube_seq_abort_tag,
 
     // processing path
-    output logic       seq_dfft_job_valid,
-    input  logic       dfft_seq_job_ready,
-    output prs_job_t   seq_dfft_job,
-    input  logic       angle_seq_abort_req,
-    input  prs_tag_t   angle_seq_abort_tag,
-    input  logic       post_seq_close_valid,
-    input  prs_close_t post_seq_close,
+    output logic                     seq_dfft_job_valid,
+    input  logic                     dfft_seq_job_ready,
+    output prs_job_t                 seq_dfft_job,
+    input  logic                     angle_seq_abort_req,
+    input  prs_tag_t                 angle_seq_abort_tag,
+    input  logic                     post_seq_close_valid,
+    input  prs_close_t               post_seq_close,
+    input  logic                     post_seq_ask_valid,
+    input  logic       [FRAME_W-1:0] post_seq_ask_frame,
+    output prs_abort_t               seq_post_answer,
 
     // memory port and drain accounting
     output logic                                 seq_axi_rd_valid,
@@ -85,6 +88,8 @@ module prs_seq
   prs_tag_t                                        cube_abort_tag_q;
   logic                                            post_close_valid_q;
   prs_close_t                                      post_close_q;
+  logic                                            post_ask_valid_q;
+  logic            [     FRAME_W-1:0]              post_ask_frame_q;
   prs_slot_state_e [   NUM_SLOTS-1:0]              slot_state;
   logic            [   NUM_SLOTS-1:0]              slot_idle;
   logic                                            running_valid;
@@ -238,6 +243,9 @@ module prs_seq
       .angle_seq_abort_tag (angle_abort_tag_q),
       .post_seq_close_valid(post_close_valid_q),
       .post_seq_close      (post_close_q),
+      .post_seq_ask_valid  (post_ask_valid_q),
+      .post_seq_ask_frame  (post_ask_frame_q),
+      .seq_post_answer     (seq_post_answer),
       .axi_seq_inflight    (axi_seq_inflight),
       .axi_seq_err_valid   (axi_err_valid_q),
       .axi_seq_err_tag     (axi_err_tag_q),
@@ -369,11 +377,13 @@ module prs_seq
       angle_abort_req_q  <= 1'b0;
       cube_abort_req_q   <= 1'b0;
       post_close_valid_q <= 1'b0;
+      post_ask_valid_q   <= 1'b0;
     end else begin
       axi_err_valid_q    <= axi_seq_err_valid;
       angle_abort_req_q  <= angle_seq_abort_req;
       cube_abort_req_q   <= cube_seq_abort_req;
       post_close_valid_q <= post_seq_close_valid;
+      post_ask_valid_q   <= post_seq_ask_valid;
     end
   end
 
@@ -406,6 +416,14 @@ module prs_seq
       post_close_q <= '0;
     end else if (post_seq_close_valid) begin
       post_close_q <= post_seq_close;
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      post_ask_frame_q <= '0;
+    end else if (post_seq_ask_valid) begin
+      post_ask_frame_q <= post_seq_ask_frame;
     end
   end
 

@@ -51,6 +51,9 @@ module prs_seq_frames
     input  prs_tag_t                             angle_seq_abort_tag,
     input  logic                                 post_seq_close_valid,
     input  prs_close_t                           post_seq_close,
+    input  logic                                 post_seq_ask_valid,
+    input  logic          [         FRAME_W-1:0] post_seq_ask_frame,
+    output prs_abort_t                           seq_post_answer,
     input  prs_inflight_t [INFLIGHT_ENTRIES-1:0] axi_seq_inflight,
     input  logic                                 axi_seq_err_valid,
     input  prs_tag_t                             axi_seq_err_tag,
@@ -173,6 +176,12 @@ module prs_seq_frames
   logic           [     HALVES-1:0]                 abort_set;
   prs_reason_e    [     HALVES-1:0]                 abort_reason;
   logic           [     HALVES-1:0]                 done_abort;
+  logic           [     HALVES-1:0]                 ask_hit;
+  logic           [     HALVES-1:0]                 ask_owner;
+  logic           [     HALVES-1:0]                 grant;
+  logic           [     HALVES-1:0]                 refuse;
+  logic           [     HALVES-1:0]                 busy_q;
+  prs_abort_t                                       answer_q;
   logic           [       REQS-1:0]                 req_valid;
   logic           [       REQS-1:0][   FRAME_W-1:0] req_frame;
   prs_reason_e    [       REQS-1:0]                 req_reason;
@@ -430,6 +439,13 @@ module prs_seq_frames
       if (done_abort[half]) begin
         abort_reason[half] = cube_seq_done.reason;
       end
+
+      // A close is granted only when the frame has had no burst in flight for two cycles, because
+      // an error response reaches the abort requests one cycle after its burst leaves the count.
+      ask_owner[half] = post_seq_ask_valid & half_valid_q[half] & (half_frame_q[half] == post_seq_ask_frame);
+      ask_hit[half] = ask_owner[half] & ~half_closed_q[half];
+      refuse[half] = ask_hit[half] & (half_aborted_q[half] | abort_set[half]);
+      grant[half] = ask_hit[half] & ~half_aborted_q[half] & ~abort_set[half] & ~half_busy[half] & ~busy_q[half];
     end
   end
 
@@ -465,7 +481,7 @@ module prs_seq_frames
           if (done_hit[half]) begin
             half_cap_done_q[half] <= 1'b1;
           end
-          if (close_hit[half]) begin
+          if (close_hit[half] || grant[half]) begin
             half_closed_q[half] <= 1'b1;
           end
           if (abort_set[half] || done_abort[half]) begin
@@ -487,6 +503,26 @@ module prs_seq_frames
       end
     end
   end
+
+  // answer to a close request; a frame that owns no half is granted at once
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      busy_q   <= '0;
+      answer_q <= '0;
+    end else begin
+      busy_q <= half_busy;
+      answer_q.valid <= (|grant) | (|refuse) | (post_seq_ask_valid & ~(|ask_owner));
+      answer_q.frame <= post_seq_ask_frame;
+      answer_q.reason <= RSN_NONE;
+      for (int half = 0; half < HALVES; half++) begin
+        if (refuse[half]) begin
+          answer_q.reason <= half_aborted_q[half] ? half_reason_q[half] : abort_reason[half];
+        end
+      end
+    end
+  end
+
+  assign seq_post_answer = answer_q;
 
   // a new frame may take the half of an aborted frame; cube writes wait for its bursts
   assign hold_busy    = frame_in_flight(axi_seq_inflight, hold_frame_q);
