@@ -650,6 +650,19 @@ the second response. An uncorrectable error in the record buffer of
 response to a ring write aborts it with ``AXI_RESP``. An abort that arrives
 after ``prs_post`` has closed the frame changes nothing in the ring.
 
+A frame record written as good is published only when ``prs_seq`` grants
+the close. Once the record write has its response, ``prs_post`` asks
+``prs_seq`` to close the frame and holds the head until the answer. ``prs_seq``
+grants the close when the frame's half is not aborted, no abort of the frame
+is presented to its frame logic in that cycle, and no burst of the frame has
+been in flight for two cycles. From that cycle on, aborts of the frame are
+logged only. When the half is aborted, ``prs_seq`` refuses with the recorded
+reason, and ``prs_post`` writes the frame record again with status aborted
+as above. Because a burst of the frame in flight holds the grant, an error
+response to any write of the frame (a late Doppler write-back, for example)
+reaches the record. A frame without a record and a frame whose record is
+already written as aborted or dropped are closed without asking.
+
 .. list-table:: Frame record
    :header-rows: 1
 
@@ -1038,16 +1051,18 @@ Abort broadcast
    ``prs_cube_wr``, ``prs_cfar`` and ``prs_post`` act on the broadcast for
    the frame they hold. ``prs_dfft`` and ``prs_angle`` follow the half state
    instead, because they must also see aborts of frames they have not
-   started yet. An abort of a frame that ``prs_post`` has closed, or of a
-   frame that holds no cube half, is logged and changes no frame.
+   started yet. An abort of a frame whose close ``prs_seq`` has granted, or
+   of a frame that holds no cube half, is logged and changes no frame.
 
    When several aborts of one frame reach ``prs_seq`` in the same cycle, the
    half records the reason of the first in this order: ``WATCHDOG``,
    ``CHIRP_TIMEOUT``, ``AXI_RESP``, ``STEER_CRC``, the reason of
    ``prs_ingress`` (framing or ``INGRESS_RESET``), ``CAPTURE_OVR``, and the
-   uncorrectable ECC reports in the unit order of the error log. A close of
-   the frame by ``prs_post`` in that cycle wins over all of them, and a
-   capture done with status aborted gives way to them. Every abort is logged.
+   uncorrectable ECC reports in the unit order of the error log. A capture
+   done with status aborted gives way to them. An abort presented in the
+   cycle in which ``prs_seq`` would grant the close of the frame (see
+   Detection ring) refuses the close, so the frame is recorded aborted with
+   that reason. Every abort is logged.
    ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
    record-buffer read, and that ahead of a ring write error, when they name
    its frame in one cycle.
@@ -1117,19 +1132,24 @@ Cube half state
    ``seq_all_half`` shows the frame lost.
 
    The end marker carries the reason from the half state. ``prs_angle``
-   records, for each half, the frame and reason of the last owner that it
-   saw marked aborted. A frame whose half has already been released or
-   taken over when ``prs_angle`` first looks it up takes the reason of that
-   record when the record names the frame. This happens to a frame aborted
-   after its end marker has left ``prs_cfar``, and the record holds it
-   because a broadcast abort is shown for at least two cycles before its
-   half changes. If the half has since been marked aborted for a later
-   owner, the frame keeps the reason of its end marker from ``prs_cfar`` if
-   that is aborted, and otherwise ends with reason 0.
+   queues, for each half and in frame order, the frame and reason of every
+   owner that it sees marked aborted, up to four per half. A frame whose
+   half has already been released or taken over when ``prs_angle`` first
+   looks it up takes the reason of the oldest entry of that half when the
+   entry names the frame. This happens to a frame aborted after its end
+   marker has left ``prs_cfar``, also when later owners of the half are
+   aborted before its start marker arrives, and the queue holds it because
+   a broadcast abort is shown for at least two cycles before its half
+   changes. An entry leaves the queue at the first start marker taken whose
+   frame is not older than the entry's. A fifth aborted owner of one half
+   that arrives while four entries wait is not queued, and that frame keeps
+   the reason of its end marker from ``prs_cfar`` if that is aborted, and
+   otherwise ends with reason 0.
 
 Frame watchdog
-   With ``frame_watchdog`` not 0, a frame that has not been closed that many
-   core cycles after its capture ended is aborted with ``WATCHDOG`` (major).
+   With ``frame_watchdog`` not 0, a frame whose close has not been granted
+   that many core cycles after its capture ended is aborted with
+   ``WATCHDOG`` (major).
 
 Gather ordering
    ``prs_dfft`` publishes a watermark (frame, range bin) that moves to a new
@@ -1489,9 +1509,10 @@ started with. Software clears ``CTRL.ENABLE`` and waits until STATUS bits 1
 and 2 read 0 before it writes these registers.
 
 A RING_SIZE write that is not a power of two from 64 to 2\ :sup:`20` gets
-``PSLVERR`` and no change. Writing RING_SIZE, RING_LO or RING_HI also resets
-the tail to 0 at once. ``prs_post`` takes the new base and size and sets its
-head to 0 two cycles after the write's access phase. RING_HEAD, the unread
+``PSLVERR`` and no change. Every accepted write of RING_SIZE, RING_LO or
+RING_HI restarts the ring, also when it leaves the base and size as they were.
+The tail is reset to 0 at once, and ``prs_post`` takes the base and size and
+sets its head to 0 two cycles after the write's access phase. RING_HEAD, the unread
 count and ``irq_ring`` use a head of 0 from the cycle after the access phase,
 so they never combine the old head with the new tail.
 
@@ -1922,9 +1943,14 @@ Where requests meet
        and every error is logged and counted; later aborts change nothing
    * - aborts of one frame in one cycle
      - one reason is recorded in the order given under Abort broadcast
-   * - abort and close of one frame by ``prs_post`` in one cycle
-     - the close wins, the frame keeps its status, the abort is logged
-   * - abort of a frame after ``prs_post`` has closed it
+   * - abort of a frame and the close request of ``prs_post`` for it in one
+       cycle
+     - the abort wins, the close is refused and the frame is recorded
+       aborted with the abort's reason
+   * - close request of a frame with a burst in flight
+     - the close waits until no burst of the frame has been in flight for
+       two cycles, so an error response to the burst aborts the frame
+   * - abort of a frame after ``prs_seq`` has granted its close
      - logged only, the ring and the half state do not change
    * - ECC repair and a table load to other slots
      - the repair goes first, the load waits

@@ -17,7 +17,7 @@ TOP_CASES += safety_band safety_vec safety_acc safety_dfft_dly safety_steer_reo 
   safety_abort_reason safety_dwin_ct safety_rwin_dly safety_rfft_pair
 TOP_CASES += cover_modes
 TOP_CASES += regs_locks
-TOP_CASES += late_axi_error abort_at_close ring_same_settings
+TOP_CASES += late_axi_error abort_at_close ring_same_settings abort_reason_late
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)

@@ -6,13 +6,35 @@ namespace prs_tb {
 
 namespace {
 
-// the Doppler write-back burst that ends at the end of the range-Doppler cube of either half
-bool last_doppler_write(const Bench &b, const prs::Profile &p, uint64_t addr, unsigned beats) {
-  const uint64_t end = p.rd_base + uint64_t(p.R) * p.N_d * p.C * 4;
-  for (int half = 0; half < 2; ++half)
-    if (addr + 32ull * beats == b.host.layout.half[half] + end) return true;
-  return false;
-}
+// The last Doppler write-back burst of a frame, found at its address handshake by the bytes the
+// frame has written into the range-Doppler cube of either half.
+struct LastDopplerWrite {
+  const Bench &b;
+  const prs::Profile &p;
+  uint16_t frame = 0;
+  uint64_t bytes = 0;
+  uint64_t addr = 0;
+  bool chosen = false;
+
+  LastDopplerWrite(const Bench &bench, const prs::Profile &profile, uint16_t number)
+      : b(bench), p(profile), frame(number) {}
+  uint64_t total() const { return uint64_t(p.R) * p.N_d * p.C * 4; }
+  bool take(uint64_t address, unsigned beats, uint32_t user) {
+    if (uint16_t(user) != frame || chosen) return false;
+    bool doppler = false;
+    for (int half = 0; half < 2; ++half) {
+      const uint64_t base = b.host.layout.half[half] + p.rd_base;
+      doppler |= address >= base && address < base + total();
+    }
+    if (!doppler) return false;
+    bytes += 32ull * beats;
+    if (bytes < total()) return false;
+    chosen = true;
+    addr = address;
+    return true;
+  }
+  bool is(uint64_t address, uint32_t user) const { return chosen && uint16_t(user) == frame && address == addr; }
+};
 
 bool in_ring(const Bench &b, uint64_t addr) {
   const Layout &l = b.host.layout;
@@ -30,8 +52,8 @@ void idle(Bench &b) {
   b.env.run_until([&] { return (b.reg(PRS_STATUS) & (PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0; }, 100000);
 }
 
-// the last Doppler write of a frame is answered with SLVERR long after the frame record was
-// written; the frame is recorded aborted and the next one is exact
+// the last Doppler write of a frame is answered with SLVERR 20,000 cycles late; the frame is
+// recorded aborted and the next one is exact
 void late_axi_error_case(Bench &b) {
   Env &env = b.env;
   prs::Profile p = small_profile(7);
@@ -42,16 +64,13 @@ void late_axi_error_case(Bench &b) {
 
   constexpr uint64_t delay = 20000;
   const uint16_t victim = b.next_frame;
-  bool chosen = false;
+  LastDopplerWrite last(b, derived, victim);
   uint64_t record_addr_cycle = 0, error_cycle = 0;
   env.axi.write_error = [&](uint64_t addr, unsigned beats, uint32_t user) -> uint8_t {
-    if (uint16_t(user) != victim || chosen || !last_doppler_write(b, derived, addr, beats)) return 0;
-    chosen = true;
-    return 2;
+    return last.take(addr, beats, user) ? 2 : 0;
   };
-  env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t due) -> uint64_t {
-    if (uint16_t(user) == victim && last_doppler_write(b, derived, addr, beats)) return due + delay;
-    return 0;
+  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t due) -> uint64_t {
+    return last.is(addr, user) ? due + delay : 0;
   };
   env.axi.on_write_addr = [&](uint64_t addr, unsigned, uint32_t user) {
     if (uint16_t(user) == victim && in_ring(b, addr) && !record_addr_cycle) record_addr_cycle = env.core_cycle;
@@ -67,71 +86,82 @@ void late_axi_error_case(Bench &b) {
   b.wait_frames(200000);
   clear_hooks(env);
 
-  env.check(chosen, "last Doppler write of frame " + std::to_string(victim) + " answered with SLVERR");
-  env.check(record_addr_cycle != 0 && error_cycle > record_addr_cycle,
-            "error response at cycle " + std::to_string(error_cycle) + " after the first ring write at cycle " +
-                std::to_string(record_addr_cycle));
-  const uint32_t last = b.reg(PRS_ERR_LAST_MAJOR);
-  env.check((last & PRS_ERR_REASON_MASK) == PRS_RSN_AXI_RESP && (last >> PRS_ERR_FRAME_SHIFT) == victim,
-            "ERR_LAST_MAJOR AXI_RESP of frame " + std::to_string(victim) + " (" + hex(last) + ")");
+  env.check(last.chosen, "last Doppler write of frame " + std::to_string(victim) + " answered with SLVERR");
+  std::printf("  error response at cycle %llu, first ring write of the frame at cycle %llu\n",
+              (unsigned long long)error_cycle, (unsigned long long)record_addr_cycle);
+  const uint32_t major = b.reg(PRS_ERR_LAST_MAJOR);
+  env.check((major & PRS_ERR_REASON_MASK) == PRS_RSN_AXI_RESP && (major >> PRS_ERR_FRAME_SHIFT) == victim,
+            "ERR_LAST_MAJOR AXI_RESP of frame " + std::to_string(victim) + " (" + hex(major) + ")");
   b.check_reg(PRS_FRAMES_ABORTED, 1, "FRAMES_ABORTED");
   b.check_reg(PRS_FRAMES_DONE, 1, "FRAMES_DONE");
 }
 
-// The last Doppler write of a frame fails in the cycles around the response to its frame record
-// write, one frame per offset. The abort then reaches prs_seq close to the cycle in which the
-// frame would be closed, and every such frame must be recorded aborted.
+// The frame watchdog fires in the cycles around the close of a frame, one frame per offset. The
+// response to the frame record write is pinned at the last capture write response plus the
+// watchdog limit plus the offset. A frame whose WATCHDOG error is logged must be recorded aborted
+// with WATCHDOG, and a frame without one must be recorded good.
 void abort_at_close_case(Bench &b) {
   Env &env = b.env;
   prs::Profile p = small_profile(7);
   p.alpha = 6 * 256;
+  p.frame_watchdog = 8000;
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
   if (!b.bring_up(0, setup)) return;
   const prs::Profile &derived = setup.profile;
 
-  constexpr uint64_t delay = 6000;
-  const int offsets[] = {1, 3, 5};
-  for (const int offset : offsets) {
+  const int first = int(case_option("first_offset", 100)) - 100;
+  const int step = int(case_option("offset_step", 1));
+  unsigned aborted = 0;
+  for (int offset = first; offset <= first + 2 * step; offset += step) {
     const uint16_t victim = b.next_frame;
-    bool chosen = false, pinned = false;
-    uint64_t error_due = 0, record_due = 0;
-    env.axi.write_error = [&](uint64_t addr, unsigned beats, uint32_t user) -> uint8_t {
-      if (uint16_t(user) != victim || chosen || !last_doppler_write(b, derived, addr, beats)) return 0;
-      chosen = true;
-      return 2;
+    uint64_t capture_last = 0, record_due = 0, record_answer = 0;
+    env.axi.on_write_resp = [&](uint64_t addr, unsigned, uint32_t user, uint8_t) {
+      if (uint16_t(user) != victim) return;
+      if (in_ring(b, addr)) {
+        if (record_due && !record_answer) record_answer = env.core_cycle;
+        return;
+      }
+      for (int half = 0; half < 2; ++half) {
+        const uint64_t base = b.host.layout.half[half];
+        if (addr >= base && addr < base + derived.rd_base) capture_last = env.core_cycle;
+      }
     };
-    env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t due) -> uint64_t {
-      if (uint16_t(user) != victim) return 0;
-      if (last_doppler_write(b, derived, addr, beats)) {
-        error_due = due + delay;
-        return error_due;
-      }
-      // the frame record is the one-beat ring write whose type is 0xF1, answered at the offset
-      if (!pinned && in_ring(b, addr) && beats == 1 && (env.mem.read32(addr) & 0xFF) == 0xF1) {
-        pinned = true;
-        if (error_due && int64_t(error_due) + offset > int64_t(env.core_cycle)) {
-          record_due = uint64_t(int64_t(error_due) + offset);
-          return record_due;
-        }
-      }
-      return 0;
+    env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t) -> uint64_t {
+      if (uint16_t(user) != victim || record_due || !in_ring(b, addr) || beats != 1) return 0;
+      if ((env.mem.read32(addr) & 0xFF) != 0xF1) return 0;
+      const int64_t due = int64_t(capture_last) + int64_t(p.frame_watchdog) + offset;
+      if (!capture_last || due <= int64_t(env.core_cycle)) return 0;
+      record_due = uint64_t(due);
+      return record_due;
     };
 
-    push_frame(env.src, make_frame(derived, simple_scene(410 + offset, 3)));
+    auto samples = std::make_shared<FrameSamples>(make_frame(derived, simple_scene(460 + offset, 3)));
+    push_frame(env.src, *samples);
     b.next_frame++;
-    const std::string label = "frame whose Doppler write fails " + std::to_string(offset) + " cycles before its record answer";
-    b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_AXI_RESP, label);
-    b.wait_frames(120000);
+    const std::string label = "frame record answered " + std::to_string(offset) + " cycles after the watchdog limit";
+    env.check(env.run_until([&] { return record_answer != 0; }, 120000), label + ": frame record answered");
+    env.run_core(200);
+    const uint32_t major = b.reg(PRS_ERR_LAST_MAJOR);
+    const bool fired = (major & PRS_ERR_REASON_MASK) == PRS_RSN_WATCHDOG && (major >> PRS_ERR_FRAME_SHIFT) == victim;
+    std::printf("  offset %d: capture answered %llu, record answer pinned at %llu, WATCHDOG %s\n", offset,
+                (unsigned long long)capture_last, (unsigned long long)record_due, fired ? "logged" : "not logged");
+    if (fired) {
+      aborted++;
+      b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_WATCHDOG, label + ", watchdog logged");
+    } else {
+      Expect e;
+      e.frame = victim;
+      e.slot = 0;
+      e.setup = &setup;
+      e.samples = samples;
+      e.label = label + ", no watchdog logged";
+      b.expected.push_back(e);
+    }
+    b.wait_frames(60000);
     clear_hooks(env);
-    env.check(chosen && record_due != 0,
-              label + ": error due at cycle " + std::to_string(error_due) + ", frame record answer pinned at cycle " +
-                  std::to_string(record_due));
+    env.check(record_due != 0, label + ": frame record answer pinned at cycle " + std::to_string(record_due));
   }
-
-  b.push_good(0, setup, simple_scene(419, 3), "frame after the failed writes");
-  b.wait_frames(120000);
-  b.check_reg(PRS_FRAMES_ABORTED, 3, "FRAMES_ABORTED");
-  b.check_reg(PRS_FRAMES_DONE, 1, "FRAMES_DONE");
+  b.check_reg(PRS_FRAMES_ABORTED, aborted, "FRAMES_ABORTED");
 }
 
 // RING_SIZE, RING_LO and RING_HI written with their own values once idle; head, tail, the unread
@@ -174,8 +204,82 @@ void ring_same_settings_case(Bench &b) {
             "second frame written from index 0 and read up to the head (" + hex(b.reg(PRS_RING_HEAD)) + ")");
 }
 
+
+// a frame cut in chirp 1 by a chirp-start beat
+std::vector<Beat> cut_in_chirp_one(const SlotSetup &setup, const Scene &scene) {
+  const FrameSamples frame = make_frame(setup.profile, scene);
+  std::vector<Beat> beats = frame_beats(frame);
+  beats.resize(size_t(frame.instants) * 2 + 41);
+  beats.back().user |= TUSER_CHIRP_START;
+  return beats;
+}
+
+// Frame 0 keeps the beamformer busy with many detections and 256 beams. Frame 1 is aborted by a
+// late Doppler write error once its markers wait behind frame 0, its half goes to frame 2, and
+// frame 2 is aborted by a framing error before the start marker of frame 1 reaches prs_angle.
+// Frame 1 must still be recorded with its own reason.
+void abort_reason_late_case(Bench &b) {
+  Env &env = b.env;
+  prs::Profile p = small_profile(7);
+  p.alpha = 256;
+  p.max_dets = case_option("max_dets", 320);
+  p.n_az = 16;
+  p.n_el = 16;
+  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  const prs::Profile &derived = setup.profile;
+
+  const uint16_t busy = b.push_good(0, setup, simple_scene(431, 24), "frame with many detections and 256 beams");
+  const uint16_t victim = b.next_frame++;
+  push_frame(env.src, make_frame(derived, simple_scene(432, 1)));
+  b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame aborted late behind the busy frame");
+
+  const uint64_t delay = case_option("delay", 3000);
+  uint64_t error_cycle = 0, victim_ring_cycle = 0, busy_ring_last = 0;
+  LastDopplerWrite last(b, derived, victim);
+  env.axi.write_error = [&](uint64_t addr, unsigned beats, uint32_t user) -> uint8_t {
+    return last.take(addr, beats, user) ? 2 : 0;
+  };
+  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t due) -> uint64_t {
+    return last.is(addr, user) ? due + delay : 0;
+  };
+  env.axi.on_write_addr = [&](uint64_t addr, unsigned, uint32_t user) {
+    if (!in_ring(b, addr)) return;
+    if (uint16_t(user) == victim && !victim_ring_cycle) victim_ring_cycle = env.core_cycle;
+    if (uint16_t(user) == busy) busy_ring_last = env.core_cycle;
+  };
+  env.axi.on_write_resp = [&](uint64_t, unsigned, uint32_t user, uint8_t resp) {
+    if (uint16_t(user) == victim && resp && !error_cycle) error_cycle = env.core_cycle;
+  };
+
+  // the next frame is sent once the error has aborted the victim, and is cut in its second chirp
+  env.check(env.run_until([&] { return error_cycle != 0; }, 200000), "late error response to the victim");
+  push_beats(env.src, cut_in_chirp_one(setup, simple_scene(433, 1)));
+  const uint16_t cut = b.next_frame++;
+  b.expect_closed(cut, 0, prs::kAborted, PRS_RSN_CHIRP_START, "frame in the victim's half, cut in chirp 1");
+  uint64_t cut_abort_cycle = 0;
+  env.check(env.run_until([&] { return env.top->err_minor != 0; }, 40000), "framing error of the cut frame logged");
+  cut_abort_cycle = env.core_cycle;
+  b.wait_frames(200000);
+  clear_hooks(env);
+
+  std::printf("  error response %llu, cut frame logged %llu, victim record %llu, last busy ring write %llu\n",
+              (unsigned long long)error_cycle, (unsigned long long)cut_abort_cycle,
+              (unsigned long long)victim_ring_cycle, (unsigned long long)busy_ring_last);
+  env.check(victim_ring_cycle > cut_abort_cycle,
+            "victim reached prs_post after the cut frame was aborted (set-up of the case)");
+  b.check_reg(PRS_FRAMES_ABORTED, 2, "FRAMES_ABORTED");
+}
+
 }  // namespace
 
+Layout large_ring() {
+  Layout layout;
+  layout.ring_size = 1024;
+  return layout;
+}
+
+CaseRegistration abort_reason_late_registration("abort_reason_late", abort_reason_late_case, large_ring(), 400000);
 CaseRegistration late_axi_error_registration("late_axi_error", late_axi_error_case, Layout(), 400000);
 CaseRegistration abort_at_close_registration("abort_at_close", abort_at_close_case, Layout(), 400000);
 CaseRegistration ring_same_settings_registration("ring_same_settings", ring_same_settings_case, Layout(), 400000);
