@@ -366,3 +366,41 @@ built. Each was fixed and has its test.
      - ``prs_angle`` keeps the frame and reason of the last aborted owner of
        each half and uses it for such a frame.
      - ``test-angle`` (half released before the start marker)
+   * - 43
+     - The frame watchdog, or any abort, that reached ``prs_seq`` in the few
+       cycles before ``prs_post`` closed the frame marked the half aborted,
+       but ``prs_post`` had stopped looking and published the record as
+       good. An abort in the cycle of the close was logged only.
+     - serious
+     - A good record is published only after ``prs_seq`` grants the close.
+       The grant and the abort requests are decided in one cycle of the
+       frame logic, and a refused close rewrites the record as aborted.
+     - ``test-top-abort_at_close`` (watchdog 3 cycles after the record
+       answer; offsets 2 to 5 with ``--opt first_offset=102 --opt
+       offsets=4``)
+   * - 44
+     - An error response to a write of a frame that arrived after the close
+       was logged, and the record stayed good.
+     - serious
+     - The close is granted only when no burst of the frame has been in
+       flight for two cycles, so an error response reaches the record.
+     - ``test-top-late_axi_error`` shows the outcome. It also passes without
+       the grant, because the frame's detections wait for its Doppler
+       write-back responses, so the fault has not been shown at the ports.
+   * - 45
+     - A RING_SIZE, RING_LO or RING_HI write that left the base and size
+       unchanged reset the tail but not the head of ``prs_post``, so the
+       unread count and ``irq_ring`` counted old records again.
+     - serious
+     - Every accepted write of these registers restarts the ring in
+       ``prs_post``, whatever the value.
+     - ``test-top-ring_same_settings``
+   * - 46
+     - A frame aborted after its end marker left ``prs_cfar``, whose half was
+       then taken and aborted again for a later owner before ``prs_angle``
+       saw its start marker, was closed with reason 0.
+     - minor
+     - ``prs_angle`` queues up to four aborted owners per half in frame
+       order and looks a start marker up in the oldest entry.
+     - Not yet covered. ``test-top-abort_reason_late`` does not reach the
+       condition.

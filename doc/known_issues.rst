@@ -27,6 +27,20 @@ Failing tests
        *N*, the ring write of *N* - 1 and a commit check) and passes. The
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
+   * - ``test-top-abort_reason_late``
+     - The case keeps the beamformer busy with one frame (256 beams), aborts
+       the next frame with a late error response to its last Doppler write,
+       lets a third frame take that half and cuts it in chirp 1, and
+       requires the second frame's own reason in its record. It fails its
+       set-up check: the second frame's record followed the error response by
+       29 cycles, before the third frame was aborted, so the second frame was
+       not aborted after its end marker had left ``prs_cfar`` and its half
+       was still its own when ``prs_angle`` looked it up. A frame's markers
+       apparently wait for its Doppler write-back responses, so a late
+       Doppler write error cannot build this condition. The queue of aborted
+       owners in ``prs_angle`` that fixes the condition is therefore not
+       exercised by any test, and ``test-angle`` covers only one aborted
+       owner per half.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -238,11 +252,13 @@ Weaknesses
      - The error and repair queues of ``prs_seq`` are sized from their worst
        case and guarded by overflow assertions in every test, but no test
        fills either queue to its limit.
-   * - Abort reason in ``prs_angle``
-     - Each half keeps the reason of one aborted owner. A frame aborted after
-       its end marker has left ``prs_cfar``, whose half is then aborted again
-       for a later owner before ``prs_angle`` sees its start marker, is
-       closed as aborted with reason 0. The reason is in the error log.
+   * - Abort reasons in ``prs_angle``
+     - Each half queues up to four aborted owners. A fifth that arrives
+       before the start marker of the first is not queued and its frame can
+       be closed with reason 0. An entry whose own start marker has passed
+       leaves at the next start marker taken, so two such stale entries in
+       one half can hide the entry of a later frame for one start marker.
+       Neither has been reached by a test.
    * - AXI request port rate
      - Each request port of ``prs_axi`` accepts at most one burst every two
        cycles, because its ready comes from a registered lookup. A single
@@ -251,26 +267,31 @@ Weaknesses
        ring records with a ring burst length of one) has not been measured
        against this limit, and ``test-axi`` measures throughput with 16-beat
        bursts only.
-   * - Late AXI error on a Doppler write
-     - An error response that arrives after ``prs_post`` has closed the frame
-       is logged, and the published record stays good.
-   * - Abort in the cycle of a close
-     - An abort that reaches ``prs_seq`` in the cycle in which ``prs_post``
-       closes the same frame is logged only, like an abort after the close,
-       so the published record stays good.
-   * - Ring settings written unchanged
-     - A RING_SIZE, RING_LO or RING_HI write that leaves the base and size
-       as they were still resets the tail to 0, but ``prs_post`` sees no new
-       ring and keeps its head. RING_HEAD, the unread count and ``irq_ring``
-       then count the records between 0 and the head again.
+   * - Write errors after the close
+     - ``prs_seq`` grants the close of a frame only when no burst of the
+       frame has been in flight for two cycles, but the in-flight table
+       counts a burst only once ``prs_axi`` has accepted it. A burst of the
+       frame that a unit has not yet offered at the grant would not hold it.
+       ``test-top-late_axi_error`` answers the last Doppler write-back burst
+       of a frame 20,000 cycles late with SLVERR and passes on the tree
+       before the close grant as well, because the frame's first ring write
+       came 30 cycles after that response in both runs. No test has placed
+       an error response after the close on that tree, so the case shows
+       the outcome but not the fault.
+   * - Closes without a record
+     - A frame closed without a frame record (ring full) or with a record
+       already written as aborted or dropped does not ask ``prs_seq`` for a
+       grant, so an abort of it that meets the close is logged only, as
+       before. No record is published good in either case.
    * - Meetings without a test
      - These outcomes in the interface specification were settled by
        reading the RTL, and no test places the two requests in one cycle: an
        IRQ_STATUS clear and an event on the same bit, a counter read in the
        cycle it steps, a write to a read-only register and a read of a
        write-only register, a write to ECC_CORR_COUNT or ECC_UNCORR_COUNT
-       around a report, several aborts of one frame in one cycle, an abort in
-       the cycle of the close, error responses to two bursts of one frame or
+       around a report, several aborts of one frame in one cycle, an abort
+       other than the frame watchdog in the cycle of a close grant, error
+       responses to two bursts of one frame or
        to a read and a write burst in one cycle, a commit request and an
        abort in one cycle, an armed slot taken by a frame dropped with
        ``NO_HALF``, a RING_TAIL write in the cycle of a reservation,

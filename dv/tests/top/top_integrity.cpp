@@ -104,21 +104,22 @@ void abort_at_close_case(Bench &b) {
   Env &env = b.env;
   prs::Profile p = small_profile(7);
   p.alpha = 6 * 256;
-  p.frame_watchdog = 8000;
+  p.frame_watchdog = 40000;
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
   if (!b.bring_up(0, setup)) return;
   const prs::Profile &derived = setup.profile;
 
-  const int first = int(case_option("first_offset", 100)) - 100;
+  const int first = int(case_option("first_offset", 103)) - 100;
   const int step = int(case_option("offset_step", 1));
+  const int count = int(case_option("offsets", 1));
   unsigned aborted = 0;
-  for (int offset = first; offset <= first + 2 * step; offset += step) {
+  for (int offset = first; offset < first + count * step; offset += step) {
     const uint16_t victim = b.next_frame;
-    uint64_t capture_last = 0, record_due = 0, record_answer = 0;
+    uint64_t capture_last = 0, record_written = 0, record_due = 0, record_answer = 0;
     env.axi.on_write_resp = [&](uint64_t addr, unsigned, uint32_t user, uint8_t) {
       if (uint16_t(user) != victim) return;
       if (in_ring(b, addr)) {
-        if (record_due && !record_answer) record_answer = env.core_cycle;
+        if (record_due && env.core_cycle >= record_due && !record_answer) record_answer = env.core_cycle;
         return;
       }
       for (int half = 0; half < 2; ++half) {
@@ -129,6 +130,7 @@ void abort_at_close_case(Bench &b) {
     env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t) -> uint64_t {
       if (uint16_t(user) != victim || record_due || !in_ring(b, addr) || beats != 1) return 0;
       if ((env.mem.read32(addr) & 0xFF) != 0xF1) return 0;
+      record_written = env.core_cycle;
       const int64_t due = int64_t(capture_last) + int64_t(p.frame_watchdog) + offset;
       if (!capture_last || due <= int64_t(env.core_cycle)) return 0;
       record_due = uint64_t(due);
@@ -143,8 +145,9 @@ void abort_at_close_case(Bench &b) {
     env.run_core(200);
     const uint32_t major = b.reg(PRS_ERR_LAST_MAJOR);
     const bool fired = (major & PRS_ERR_REASON_MASK) == PRS_RSN_WATCHDOG && (major >> PRS_ERR_FRAME_SHIFT) == victim;
-    std::printf("  offset %d: capture answered %llu, record answer pinned at %llu, WATCHDOG %s\n", offset,
-                (unsigned long long)capture_last, (unsigned long long)record_due, fired ? "logged" : "not logged");
+    std::printf("  offset %d: capture answered %llu, record written %llu, answer pinned at %llu, ERR_LAST_MAJOR %s\n",
+                offset, (unsigned long long)capture_last, (unsigned long long)record_written,
+                (unsigned long long)record_due, hex(major).c_str());
     if (fired) {
       aborted++;
       b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_WATCHDOG, label + ", watchdog logged");
