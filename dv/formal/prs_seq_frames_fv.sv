@@ -11,6 +11,8 @@ module prs_seq_frames_fv
     input logic                                        seq_ing_start_done,
     input logic                                        post_seq_close_valid,
     input prs_close_t                                  post_seq_close,
+    input logic                                        post_seq_ask_valid,
+    input logic            [                FRAME_W-1:0] post_seq_ask_frame,
     input prs_inflight_t   [       INFLIGHT_ENTRIES-1:0] axi_seq_inflight,
     input prs_half_t       [             NUM_HALVES-1:0] seq_all_half,
     input logic            [             NUM_HALVES-1:0] half_closed_q,
@@ -59,16 +61,22 @@ module prs_seq_frames_fv
     end
   end
 
-  // prs_post closes a frame only after its job has left the table. The frame number leads
-  // each table entry.
+  // prs_post asks for and reports a close only after the frame's job has left the table. The
+  // frame number leads each table entry.
   logic close_in_table;
+  logic ask_in_table;
 
   always_comb begin
     close_in_table = 1'b0;
+    ask_in_table   = 1'b0;
     for (int entry = 0; entry < TABLE_DEPTH; entry++) begin
       if (entry_live[entry]
           && entry_bits[entry*ENTRY_BITS+ENTRY_BITS-1-:FRAME_W] == post_seq_close.tag.frame) begin
         close_in_table = 1'b1;
+      end
+      if (entry_live[entry]
+          && entry_bits[entry*ENTRY_BITS+ENTRY_BITS-1-:FRAME_W] == post_seq_ask_frame) begin
+        ask_in_table = 1'b1;
       end
     end
   end
@@ -76,6 +84,7 @@ module prs_seq_frames_fv
   always_comb begin
     assume (!ing_seq_start_req || (!waiting_q && ing_seq_start_frame == frame_next_q));
     assume (!post_seq_close_valid || !close_in_table);
+    assume (!post_seq_ask_valid || !ask_in_table);
   end
 
   // bursts in flight by frame, from the table as prs_axi shows it
@@ -179,6 +188,8 @@ bind prs_seq_frames prs_seq_frames_fv #(
     .seq_ing_start_done  (seq_ing_start_done),
     .post_seq_close_valid(post_seq_close_valid),
     .post_seq_close      (post_seq_close),
+    .post_seq_ask_valid  (post_seq_ask_valid),
+    .post_seq_ask_frame  (post_seq_ask_frame),
     .axi_seq_inflight    (axi_seq_inflight),
     .seq_all_half        (seq_all_half),
     .half_closed_q       (half_closed_q),
