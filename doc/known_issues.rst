@@ -492,13 +492,14 @@ Weaknesses
        CRC, check and steering reader of ``prs_seq_commit`` and the write
        buffer RAM of ``prs_axi_wr`` are cut, so their outputs are free. Each
        proof assumes its neighbours behave as the specification says (ingress
-       numbers frames in order, ``prs_post`` closes a frame after its job,
-       memory answers only issued bursts, the host tail never passes the head,
-       ring settings, port settings and priorities are fixed, and the band
-       search offers nothing after a frame has drained). The memory answers and
-       the band search are also asserted by bound checkers in the unit and
-       top-level simulations, and the closes at the top level only, because the
-       sequencer testbench closes frames at will.
+       numbers frames in order, ``prs_post`` asks for and reports the close of
+       a frame only after its job, memory answers only issued bursts, the host
+       tail never passes the head, ring settings, port settings and priorities
+       are fixed, and the band search offers nothing after a frame has
+       drained). The memory answers and the band search are also asserted by
+       bound checkers in the unit and top-level simulations, and the closes at
+       the top level only, because the sequencer testbench closes frames at
+       will. No checker asserts the rule for close requests.
    * - Slot loads in the formal proof
      - A slot is loaded only after a scan of 2,048 shadow words, so no load
        is reachable within a bounded run. The slot-load properties of
