@@ -1,7 +1,7 @@
 TOP_BUILD := $(BUILD)/top
 TOP_SEED ?= 1
 TOP_BIN := $(TOP_BUILD)/prs_top_tests
-TOP_CASES := apb commit capture_128 capture_512 capture_1024 capture_dec2 capture_dec4 capture_blank \
+TOP_CASES := apb commit capture_128 capture_512 capture_dec2 capture_dec4 capture_blank \
   sizes drain framing resets fullrate pipeline ecc ecc_double overrun
 TOP_CASES += ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler_ct ecc_doppler_buffers \
   ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_long ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_angle \
@@ -88,8 +88,9 @@ abort-sweep:
 	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
 	done; done; exit $$status
 
-# the other cases whose CI runs take a sample of a sweep, each run whole
-TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule
+# the other cases whose CI runs take a sample of a sweep, each run whole, and capture_1024, whose frame CI
+# runs inside sizes
+TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top

@@ -133,6 +133,7 @@ void sizes_case(Bench &b) {
   b.push_good(0, small, simple_scene(33), "128 points right after 1,024");
   b.wait_frames(1500000);
   b.check_src_ready("sizes");
+  b.check_reg(PRS_FRAMES_DONE, 3, "FRAMES_DONE");
 }
 
 // one frame and then no input at all
