@@ -248,11 +248,12 @@ void commit_case(Bench &b) {
             "COMMIT_STATUS active, slot 1, first frame " + std::to_string(f) + " (" + hex(status) + ")");
   env.check(wait_slot(b, 0, PRS_SLOT_IDLE, 20000), "superseded slot 0 back to IDLE " + slot_states(b));
 
-  // AT_FRAME: takes effect at that frame
-  const uint16_t target = uint16_t(b.next_frame + 2);
-  commit_expect(b, 0, setup_a.image, setup_a.seal, setup_a.steer, "AT_FRAME two frames ahead", true, target);
-  b.push_good(1, setup_b, simple_scene(14), "frame before AT_FRAME, slot 1");
-  b.push_good(1, setup_b, simple_scene(15), "frame before AT_FRAME, slot 1");
+  // AT_FRAME: takes effect at that frame, one frame ahead or two with --opt all=1
+  const unsigned ahead = case_option("all", 0) ? 2 : 1;
+  const uint16_t target = uint16_t(b.next_frame + ahead);
+  const std::string at_frame_label = std::string("AT_FRAME ") + (ahead == 1 ? "one frame" : "two frames") + " ahead";
+  commit_expect(b, 0, setup_a.image, setup_a.seal, setup_a.steer, at_frame_label, true, target);
+  for (unsigned k = 0; k < ahead; ++k) b.push_good(1, setup_b, simple_scene(14 + k), "frame before AT_FRAME, slot 1");
   b.wait_frames(600000);
   b.push_good(0, setup_a, simple_scene(16), "AT_FRAME frame, slot 0");
   b.wait_frames(600000);
@@ -361,7 +362,7 @@ void commit_case(Bench &b) {
     }
   };
   // the frame start leaves the FIFO some cycles after the ingress accepts it; search the switch point
-  int lo = 2, hi = all ? 160 : 48;
+  int lo = 2, hi = all ? 160 : 24;
   trial(lo);
   trial(hi);
   env.check(outcome[lo] && !outcome[hi], "commit well before the frame start is pending, well after it is accepted");
