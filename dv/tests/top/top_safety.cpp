@@ -326,7 +326,7 @@ void inflight_case(Bench &b) {
   env.check((b.host.wait_commit() & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed");
 
   // frames holding bursts
-  const uint64_t release = env.core_cycle + 200000;
+  const uint64_t release = env.core_cycle + 140000;
   // The second frame's write-back is held as well, so it keeps its half with bursts in flight. Its
   // port limit leaves write IDs for the ring.
   const uint16_t held_frame = uint16_t(b.next_frame + 1);
@@ -348,7 +348,7 @@ void inflight_case(Bench &b) {
     push_frame(env.src, f);
     b.expect_closed(b.next_frame++, 1, prs::kDropped, PRS_RSN_NO_HALF, "frame without a half");
   }
-  env.run_until([&] { return writes_out.size() >= 4 && env.src.queue.empty(); }, 80000);
+  env.run_until([&] { return writes_out.size() >= 4 && env.src.queue.empty(); }, 50000);
   env.run_core(2000);
   std::string holders;
   for (const auto &w : writes_out) holders += " " + std::to_string(w.first) + ":" + std::to_string(w.second);
