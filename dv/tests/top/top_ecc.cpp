@@ -333,7 +333,8 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
   b.wait_frames(1500000);
 }
 
-void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile, const std::vector<Scene> &scenes) {
+void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile, const std::vector<Scene> &scenes,
+                   const std::vector<RamSite> *double_sites) {
   Env &env = b.env;
   static std::deque<SlotSetup> setups;
   const SlotSetup *slot_setup[2];
@@ -344,7 +345,7 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
   unsigned current = 0, scene = 0;
   const uint64_t limit = 300000;
   for (bool two_bits : {false, true})
-    for (const RamSite &site : sites) {
+    for (const RamSite &site : two_bits && double_sites ? *double_sites : sites) {
       const std::string who = std::string(two_bits ? "double-bit " : "single-bit ") + site_name(site);
       const unsigned next = 1 - current;
       b.wait_frames(limit);
@@ -758,7 +759,7 @@ void ecc_angle_acc_case(Bench &b) {
   b.env.axi.read_due = nullptr;
 }
 
-void run_table_group(Bench &b, const Group &g) {
+void run_table_group(Bench &b, const Group &g, const Group *doubles = nullptr) {
   b.full = true;
   const prs::Profile p = ecc_profile();
   const std::vector<Scene> scenes = target_scenes(6, 400);
@@ -766,7 +767,7 @@ void run_table_group(Bench &b, const Group &g) {
   if (!b.bring_up(0, setup)) return;
   b.push_good(0, setup, scenes[0], "frame before the table injections");
   b.wait_frames(300000);
-  inject_tables(b, g.sites, p, scenes);
+  inject_tables(b, g.sites, p, scenes, doubles ? &doubles->sites : nullptr);
   b.check_src_ready("tables");
 }
 
@@ -776,11 +777,17 @@ void ecc_table_iq_case(Bench &b) {
   run_table_group(b, sampled(g, 0, 99, {3}));
 }
 
+// single-bit into the range window and double-bit into the Doppler window, both kinds into both with --opt all=1
 void ecc_table_windows_case(Bench &b) {
   Group g;
   g.add(PRS_RAM_RWIN, 0, 1, Phase::Capture, true);
   g.add(PRS_RAM_DWIN, 0, 1, Phase::Doppler, true);
-  run_table_group(b, g);
+  if (case_option("all", 0)) {
+    run_table_group(b, g);
+    return;
+  }
+  const Group singles = part(g, 0, 1), doubles = part(g, 1, 2);
+  run_table_group(b, singles, &doubles);
 }
 
 void ecc_table_cal_case(Bench &b) {

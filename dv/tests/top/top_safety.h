@@ -76,8 +76,9 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
 // one double-bit injection per victim frame, each followed by a frame that must be exact
 void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites,
                         const std::vector<Scene> &scenes, uint64_t site_limit);
-// table rams: single-bit and double-bit on the next load of an idle slot, frames on that slot
+// table rams: single-bit and double-bit on the next load of an idle slot, frames on that slot; the
+// double-bit injections go into double_sites where it is given
 void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile,
-                   const std::vector<Scene> &scenes);
+                   const std::vector<Scene> &scenes, const std::vector<RamSite> *double_sites = nullptr);
 
 }  // namespace prs_tb
