@@ -102,15 +102,17 @@ the training cells and a target raises its own CA-CFAR threshold.
        four of the seven profiles and has no GO, 1,024-point or DDM frame
      - ``switching``: 1,002 frames over three seeds
    * - ``commit``
-     - a search for the frame-start switch point between 2 and 48 cycles
-       after the frame is queued. The first accepted second commit is
-       followed by its own frame. Each later one stays armed into the next
-       trial, whose frame shows it taking effect through ``STATUS`` and the
-       frame record, and the last one is followed by a frame
-     - ``make top-long``: the search between 2 and 160 cycles, with every
-       accepted second commit followed by its own frame. Only the long
-       version reads ``COMMIT_STATUS`` after every accepted second commit,
-       and CI reads it after the first and the last
+     - an ``AT_FRAME`` commit one frame ahead, and a search for the
+       frame-start switch point between 2 and 24 cycles after the frame is
+       queued. The first accepted second commit is followed by its own
+       frame. Each later one stays armed into the next trial, whose frame
+       shows it taking effect through ``STATUS`` and the frame record, and
+       the last one is followed by a frame
+     - ``make top-long``: the ``AT_FRAME`` commit two frames ahead and the
+       search between 2 and 160 cycles, with every accepted second commit
+       followed by its own frame. Only the long version reads
+       ``COMMIT_STATUS`` after every accepted second commit, and CI reads
+       it after the first and the last
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors
@@ -128,6 +130,19 @@ the training cells and a target raises its own CA-CFAR threshold.
        idle input
      - ``make top-long``: decimations 1, 2 and 4 with four frames each. In
        CI the bound for frames back to back is checked at decimation 1 only
+   * - ``capture_1024``
+     - not run alone. ``sizes`` captures a 1,024-point frame between two
+       128-point frames and makes the same frame checks and the
+       ``FRAMES_DONE`` check
+     - ``make top-long``: one 1,024-point frame straight after bring-up
+   * - ``safety_band``
+     - double-bit into band-line instances 2 and 13
+     - ``make top-long``: instances 2, 7, 10 and 13. ``make ecc-sweep``
+       takes all 16
+   * - ``safety_vec``
+     - double-bit into lane vectors 5 and 27
+     - ``make top-long``: lanes 5, 18 and 27. ``make ecc-sweep`` takes all
+       32
    * - ``ecc_front``, ``ecc_doppler``, ``ecc_cfar``
      - single-bit into a sample of the instances (first and last of each
        RAM), double-bit into the first instance
@@ -160,10 +175,14 @@ the training cells and a target raises its own CA-CFAR threshold.
        lane 0
      - ``make ecc-sweep``: single-bit into every lane, double-bit also
        into lane 31
-   * - ``ecc_table_iq``, ``ecc_table_cal``, ``ecc_table_windows``
-     - the last instance (both RAMs for the windows), one frame after a
-       single-bit load
+   * - ``ecc_table_iq``, ``ecc_table_cal``
+     - the last instance, one frame after a single-bit load
      - ``make ecc-sweep``: every instance, two frames after a single-bit load
+   * - ``ecc_table_windows``
+     - single-bit into the range window, double-bit into the Doppler
+       window, one frame after the single-bit load
+     - ``make ecc-sweep``: both kinds into both RAMs, two frames after a
+       single-bit load
    * - ``ecc_shadow``
      - slots 2 and 3, single-bit and double-bit each
      - ``make ecc-sweep``: all four slots
