@@ -9,6 +9,22 @@ import sys
 import time
 
 
+# rough CPU seconds of the long targets in a coverage build, their own build included, which only set the
+# start order; a target left out counts as short
+COST = {
+    "test-top-commit": 360, "test-top-ecc_dfft_delay_long": 320, "test-top-inflight": 210,
+    "test-switch-short": 180, "test-e2e-mimo_tdm12_fast": 170, "test-top-safety_dfft_dly": 160,
+    "test-top-safety_band": 155, "test-top-abort_process": 140, "test-top-ecc_same_cycle": 135,
+    "test-top-ecc_angle": 130, "test-top-sizes": 130, "test-top-commit_frame_passed": 130,
+    "test-e2e-accuracy_mimo": 130, "test-top-abort_watchdog": 120, "test-top-ecc_multi": 115,
+    "test-top-capture_1024": 115, "test-top-fullrate": 115, "test-e2e-mimo_tdm8_padded": 115,
+    "test-e2e-ring_full": 110, "test-top-safety_abort_reason": 110, "test-top-safety_vec": 110,
+    "test-top-ecc_table_windows": 105, "test-top-framing": 105,
+    "test-dfft": 650, "test-angle": 250, "test-dfe": 150, "test-rfft": 150, "test-seq": 110, "test-prim": 110,
+    "test-axi": 100,
+}
+
+
 def load_known(path):
     known = {}
     if not os.path.exists(path):
@@ -69,10 +85,11 @@ def main():
             os.remove(stale)
         ran = open(os.path.join(coverage, "targets.txt"), "w")
 
-    # one target on the shared top-level model first, then the unit and model targets, so that the
-    # model builds while they run instead of every worker waiting for it
-    shared = [t for t in args.targets if t.startswith(("test-top-", "test-e2e-", "test-switch-"))]
-    order = shared[:1] + [t for t in args.targets if t not in shared] + shared[1:]
+    # the longest target on the shared top-level model first, so that the model build starts at once, then the
+    # unit and model targets while it builds, then the other top-level targets, longest first in each group
+    by_cost = sorted(args.targets, key=lambda t: -COST.get(t, 0))
+    shared = [t for t in by_cost if t.startswith(("test-top-", "test-e2e-", "test-switch-"))]
+    order = shared[:1] + [t for t in by_cost if t not in shared] + shared[1:]
 
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
