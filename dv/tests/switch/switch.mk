@@ -8,7 +8,10 @@ SWITCH_PARALLEL ?= 3
 SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp \
   $(wildcard dv/tests/switch/*.cpp)
 SWITCH_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) include/prs_regs.h dv/tests/e2e/e2e_bench.h
-SWITCH_OBJS := $(patsubst %.cpp,$(SWITCH_BUILD)/o/%.o,$(SWITCH_CPP))
+# the harness, model and bench objects are the end-to-end build's, made under its lock
+SWITCH_OWN_CPP := $(wildcard dv/tests/switch/*.cpp)
+SWITCH_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(filter-out $(SWITCH_OWN_CPP),$(SWITCH_CPP))) \
+  $(patsubst %.cpp,$(SWITCH_BUILD)/o/%.o,$(SWITCH_OWN_CPP))
 SWITCH_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/e2e
 
 $(SWITCH_BUILD)/o/%.o: %.cpp $(SWITCH_HEADERS) $(VTOP_STAMP)
@@ -22,8 +25,8 @@ $(SWITCH_BIN): $(SWITCH_OBJS) $(VTOP_STAMP)
 
 build-switch:
 	$(MAKE) --no-print-directory vtop
-	mkdir -p $(SWITCH_BUILD)
-	flock $(SWITCH_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
+	mkdir -p $(SWITCH_BUILD) $(E2E_BUILD)
+	flock $(E2E_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
 
 test-switch-short: build-switch
 	timeout 900 $(SWITCH_BIN) --seed 2 --frames 10 --rotate --abort-rate 0.15
