@@ -677,11 +677,13 @@ int main(int argc, char **argv) {
     const size_t eof_input = inputs.size() - 1;
     inputs[eof_input].stamp = true;
     add_frame(slot, frame++, {Shape::kRandom, Shape::kRandom}, 2, 0, 0);
-    const unsigned pause = 30000;
+    const uint64_t bound = 4200 + 4 * uint64_t(profiles[slot].R);
+
+    // the pause outlasts the bound, so no later input can push the frame out
+    const unsigned pause = unsigned(bound) + 2000;
     inputs[eof_input + 2 + 60].gap = pause;
     if (!run_queue(nullptr)) return 1;
     compare("frame drains with the next chirp open, R = " + std::to_string(profiles[slot].R));
-    const uint64_t bound = 4200 + 4 * uint64_t(profiles[slot].R);
     const uint64_t drain = eof_output < seen_cycle.size() ? seen_cycle[eof_output] - stamp_cycle : ~uint64_t(0);
     std::printf("check drain with the next chirp open, R = %u: EOF out %llu cycles after EOF in, bound %llu, pause %u\n",
                 profiles[slot].R, (unsigned long long)drain, (unsigned long long)bound, pause);
