@@ -63,7 +63,12 @@ offsets or frames in CI, except where the table says otherwise.
 
 Among the end-to-end cases, the MIMO cases of one profile run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
 ``ring_basic`` runs two frames and ``ring_full`` fills the ring with five
-frames of 24 targets and resumes with two. The long versions run outside CI.
+frames of 24 targets and resumes with two. ``ring_basic``, ``ring_empty``,
+``ring_single`` and ``steer_crc``, whose frames run alone or after an idle
+gap of 5,000 core cycles, have 17 loops. The other single-transmitter cases
+keep 32, and so does ``ring_lastbins``, because at 17 loops its scene gives
+three detections in the last four range bins instead of five. The long
+versions run outside CI.
 
 Short loop counts are kept out of cases that queue frames back to back. At
 17 loops of 32 Doppler points a 128-bin frame is captured faster than it is
@@ -71,6 +76,11 @@ processed, so frames sent without a gap break the frame timing rule and may
 be dropped with ``NO_HALF``. The main lobe of a 17-point Hann window is
 also about 7.5 Doppler bins wide, so it reaches past the one-cell guard into
 the training cells and a target raises its own CA-CFAR threshold.
+
+The unit testbenches have no long version except ``dfft-full``. Each
+random traffic phase of ``test-axi`` runs 10,000 to 20,000 cycles, and the
+drain checks of ``test-rfft`` hold the input of the next chirp for 2,000
+cycles more than the drain bound.
 
 .. list-table::
    :header-rows: 1
@@ -89,14 +99,16 @@ the training cells and a target raises its own CA-CFAR threshold.
        matched
      - ``accuracy``: 16 frames, at least 25 targets, 99 % matched
    * - ``test-dfft``
-     - the busy frame of the waiting-job groups with one transmitter,
-       the ``max_dets`` frame at 128 range bins, the DDM STALL and DROP
-       frames at 128 Doppler points, the K = 2 tie at 64 Doppler points,
-       and the 192-channel full-scale frame on the reference memory
-     - ``dfft-full``: the busy frame with three transmitters, ``max_dets``
-       at 256 range bins, STALL and DROP at 256 Doppler points, the K = 2
-       tie at 512 Doppler points, a separate 192-channel frame on the
-       reference memory, and the flat DDM map without an injection
+     - the busy frame of the waiting-job groups and the greatest-of frame
+       with one transmitter, the ``max_dets`` frame at 128 range bins and
+       64 Doppler points (40 loops), the DDM STALL and DROP frames at 128
+       Doppler points, the K = 2 tie at 64 Doppler points, and the
+       192-channel full-scale frame on the reference memory
+     - ``dfft-full``: the busy and greatest-of frames with three
+       transmitters, ``max_dets`` at 256 range bins and 128 Doppler points
+       (100 loops), STALL and DROP at 256 Doppler points, the K = 2 tie at
+       512 Doppler points, a separate 192-channel frame on the reference
+       memory, and the flat DDM map without an injection
    * - ``test-switch-short``
      - 10 frames on seed 2, rotating through the profiles. The run meets
        four of the seven profiles and has no GO, 1,024-point or DDM frame

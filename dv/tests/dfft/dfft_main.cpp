@@ -991,8 +991,9 @@ int main(int argc, char **argv) {
   bench.run_group({{"nd32_tx1", 0, 1, 0, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)}},
                   random_memory);
-  bench.run_group({{"nd64_tx3_l37_go", 1, 2, 1, 7, 3, 37, 6, 3, 0, -1, 2000, cfar0(1, 2, 4, 3, 4, 4),
-                    cfar1(384, 6, 1024)},
+  // the greatest-of frame with three transmitters in the full set, one in CI
+  bench.run_group({{full ? "nd64_tx3_l37_go" : "nd64_tx1_l37_go", 1, 2, 1, 7, full ? 3u : 1u, 37, 6, 3, 0, -1, 2000,
+                    cfar0(1, 2, 4, 3, 4, 4), cfar1(384, 6, 1024)},
                    {"skipped", 0, 3, 0, 7, 1, 17, 5, 2, 3, -1, 1000, cfar0(0, 0, 1, 1, 1, 1),
                     cfar1(400, 4, 1024)}},
                   random_memory);
@@ -1046,8 +1047,8 @@ int main(int argc, char **argv) {
   }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
-                   {"nd128_tx2_l100_max_dets", 3, 6, 1, full ? 8u : 7u, 2, 100, 7, 5, 0, -1, 2500,
-                    cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40)}},
+                   {full ? "nd128_tx2_l100_max_dets" : "nd64_tx2_l40_max_dets", 3, 6, 1, full ? 8u : 7u, 2,
+                    full ? 100u : 40u, full ? 7u : 6u, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40)}},
                   slow_consumer);
   if (full)
     bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,

@@ -67,8 +67,8 @@ SlotSetup make_slot(const prs::Profile &profile, uint64_t steer_base) {
   return s;
 }
 
-prs::Profile main_profile(unsigned range_log2) {
-  prs::Profile p = prs_tb::base_profile(range_log2, 0, 1, 32, 5);
+prs::Profile main_profile(unsigned range_log2, unsigned loops) {
+  prs::Profile p = prs_tb::base_profile(range_log2, 0, 1, loops, 5);
   p.cfar_mode = 0;
   p.cfar_comb = 0;
   p.policy = 0;

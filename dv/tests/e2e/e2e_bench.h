@@ -37,7 +37,7 @@ SlotSetup make_grid_slot(const prs::Profile &profile, uint64_t steer_base, const
 void busy_memory(Env &env);
 
 // 128 range bins, one transmitter, 32 loops of 32 Doppler points, CA-CFAR, STALL, 4 x 2 beams
-prs::Profile main_profile(unsigned range_log2 = 7);
+prs::Profile main_profile(unsigned range_log2 = 7, unsigned loops = 32);
 
 // processing time bound of the frame timing rule, in core cycles
 uint64_t frame_time_bound(const prs::Profile &profile, unsigned detections, bool capture_running);

@@ -44,6 +44,10 @@ Scene random_scene(std::mt19937_64 &rng, unsigned count, double range_lo, double
   return scene_of(targets, rng());
 }
 
+// frames that run alone or after an idle gap take the small profile's 17 loops. Frames queued back to back keep 32,
+// because a 17-loop frame is captured faster than it is processed.
+constexpr unsigned kGapLoops = 17;
+
 void check_no_loss(Bench &b, unsigned done, unsigned aborted) {
   Env &env = b.env;
   b.check_reg(PRS_FRAMES_DONE, done, "FRAMES_DONE");
@@ -62,7 +66,7 @@ void ring_basic(Env &env) {
   Layout layout;
   Bench b(env, layout);
   b.check_cubes = true;
-  const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
+  const SlotSetup s0 = make_slot(main_profile(7, kGapLoops), layout.steer(0));
   if (!b.bring_up(0, s0)) return;
   std::mt19937_64 rng(env.rng());
   const unsigned frames = 2;
@@ -95,7 +99,7 @@ void ring_empty(Env &env) {
   Layout layout;
   Bench b(env, layout);
   b.check_cubes = true;
-  const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
+  const SlotSetup s0 = make_slot(main_profile(7, kGapLoops), layout.steer(0));
   if (!b.bring_up(0, s0)) return;
   const uint16_t empty = b.add_frame(0, s0, scene_of({}, 11), "ring_empty noise only");
   std::mt19937_64 rng(env.rng());
@@ -190,7 +194,7 @@ void ring_single(Env &env) {
   Layout layout;
   Bench b(env, layout);
   b.check_cubes = true;
-  const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
+  const SlotSetup s0 = make_slot(main_profile(7, kGapLoops), layout.steer(0));
   if (!b.bring_up(0, s0)) return;
   const uint16_t f = b.add_frame(0, s0, scene_of({target(70.4, -4.0, 0.25, 0.2), target(100.0, 8.0, -0.5, 0.1)}, 41),
                                  "ring_single");
@@ -303,7 +307,7 @@ void steer_crc(Env &env) {
   busy_memory(env);
   Layout layout;
   Bench b(env, layout);
-  const SlotSetup s0 = make_slot(main_profile(), layout.steer(0));
+  const SlotSetup s0 = make_slot(main_profile(7, kGapLoops), layout.steer(0));
   if (!b.bring_up(0, s0)) return;
   std::mt19937_64 rng(env.rng());
 

@@ -9,13 +9,17 @@ SEQ_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
   dv/checkers/prs_prop_binds.sv dv/tests/seq/seq_tb.sv
 SEQ_CPP := dv/tests/seq/seq_main.cpp $(wildcard dv/model/prs_model*.cpp)
 
+# the run takes seconds against minutes of build, so the evaluation code is compiled at -O1
+SEQ_VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
+
 .PHONY: test-seq
 
 $(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs_regs.h
 	mkdir -p $(SEQ_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module seq_tb -Mdir $(SEQ_BUILD) -o Vseq_tb \
-	  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
+	  $(SEQ_VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
 	  $(SEQ_SOURCES) $(call coverage_points,seq safe_regs) $(SEQ_CPP) > $(SEQ_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(SEQ_BUILD)/build.log; exit 1)
 
