@@ -78,7 +78,11 @@ VTOP_CHECKERS := $(filter-out %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv))
   $(filter %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv))
 VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS) \
   $(COVERAGE_MODE) $(COVERAGE_CONFIG)
-VTOP_CXXFLAGS := -std=c++17 -O2 -faligned-new -I$(abspath $(VTOP_OBJ)) -I$(VERILATOR_ROOT_DIR)/include \
+# compile settings, lowered by the mutant builds
+TOP_CXX_OPT ?= -O2
+VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+VTOP_SPLIT ?= --output-split 4000 --output-split-cfuncs 4000
+VTOP_CXXFLAGS := -std=c++17 $(TOP_CXX_OPT) -faligned-new -I$(abspath $(VTOP_OBJ)) -I$(VERILATOR_ROOT_DIR)/include \
   -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=$(COVERAGE) -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0
 VTOP_LDLIBS := -pthread -lpthread -latomic -ldl
@@ -88,11 +92,11 @@ $(VTOP_STAMP): $(VTOP_SOURCES)
 	mkdir -p $(VTOP_DIR)
 	rm -rf $(VTOP_OBJ)
 	$(VERILATOR) --cc --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) \
-	  --top-module prs_top --output-split 4000 --output-split-cfuncs 4000 -Mdir $(VTOP_OBJ) \
+	  --top-module prs_top $(VTOP_SPLIT) -Mdir $(VTOP_OBJ) \
 	  -f $(TOP_FILELIST) $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS) > $(VTOP_DIR)/verilate.log 2>&1 \
 	  || (grep -E '%Error' $(VTOP_DIR)/verilate.log | head -40; exit 1)
-	$(MAKE) --no-print-directory -C $(VTOP_OBJ) -f Vprs_top.mk -j $(JOBS) OPT_FAST=-O1 OPT_SLOW=-O0 \
-	  OPT_GLOBAL=-O1 Vprs_top__ALL.a libverilated.a > $(VTOP_DIR)/compile.log 2>&1 \
+	$(MAKE) --no-print-directory -C $(VTOP_OBJ) -f Vprs_top.mk -j $(JOBS) $(VTOP_OPT) \
+	  Vprs_top__ALL.a libverilated.a > $(VTOP_DIR)/compile.log 2>&1 \
 	  || (grep -E 'error' $(VTOP_DIR)/compile.log | head -40; exit 1)
 	touch $@
 

@@ -153,6 +153,53 @@ BUILD_TARGETS = {
     "dfe": "build/dfe/Vprs_dfe_tb",
 }
 
+# compile settings of the copies, passed to every make call in a copy so that a test target never rebuilds;
+# the Verilator library is not optimized, because the runs spend almost no time in it
+SPLIT = "--output-split 20000 --output-split-cfuncs 4000"
+UNIT_OPT = {"seq": "-O1", "axi": "-O1", "rfft": "-O1", "dfe": "-O1", "angle": "-O2", "dfft": "-O2"}
+TOP_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+TOP_HARNESS_OPT = "-O1"
+
+
+def included_sources(root, path, seen):
+    # the source itself and the sources of the local headers it includes, as paths below root
+    if path in seen or not os.path.exists(os.path.join(root, path)):
+        return
+    seen.add(path)
+    with open(os.path.join(root, path)) as fh:
+        for name in re.findall(r'^#include "(\w+)\.h"', fh.read(), re.M):
+            for folder in ("dv/tests/top", "dv/tb"):
+                for suffix in (".h", ".cpp"):
+                    included_sources(root, os.path.join(folder, name + suffix), seen)
+
+
+def top_sources(copy, rows):
+    # the top-level binary of a copy holds only the case files of its rows, so that the other cases are not
+    # compiled; the cases register themselves, and a case that is missing fails the run as unknown
+    cases = {r["test"][len("test-top-"):] for r in rows}
+    seen = set()
+    for folder in ("dv/tests/top", "dv/tb"):
+        for name in sorted(os.listdir(os.path.join(copy, folder))):
+            path = os.path.join(folder, name)
+            if not name.endswith(".cpp"):
+                continue
+            with open(os.path.join(copy, path)) as fh:
+                text = fh.read()
+            registered = set(re.findall(r'CaseRegistration\s+\w+\(\s*"(\w+)"', text))
+            if folder == "dv/tb" or registered & cases or "int main(" in text:
+                included_sources(copy, path, seen)
+    model = sorted(os.path.join("dv/model", n) for n in os.listdir(os.path.join(copy, "dv/model"))
+                   if n.startswith("prs_model") and n.endswith(".cpp"))
+    return sorted(p for p in seen if p.endswith(".cpp")) + model
+
+
+def make_variables(copy, bench, rows):
+    if bench == "top":
+        return ["VTOP_SPLIT=" + SPLIT, "VTOP_OPT=" + TOP_OPT, "TOP_CXX_OPT=" + TOP_HARNESS_OPT,
+                "TOP_CPP=" + " ".join(top_sources(copy, rows))]
+    return ['VERILATOR_OPT=%s -MAKEFLAGS "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=-O0"' % (SPLIT, UNIT_OPT.get(bench, "-O2"))]
+
+
 # the selector comes from a file rather than a plusarg, because the top-level harness does not pass its
 # command line on to the model
 SELECT_FILE = "build/mutant_select"
@@ -316,12 +363,12 @@ def apply_plain(copy, row):
     return True
 
 
-def make(copy, target, log, args, timeout, stop=False):
+def make(copy, target, log, args, timeout, stop=False, variables=()):
     # own process group, so that a time-out ends the simulator as well; the CPU time counts every process
     # that make waited for. The tests write their log through stdbuf, line by line, so that a failure
     # message is seen as soon as it is printed.
     command = ["stdbuf", "-oL", "make", "--no-print-directory", "-C", copy, target, "BUILD=build", "COVERAGE=0",
-               "JOBS=%d" % args.jobs]
+               "JOBS=%d" % args.jobs] + list(variables)
     start = time.time()
     with open(log, "w") as fh:
         process = subprocess.Popen(command, stdout=fh, stderr=subprocess.STDOUT, start_new_session=True)
@@ -394,8 +441,10 @@ def run_bench(bench, rows, args, report):
     if not rows:
         return
     select = os.path.join(copy, SELECT_FILE)
+    variables = make_variables(copy, bench, rows)
 
-    rc, *times = make(copy, BUILD_TARGETS[bench], os.path.join(logs, "build.log"), args, args.build_timeout)
+    rc, *times = make(copy, BUILD_TARGETS[bench], os.path.join(logs, "build.log"), args, args.build_timeout,
+                      variables=variables)
     report(None, "BUILD", "%s %s" % (bench, "built" if rc == 0 else "failed, see " + os.path.join(logs, "build.log")),
            times[:2])
     if rc != 0:
@@ -408,7 +457,7 @@ def run_bench(bench, rows, args, report):
         with open(select, "w") as fh:
             fh.write("0\n")
         log = os.path.join(logs, "control.%s.log" % test)
-        rc, *times = make(copy, test, log, args, args.timeout)
+        rc, *times = make(copy, test, log, args, args.timeout, variables=variables)
         result = verdict(rc, log)
         passed = result[0] == "SURVIVED"
         controls_passed &= passed
@@ -423,7 +472,8 @@ def run_bench(bench, rows, args, report):
         with open(select, "w") as fh:
             fh.write("%d\n" % int(row["id"][1:]))
         log = os.path.join(logs, "%s.log" % row["id"])
-        rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop)
+        rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop,
+                                      variables=variables)
         report(row, *verdict(rc, log, stopped), (wall, cpu))
     os.remove(select)
 
@@ -436,13 +486,15 @@ def run_plain(row, args, report):
         report(row, "GONE", "line no longer matches")
         return
     log = os.path.join(copy, "build.log")
-    rc, *times = make(copy, BUILD_TARGETS[bench_of(row["test"])], log, args, args.build_timeout)
+    bench = bench_of(row["test"])
+    variables = make_variables(copy, bench, [row])
+    rc, *times = make(copy, BUILD_TARGETS[bench], log, args, args.build_timeout, variables=variables)
     report(None, "BUILD", "%s %s" % (row["id"], "built" if rc == 0 else "failed"), times[:2])
     if rc != 0:
         report(row, "BUILD-ERROR" if rc is not None else "TIMEOUT", "not a kill")
         return
     log = os.path.join(copy, "test.log")
-    rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop)
+    rc, wall, cpu, stopped = make(copy, row["test"], log, args, args.timeout, stop=args.stop, variables=variables)
     report(row, *verdict(rc, log, stopped), (wall, cpu))
 
 
