@@ -86,15 +86,15 @@ Runs outside CI
        RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers,
        with a minimum input delay of 10 ps. With 10 % of the period it
        passed clock-tree synthesis with 36 hold buffers and routed every net
-       with 0 DRC violations, but ``syn/pnr_check.tcl`` found -2.3 ps of
-       setup slack at the WC corner (hold +13.0 and +20.2 ps, BC setup
-       +238.8 ps). The check times the routed database with parasitics
-       estimated from global routing. The flow's own final report, with the
-       parasitics extracted from the detailed route, gives +9.49 ps at the
-       WC corner on the worst path, from ``apb_paddr`` through the register
-       decode to ``apb_pslverr``, which is left 30 % of the period by the
-       two port budgets. The path that the check found was not printed, and
-       the check was not run on the extracted parasitics. ``make pnr-prs_axi`` with a minimum core input delay of 10 %
+       with 0 DRC violations. With parasitics estimated from global routing
+       ``syn/pnr_check.tcl`` found -2.3 ps of WC setup slack. The check now
+       reads the parasitics extracted from the detailed route, and on the
+       same database it gives +9.5 ps at the WC corner, on the path from
+       ``apb_paddr`` through the register decode to ``apb_pslverr``, which
+       is left 30 % of the period by the two port budgets. That layout is
+       of the RTL before the settings lock and the PSEL gating of PREADY,
+       and the current ``prs_safe_regs`` has not been laid out.
+       ``make pnr-prs_axi`` with a minimum core input delay of 10 %
        stopped in clock-tree synthesis with RSZ-0060 after 11,372 hold
        buffers. The tree's insertion delay reached 490 ps at the WC corner
        (171 ps of it from the clock port to the first buffer), against a

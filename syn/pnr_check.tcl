@@ -1,6 +1,12 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 6_final.odb 6_final.sdc
-estimate_parasitics -global_routing
+
+# parasitics extracted from the detailed route by the final report step
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "pnr_check: $spef missing, the final report step did not extract the routed parasitics"
+}
+read_spef $spef
 
 set report [open $::env(REPORTS_DIR)/pnr_check.rpt w]
 set block [ord::get_db_block]
@@ -18,6 +24,7 @@ foreach inst [$block getInsts] {
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu) }]
 }
 puts $report "cells $cells area [format %.1f $area]"
+puts $report "parasitics extracted"
 
 # signal nets without a routed wire
 set unrouted 0
@@ -47,3 +54,13 @@ foreach corner $::env(CORNERS) {
   puts $report "corner $corner setup [worst $corner max] hold [worst $corner min]"
 }
 close $report
+
+# worst setup and hold path of each corner
+set paths $::env(REPORTS_DIR)/pnr_paths.rpt
+file delete $paths
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -scenes $corner -group_path_count 1 -format full_clock_expanded \
+      -fields {slew capacitance fanout} -digits 1 >> $paths
+  }
+}

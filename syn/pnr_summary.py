@@ -8,6 +8,7 @@ from pathlib import Path
 
 LINE_FORMS = {
     "cells": re.compile(r"cells (\d+) area ([\d.]+)$"),
+    "parasitics": re.compile(r"parasitics (extracted)$"),
     "unrouted": re.compile(r"unrouted (\d+)$"),
     "corner": re.compile(r"corner (\w+) setup (-?[\d.]+|INF) hold (-?[\d.]+|INF)$"),
 }
@@ -32,6 +33,8 @@ def read_run(report_dir):
             return unit, None, f"unparsed line in {check}: {line!r}"
         if kind == "cells":
             figures["cells"], figures["area"] = int(match[1]), float(match[2])
+        elif kind == "parasitics":
+            figures["parasitics"] = match[1]
         elif kind == "unrouted":
             figures["unrouted"] = int(match[1])
         else:
@@ -43,7 +46,7 @@ def read_run(report_dir):
         return unit, None, f"no DRC count in {route}"
     figures["drc"] = int(metrics["detailedroute__route__drc_errors"])
     missing = [c for c in CORNERS if c not in figures["corners"]] + \
-        [k for k in ("cells", "unrouted") if k not in figures]
+        [k for k in ("cells", "parasitics", "unrouted") if k not in figures]
     if missing:
         return unit, None, f"{check} lacks {', '.join(missing)}"
     return unit, figures, None
