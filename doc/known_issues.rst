@@ -100,15 +100,15 @@ Runs outside CI
        RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers,
        with a minimum input delay of 10 ps. With 10 % of the period it
        passed clock-tree synthesis with 36 hold buffers and routed every net
-       with 0 DRC violations, but ``syn/pnr_check.tcl`` found -2.3 ps of
-       setup slack at the WC corner (hold +13.0 and +20.2 ps, BC setup
-       +238.8 ps). The check times the routed database with parasitics
-       estimated from global routing. The flow's own final report, with the
-       parasitics extracted from the detailed route, gives +9.49 ps at the
-       WC corner on the worst path, from ``apb_paddr`` through the register
-       decode to ``apb_pslverr``, which is left 30 % of the period by the
-       two port budgets. The path that the check found was not printed, and
-       the check was not run on the extracted parasitics. ``make pnr-prs_axi`` with a minimum core input delay of 10 %
+       with 0 DRC violations. With parasitics estimated from global routing
+       ``syn/pnr_check.tcl`` found -2.3 ps of WC setup slack. The check now
+       reads the parasitics extracted from the detailed route, and on the
+       same database it gives +9.5 ps at the WC corner, on the path from
+       ``apb_paddr`` through the register decode to ``apb_pslverr``, which
+       is left 30 % of the period by the two port budgets. That layout is
+       of the RTL before the settings lock and the PSEL gating of PREADY,
+       and the current ``prs_safe_regs`` has not been laid out.
+       ``make pnr-prs_axi`` with a minimum core input delay of 10 %
        stopped in clock-tree synthesis with RSZ-0060 after 11,372 hold
        buffers. The tree's insertion delay reached 490 ps at the WC corner
        (171 ps of it from the clock port to the first buffer), against a
@@ -136,13 +136,18 @@ Runs outside CI
        synth-prs_top`` had not written it. On unit netlists, where inputs
        from other units are held at 0, the synthesized ``prs_ingress``
        (``make synth-prs_ingress``) and ``prs_axi`` (``make pnr-prs_axi``)
-       pass. The synthesized and the routed ``prs_safe_regs`` (``make
-       pnr-prs_safe_regs``) fail: ``apb_pready`` is unknown in every phase while ``apb_psel`` is
-       low and ``apb_paddr`` is X, because PREADY chooses between the
-       shadow port's ready and the register port by address bit 15 without
-       PSEL. With ``apb_paddr`` held at 0 it passes. The RTL now takes
-       the shadow port's ready only under PSEL, but the check has not been
-       run again on a netlist of that RTL.
+       pass. The ``prs_safe_regs`` netlist of the current RTL (``make
+       synth-prs_safe_regs``) fails: ``apb_pslverr`` is unknown in every
+       phase while ``apb_psel`` is low and ``apb_paddr`` is X. PSLVERR
+       chooses between the shadow port and the register port by address
+       bit 15 without PSEL. Both choices are 0 with the shadow port's
+       inputs at 0, as in the harness, but the gates of the netlist pass
+       the unknown select through.
+       ``apb_pready``, which failed in the same way before it was gated by
+       PSEL, is now known. With PSLVERR also gated by PSEL, in a copy of the
+       RTL that is not part of the tree, the same check passed with no
+       unknown output sample. The routed netlist of the current RTL was not
+       checked, because ``prs_safe_regs`` has not been laid out again.
        The Icarus run of the whole block may not fit the machine: the
        46,352-cell ``prs_axi`` netlist took 450 MB to compile and 250 MB to
        run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and 80 MB,
