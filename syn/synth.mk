@@ -47,3 +47,14 @@ SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constra
   NETLIST=$(SYNTH_RESULTS)/$*/base/1_2_yosys.v REPORTS_DIR=$(SYNTH_REPORTS)/$*/base \
   LIB_FILES="$$($(SYNTH_FLOW) PRS_UNIT=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
   $(STA) -no_init -no_splash -exit syn/sta_block.tcl
+
+# flop memories, register arrays and macros per unit, written to doc/storage.rst
+STORAGE_LIBERTY = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
+
+.PHONY: storage
+storage: synth-flow-home
+	mkdir -p $(BUILD)/storage
+	$(SYNTH_LIMIT) TMPDIR=/tmp STORAGE_JSON=$(BUILD)/storage/storage.json \
+	  $(YOSYS) -q -l $(BUILD)/storage/yosys.log -c syn/storage.tcl
+	$(PYTHON) syn/storage_list.py $(BUILD)/storage/storage.json rtl/prim/prs_ram_1p.sv \
+	  $(STORAGE_LIBERTY) doc/storage.rst
