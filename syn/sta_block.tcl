@@ -1,8 +1,20 @@
+# under OpenROAD with BUFFERED=1 the cell views are read as well, so that repair_design can
+# insert buffers into the linked netlist
+set buffered [expr { [info exists ::env(BUFFERED)] && $::env(BUFFERED) }]
+if { $buffered } {
+  foreach lef $::env(LEF_FILES) {
+    read_lef $lef
+  }
+}
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
 read_verilog $::env(NETLIST)
-link_design $::env(DESIGN_NAME)
+if { $buffered } {
+  link_design -hier $::env(DESIGN_NAME)
+} else {
+  link_design $::env(DESIGN_NAME)
+}
 read_sdc $::env(SDC_FILE)
 
 set report [open $::env(REPORTS_DIR)/synth_timing.rpt w]
@@ -148,9 +160,20 @@ foreach macro $macro_insts {
   }
 }
 
-# resets are unbuffered before placement, so only data pins are timed. Nets keep the fanout
-# that synthesis left them, with no buffer trees, so their slews are those of one driver.
+# resets are unbuffered before placement, so only data pins are timed. Without BUFFERED nets
+# keep the fanout that synthesis left them, with no buffer trees, so their slews are those of
+# one driver. With it, repair_design buffers the nets that break the libraries' slew,
+# capacitance and fanout limits, with no placement and so no wire load.
 set sta_recovery_removal_checks_enabled 0
+if { $buffered } {
+  repair_design -pre_placement
+  set repaired [dict create]
+  set repaired_macros [list]
+  count_leaves $top repaired repaired_macros
+  puts $report [format "repair cells %d added %d" [lindex [unit_counts $repaired] 0] \
+    [expr { [lindex [unit_counts $repaired] 0] - $total_cells }]]
+  flush $report
+}
 
 puts $report "section clocks WC"
 set clock_names [list]

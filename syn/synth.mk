@@ -46,7 +46,14 @@ SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constra
   CROSSINGS=$(if $(filter prs_top,$*),1,0) \
   NETLIST=$(SYNTH_RESULTS)/$*/base/1_2_yosys.v REPORTS_DIR=$(SYNTH_REPORTS)/$*/base \
   LIB_FILES="$$($(SYNTH_FLOW) PRS_UNIT=$* print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
-  $(STA) -no_init -no_splash -exit syn/sta_block.tcl
+  $(if $(filter $*,$(SYNTH_BUFFERED)),$(SYNTH_BUFFERED_TOOL),$(STA)) -no_init -no_splash -exit \
+  syn/sta_block.tcl
+
+# lean designs whose high-fanout nets are buffered by OpenROAD's repair_design before timing
+SYNTH_BUFFERED ?=
+OPENROAD ?= openroad
+SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
+  $(SYNTH_FLOW) PRS_UNIT=$* print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
 
 # flop memories, register arrays and macros per unit, written to doc/storage.rst
 STORAGE_LIBERTY = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib

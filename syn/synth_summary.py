@@ -17,6 +17,7 @@ LINE_FORMS = {
     "clock": re.compile(r"clock (\w+) wns (-?[\d.]+) tns (-?[\d.]+) failing (\d+) reg2reg (-?[\d.]+)$"),
     "unit": re.compile(r"unit (\S+) (\S+) cells (\d+) area ([\d.]+) flops (\d+) macros (\d+)$"),
     "total": re.compile(r"total cells (\d+) area ([\d.]+)$"),
+    "repair": re.compile(r"repair cells (\d+) added (-?\d+)$"),
     "macro": re.compile(r"macro (\w+) count (\d+)$"),
     "path": re.compile(r"path (\S+) (?:none|slack (-?[\d.]+) from (\S+) to (\S+))$"),
     "internal": re.compile(r"internal (\S+) slack (-?[\d.]+) from (\S+) to (\S+)$"),
@@ -119,6 +120,8 @@ def read_run(reports, results):
                                             int(match.group(6)))
         elif kind == "total":
             run["total"] = (int(match.group(1)), float(match.group(2)))
+        elif kind == "repair":
+            run["repair"] = (int(match.group(1)), int(match.group(2)))
         elif kind == "macro":
             run["macros"][match.group(1)] = int(match.group(2))
         elif kind == "crossing":
@@ -186,6 +189,9 @@ def main():
                   f"{kinds['flop_memory_bits']:9d} {kinds['tables']:7d} {kinds['table_bits']:11d} "
                   f"{macros:7d}")
         print(f"{design:<14} {'total':<43} {run['total'][0]:7d} {run['total'][1]:13.1f}")
+        if "repair" in run:
+            print(f"{design:<14} {'after repair_design':<43} {run['repair'][0]:7d} "
+                  f"({run['repair'][1]:+d} cells, timed with these)")
     print("mult, add, flop memories and constant tables are counted before mapping (products, those")
     print("by a constant included, $alu and product-free $macc cells, memories with and without a")
     print("write port); flops (memory flops included) and macros are counted in the netlist")
