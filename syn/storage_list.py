@@ -236,7 +236,8 @@ def main():
         memory_rows.append([
             f"``{unit}``", f"``{pattern}``", f"{depth} x {width}", fmt(depth * width), count,
             fmt(count * depth * width), ports, f"{rows} x {columns} ``{macro}``",
-            f"{macro_area:,.0f}", f"{flop_area:,.0f}", fit])
+            f"{macro_area:,.0f}", f"{flop_area:,.0f}",
+            "macro" if macro_area < flop_area else "flops", fit])
 
     array_rows = []
     word_rows = []
@@ -259,7 +260,7 @@ def main():
         array_rows.append([
             f"``{unit}``", f"``{pattern}``", shape, fmt(bits), count, fmt(count * bits), reset,
             f"{rows} x {columns} ``{macro}``", f"{macro_area:,.0f}", f"{flop_area:,.0f}",
-            "macro smaller" if macro_area < flop_area else "flops smaller"])
+            "macro" if macro_area < flop_area else "flops"])
 
     macro_rows = []
     for unit in units:
@@ -342,7 +343,7 @@ def main():
     ]
     lines += table(["Unit", "Instance", "Depth x width", "Bits", "Instances", "Total bits",
                     "Ports", "Best macro tiling", "Macro area (um2)", "Flop area (um2)",
-                    "Fits a macro"], memory_rows)
+                    "Smaller", "Fits a macro"], memory_rows)
     lines += ["Register arrays", "---------------", ""]
     lines += table(["Unit", "Variable", "Depth x width", "Bits", "Instances", "Total bits",
                     "Reset", "Best macro tiling", "Macro area (um2)", "Flop area (um2)",
