@@ -322,10 +322,10 @@ module prs_safe_regs
     end
   end
 
-  // the address is not decoded without PSEL, so PREADY stays known while PADDR is not
+  // the address is not decoded without PSEL, so PREADY and PSLVERR stay known while PADDR is not
   assign apb_pready = (apb_psel && shadow_hit) ? seq_regs_shadow_ready : !(reg_read && !read_wait_q);
   assign apb_prdata = shadow_hit ? seq_regs_shadow_rsp.rdata : read_wait_q ? read_data_q : '0;
-  assign apb_pslverr = shadow_hit ? (seq_regs_shadow_ready & seq_regs_shadow_rsp.err)
+  assign apb_pslverr = (apb_psel && shadow_hit) ? (seq_regs_shadow_ready & seq_regs_shadow_rsp.err)
       : read_wait_q ? read_err_q : (reg_write & reg_err);
 
   assign busy_slot_valid = access & shadow_hit & apb_pwrite & seq_regs_shadow_ready & seq_regs_shadow_rsp.err;
