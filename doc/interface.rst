@@ -112,11 +112,18 @@ burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset.
 
 A read burst with an error response on any of its beats is reported once,
 when its last beat arrives, and a write burst with its ``BRESP``. Reports go
-to ``prs_seq`` and the error log one burst per cycle. When several wait, the
-lowest ID goes first within each direction, and reads and writes take turns.
-A burst keeps its ID, and stays in flight for its frame, until it has been
-reported. Each reported burst counts once in AXI_ERRORS and is logged as
-``AXI_RESP`` with its frame number.
+to ``prs_seq`` and the error log one burst per cycle. A report is presented
+three cycles after the cycle in which the port takes the failing ``BRESP``
+or last read beat, when no other report waits. When several wait, the
+lowest ID goes first within each direction, and reads and writes take
+turns: when a read and a write report wait in the same cycle, the direction
+that was not reported last goes first (the read after reset), and the other
+follows in the next cycle. A burst keeps its ID, and stays in flight for its
+frame, until it has been reported. Each reported burst counts once in
+AXI_ERRORS and is logged as ``AXI_RESP`` with the frame number of its
+``AxUSER``. Error responses to a read and a write burst of one frame in the
+same cycle therefore abort the frame once with ``AXI_RESP``, and both are
+counted and logged.
 
 APB4 slave (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -133,7 +140,8 @@ cycle, such as a counter step, shows only in a later read. The shadow window
 may insert wait states. ``apb_pslverr`` is set for the cases listed in the
 register map and for an address that maps to nothing (reads then return 0).
 A write to a read-only register changes nothing, and a read of a write-only
-register returns 0, both without ``apb_pslverr``.
+register returns 0, both without ``apb_pslverr``. No read changes a
+register, so a read of ``COMMIT`` or ``ERR_CLEAR`` has no effect.
 
 Interrupts and error pair (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -159,12 +167,37 @@ Interrupts and error pair (``core_clk``)
      - an error of severity major was logged since the last
        ``ERR_CLEAR.MAJOR``
 
-All six are registered levels. ``irq_frame``, ``irq_profile`` and
-``irq_error`` follow IRQ_STATUS and IRQ_ENABLE one cycle later.
-IRQ_STATUS.RING shows a change of RING_HEAD or RING_TAIL three cycles after
-the register shows it, and a change of RING_THRESH one cycle after, because
-the unread count is computed in three register stages. ``irq_ring`` follows
-IRQ_STATUS.RING one cycle later.
+All six are registered levels. ``err_minor`` and ``err_major`` change in
+the same cycle as the error counts (see Error log). The interrupt outputs
+follow IRQ_STATUS and IRQ_ENABLE one cycle later. Each IRQ_STATUS bit changes
+a fixed number of cycles after a register that shows its cause, as below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set by
+     - Reads 1 from
+   * - FRAME
+     - a frame record is published
+     - the cycle after RING_HEAD moves past the record, together with the
+       FRAMES_DONE, FRAMES_ABORTED or FRAMES_DROPPED step of the frame
+   * - RING
+     - unread records at least RING_THRESH (a level)
+     - three cycles after a change of RING_HEAD or RING_TAIL shows in its
+       register, and one cycle after a change of RING_THRESH, because the
+       unread count is computed in three register stages
+   * - PROFILE
+     - a commit is armed, takes effect or is rejected
+     - the cycle after COMMIT_STATUS shows the event
+   * - ERROR
+     - an error is logged
+     - the cycle after the error counts and ``err_minor`` or ``err_major``
+       show it, which is four cycles after the unit presents its report
+
+A frame closed without a record steps its FRAMES_* count but does not set
+FRAME. A commit request that is accepted shows busy in COMMIT_STATUS but does
+not set PROFILE.
 
 Framing
 -------
@@ -222,17 +255,18 @@ record as unrecorded.
 Clearing it stops neither the open frame nor the frames being processed,
 which run to their records. A frame-start beat taken while it is 0 gets no
 number, and it and the beats after it are discarded up to the next frame
-start. It still ends an open frame as a framing error (``CHIRP_COUNT`` or
-``FRAME_START``).
+start without an error. It still ends an open frame as a framing error
+(``CHIRP_COUNT`` or ``FRAME_START``).
 
-The frame takes its profile slot in the cycle its frame-start beat leaves the
-FIFO on the core side. If a slot is armed and its start condition holds (see
+The frame takes its profile slot when ``prs_seq`` takes its start request
+(see Frame start). If a slot is armed and its start condition holds (see
 Commit), that slot becomes the running slot and the frame uses it. Otherwise
 the frame uses the running slot. With no running slot the frame is dropped
-with reason ``NO_SLOT``. The frame is also given a cube half: the half that
-is free, half 0 first when both are. With no free half it is dropped with
-reason ``NO_HALF``. A dropped frame's beats are discarded, and it produces a
-frame record with status dropped and no detections.
+with reason ``NO_SLOT`` and recorded with slot 0. The frame is also given a
+cube half: the half that is free, half 0 first when both are. With no free
+half it is dropped with reason ``NO_HALF``. A dropped frame's beats are
+discarded, and it produces a frame record with status dropped and no
+detections.
 
 Every sample, transfer and memory request carries the tag (slot, frame). A
 unit loads its parameters when the tag changes at its own input, so frame *N*
@@ -241,6 +275,43 @@ is processed entirely with the profile it took at its start while frame *N*
 
 Frame status values: 0 good, 1 aborted, 2 truncated (detections were
 dropped), 3 dropped.
+
+Frame start
+~~~~~~~~~~~
+
+A frame-start beat passes three steps after the port accepts it:
+
+1. The beat crosses the FIFO. Its write pointer passes two synchronizer
+   flops, so the core side can take the beat at the earliest in the cycle
+   after the third core clock edge that follows the ingress clock edge at
+   which the port accepted it. It is taken later while the beats ahead of it
+   are still being handled, one beat every two core cycles at most, and
+   while an abort or ingress reset of the open frame is being closed.
+2. The core side takes the beat. ``CTRL.ENABLE`` is sampled and the frame
+   number is given in this cycle, and any open frame is ended.
+3. Two cycles later, or three when an open frame is ended first, the start
+   request reaches ``prs_seq``, which takes it in that cycle or, while a frame abort is being recorded or broadcast,
+   while more than one error report of ``prs_seq`` is queued or while its
+   frame table of 16 entries is full, in the first cycle in which none of
+   these holds. In that cycle the frame takes its slot and half, or is
+   dropped.
+
+Neither cycle is visible at the ports. What is visible is the result:
+STATUS bits 31:16, SLOT_STATE, the running slot in STATUS and, for a slot that
+takes effect, COMMIT_STATUS change in the cycle after ``prs_seq`` takes the
+start, and FRAME_COUNT one cycle later. A host can rely on the following:
+
+* A CTRL write whose access phase ends before the ingress clock edge at
+  which the port accepts the frame-start beat applies to that frame start.
+  So does a slot whose arming a COMMIT_STATUS read has shown before that
+  edge.
+* A CTRL write or an arming that comes after that edge can apply to that
+  frame start or only to the next one. Either way the frame start is
+  numbered and processed whole or discarded whole, and COMMIT_STATUS names
+  the frame that took an armed slot.
+
+A host that must know which profile a frame uses commits with ``AT_FRAME``
+(see Commit) and changes ``CTRL.ENABLE`` only between frames.
 
 Frame timing rule
 ~~~~~~~~~~~~~~~~~
@@ -314,14 +385,24 @@ Commit
 
 The shadow RAM holds four slot images of 2,048 32-bit words. The host writes
 an image through the shadow window, then writes ``COMMIT_CRC``, optionally
-``COMMIT_FRAME``, and finally ``COMMIT`` with the slot number.
+``COMMIT_FRAME``, and finally ``COMMIT`` with the slot number. The ``COMMIT``
+write takes ``COMMIT_CRC`` and ``COMMIT_FRAME`` as they are in its access
+phase, so later writes of them affect only later commits. Its request reaches
+``prs_seq`` in the cycle after the access phase, and the rules below that
+speak of the request cycle mean that cycle.
 
 A commit is accepted only for a slot in state IDLE while no other slot is in
 CHECKING, LOADING or ARMED. Otherwise it is rejected with ``COMMIT_BUSY``
 when the named slot is not IDLE, else with ``COMMIT_PENDING``. With
 ``COMMIT_FRAME.AT_FRAME`` set, a frame number earlier than the next frame
 number (modulo 2\ :sup:`16`, by the sign of the 16-bit difference) is rejected
-with ``COMMIT_FRAME``.
+with ``COMMIT_FRAME``. A request is checked against the slot states as they
+are at the start of the request cycle. Only a frame start in the request
+cycle is ordered ahead of it (see below). A request in the cycle in which the
+check or load of another commit ends is therefore rejected with
+``COMMIT_PENDING``, or ``COMMIT_BUSY`` when it names that slot, and a request
+naming a superseded slot whose last frame closes in that cycle is rejected
+with ``COMMIT_BUSY``.
 
 An accepted commit moves the slot to CHECKING. ``prs_seq`` reads the whole
 image, one word per cycle, computes its CRC and checks every parameter range
@@ -341,6 +422,11 @@ arrive in any order, and the CRC takes one beat (eight words) per cycle in
 address order, so the matrix check takes about one cycle per beat plus the
 memory latency. An error response to one of these reads rejects the commit
 with ``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
+These reads carry in ``ARUSER`` the named slot and the frame number *N* +
+32,768 (modulo 2\ :sup:`16`), where *N* is the next frame number (STATUS bits
+31:16) in the cycle the image checks pass. No frame in flight has that
+number, and an error response to one of the reads is logged as ``AXI_RESP``
+with it.
 
 An armed slot becomes ACTIVE, the running slot, at the first frame start
 after arming, or with ``AT_FRAME`` at the frame start whose number is
@@ -356,7 +442,10 @@ superseded and returns to IDLE when its count of frames in flight reaches
 zero. A frame is in flight from its start until ``prs_post`` closes it.
 
 An armed slot also takes effect at a frame start that is then dropped with
-``NO_HALF``, and that frame is the first to use it. The slot named by an
+``NO_HALF``, and that frame is the first to use it. A frame that has taken
+an armed slot keeps it when it is dropped or aborted later: the slot stays
+ACTIVE as the running slot, and ``COMMIT_STATUS`` keeps that frame's number.
+The slot named by an
 accepted ``COMMIT`` write leaves IDLE in the second cycle after the write's
 access phase, before another APB access phase can begin, so every later
 shadow write to it is refused until it is IDLE again. A commit changes no
@@ -372,11 +461,15 @@ minor. Arming and taking effect also raise ``IRQ_STATUS.PROFILE``.
 ``COMMIT_STATUS`` describes the last accepted or rejected commit: busy while
 CHECKING or LOADING, armed, active with the number of the first frame that
 used it, or rejected. It always shows the latest of these events, so an
-armed slot taking effect replaces the rejection of a later request; the
-result of a request can be read in the cycle after its ``COMMIT`` write,
-unless it is busy. A commit request in the same cycle as a frame start is
-ordered after it: the frame takes the slot that was armed or running before
-the request.
+armed slot taking effect replaces the rejection of a later request. A read
+that follows the ``COMMIT`` write shows the result of its request, busy
+while the check runs, unless a later event has replaced it. When a request
+meets the end of another commit's check or load, ``COMMIT_STATUS`` shows the
+request's rejection, both rejections are logged and ``IRQ_STATUS.PROFILE`` is
+set once. A frame start in the request cycle is ordered ahead of the
+request: the frame takes the slot that was armed or running before it, and
+a slot armed before that frame start counts as no longer pending, so a
+request for an IDLE slot in that cycle is accepted.
 
 CRC
 ~~~
@@ -630,12 +723,25 @@ frame record, writes the detection records after it as they come, writes the
 frame record last, and publishes the new head only after every write of the
 frame has its response. Space is checked when each record is reserved,
 against the ``RING_TAIL`` value of the cycle before, so a tail written in the
-access phase of cycle *t* counts for reservations from cycle *t* + 2. A
-detection that does not fit is dropped and
+access phase of cycle *t* counts for reservations from cycle *t* + 2, and a
+reservation in cycle *t* + 1 or earlier uses the old tail. Each reservation
+uses one tail value, old or new. A detection that does not fit is dropped and
 counted, and the frame record carries the ring-overflow flag. When even the
 frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number
 that got no record. ``prs_post`` never waits for ring space.
+
+The cycle of a reservation is not visible at the ports. The frame record is
+reserved when the frame's start marker reaches ``prs_post``, and each
+detection record when the detection does. The start marker of a frame that
+holds a cube half and is not aborted reaches ``prs_post`` only after the
+frame's capture is done, which is after its last chirp-end beat has been
+accepted at the port, so a tail written before that beat is offered counts
+for every record of the frame. The start marker of a dropped or aborted frame
+can reach ``prs_post`` as soon as the frames ahead of it are closed. A tail
+write that races a reservation gives one of two whole outcomes: the record is
+written against the new tail, or it is dropped or counted as unrecorded
+against the old one.
 
 A frame aborted after some of its detection records were written gets a
 frame record with status aborted and a detection count of zero, and the head
@@ -1063,6 +1169,19 @@ Abort broadcast
    cycle in which ``prs_seq`` would grant the close of the frame (see
    Detection ring) refuses the close, so the frame is recorded aborted with
    that reason. Every abort is logged.
+
+   Every unit presents an abort request and its error report in the same
+   cycle. This holds for the framing and ingress-reset aborts of
+   ``prs_ingress``, ``CAPTURE_OVR`` of ``prs_cube_wr``, ``STEER_CRC`` of
+   ``prs_angle``, ``AXI_RESP`` of ``prs_axi`` and the uncorrectable ECC
+   reports of every unit. The frame logic takes such an abort one cycle
+   after it is presented, and the error counts show it two cycles after
+   that. Two of these aborts of one frame whose reports first show in the
+   counts in the same cycle therefore met in one cycle, and otherwise the one
+   shown first was recorded. ``prs_seq`` records its own ``CHIRP_TIMEOUT``
+   and ``WATCHDOG`` aborts in the cycle they fire and presents their reports
+   through its queue (see Error log), so the counts show them at least six
+   cycles later.
    ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
    record-buffer read, and that ahead of a ring write error, when they name
    its frame in one cycle.
@@ -1482,21 +1601,33 @@ Registers
      - unknown
      - word *w* of slot *s* at 0x8000 + 8,192 *s* + 4 *w*
 
-A write of any value to an RWC register clears it, with the timing given
-under Error log.
+A write of any value to an RWC register clears it. Every clearing write
+(IRQ_STATUS, ERR_CLEAR, ECC_CORR_COUNT and ECC_UNCORR_COUNT) acts at the end of
+its access phase. It removes what the register shows in that cycle, which is
+the value that a read with its access phase in that cycle returns. An event
+that first shows in the register in a later cycle is kept, also when it was
+raised before the write, so a clear never loses an event.
 
 Read ports: 0 Doppler reads, 1 gathers, 2 steering matrix, 3 commit check.
 Write ports: 0 capture, 1 Doppler write-back, 2 ring. Reset values: read
 ports priority 1 and limit 16, write port 0 priority 3 and limit 16, write
 port 1 priority 1 and limit 16, write port 2 priority 2 and limit 4, QoS 0.
 The arbiter grants the highest priority among requesters below their limit,
-round robin within a priority. A limit of 0 allows 16 bursts. A limit
-lowered below the bursts that a port holds withdraws none of them, and the
-port gets no grant until it holds fewer. While a frame is being captured, write port 1
-holds at most ``dfft_capture_limit`` IDs, and write IDs beyond those held by
-port 0 are only granted to other ports while at least the reserve remains
-free for port 0. The arbiter applies a change of these settings, and the start
-or end of a capture, one cycle after it is made.
+round robin within a priority. A port holds a burst from its grant until the
+burst's ``BRESP`` or last read beat has been taken, or, with an error
+response, until the burst has been reported. A limit of 0, or of 16 to 31,
+allows 16 bursts. While a frame is being captured, write port 1 holds at most
+``dfft_capture_limit`` IDs, and write ports 1 and 2 are granted only while
+the free write IDs plus those held by port 0 exceed the reserve, so at least
+the reserve stays for port 0.
+
+The arbiter uses new values of these settings from the second cycle after
+the access phase that writes them, and the start or end of a capture one
+cycle after STATUS bit 1 shows it. A limit lowered below the bursts that a
+port holds withdraws none of them. A burst granted before the change is
+issued, also when it waits for ``ARREADY`` or ``AWREADY`` in the address
+queue of two bursts per channel, and the port gets no further grant until it
+holds fewer bursts than the new limit.
 
 Register writes to CUBE*, HALF_SIZE, RING_LO, RING_HI and RING_SIZE get
 ``PSLVERR`` and no change while ``CTRL.ENABLE`` is set or a frame is still
@@ -1524,6 +1655,9 @@ wait for the slot's RAM.
 Errors
 ------
 
+The frame column gives the frame number that ERR_FIRST_* and ERR_LAST_*
+show for the error.
+
 .. list-table::
    :header-rows: 1
 
@@ -1531,63 +1665,164 @@ Errors
      - Reason
      - Severity
      - Action
-   * - 1 to 6
-     - framing
+     - Frame
+   * - 1
+     - ``GROUP_ORDER``
      - minor
      - abort the frame
+     - the frame aborted
+   * - 2
+     - ``CHIRP_START``
+     - minor
+     - abort the frame
+     - the frame aborted
+   * - 3
+     - ``CHIRP_END``
+     - minor
+     - abort the frame
+     - the frame aborted
+   * - 4
+     - ``SAMPLE_COUNT``
+     - minor
+     - abort the frame
+     - the frame aborted
+   * - 5
+     - ``CHIRP_COUNT``
+     - minor
+     - abort the frame, or log only for beats after a good frame (see
+       Framing)
+     - the frame aborted, or the good frame
+   * - 6
+     - ``FRAME_START``
+     - minor
+     - abort the frame
+     - the frame aborted
    * - 7
      - ``CHIRP_TIMEOUT``
      - minor
      - abort the frame
+     - the open frame
    * - 8
      - ``CAPTURE_OVR``
      - minor
      - abort the frame
-   * - 9, 10
-     - ``NO_HALF``, ``NO_SLOT``
+     - the frame aborted
+   * - 9
+     - ``NO_HALF``
      - minor
      - drop the frame
+     - the frame dropped
+   * - 10
+     - ``NO_SLOT``
+     - minor
+     - drop the frame
+     - the frame dropped
    * - 11
      - ``ECC_DATA``
      - major
      - abort the frame
+     - the frame of the read, 0 for the shadow RAMs and for a read that
+       belongs to no frame
    * - 12
      - ``ECC_TABLE``
      - major
      - abort the frame, rewrite the word from the shadow image within 160
        cycles
+     - the frame of the read
    * - 13
      - ``AXI_RESP``
      - major
      - abort the frame
+     - the frame of the burst (see Commit for the reads of a commit check)
    * - 14
      - ``STEER_CRC``
      - major
      - abort the frame
+     - the frame aborted
    * - 15
      - ``WATCHDOG``
      - major
      - abort the frame
+     - the frame aborted
    * - 16
      - ``INGRESS_RESET``
      - minor
      - abort the open frame
-   * - 17 to 24
-     - commit rejections
+     - the frame aborted
+   * - 17
+     - ``COMMIT_CRC``
      - minor
      - reject the commit
-   * - 25 to 28
-     - detection and ring overflow
+     - the next frame number (STATUS bits 31:16) in the cycle after the
+       rejection
+   * - 18
+     - ``COMMIT_RANGE``
      - minor
-     - count, flag the frame record
+     - reject the commit
+     - as for 17
+   * - 19
+     - ``COMMIT_FOOT``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 20
+     - ``COMMIT_BUSY``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 21
+     - ``COMMIT_PENDING``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 22
+     - ``COMMIT_STEER``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 23
+     - ``COMMIT_FRAME``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 24
+     - ``COMMIT_ECC``
+     - minor
+     - reject the commit
+     - as for 17
+   * - 25
+     - ``DET_FIFO``
+     - minor
+     - count, flag the frame record, logged once per frame at the first
+       drop
+     - the frame
+   * - 26
+     - ``DET_MAX``
+     - minor
+     - count, flag the frame record, logged once per frame at the first
+       drop
+     - the frame
+   * - 27
+     - ``RING_FULL``
+     - minor
+     - count, flag the frame record, logged once per frame at the first
+       dropped detection record
+     - the frame
+   * - 28
+     - ``RING_NORECORD``
+     - minor
+     - close the frame without a record, count it in the next record
+     - the frame
    * - 29
      - ``APB_BUSY_SLOT``
      - minor
      - ``PSLVERR``, no change
+     - the next frame number in the cycle of the access phase
    * - 30
      - ``ECC_CORR``
      - minor
      - count
+     - as for 11
 
 Every logged error also sets ``IRQ_STATUS.ERROR``.
 
@@ -1610,22 +1845,14 @@ queued. Between two frame starts the frames add at most four reports (the
 drop of the new frame, the chirp timeout of the open frame and one watchdog
 per half), and commits add at most two at once, because ``COMMIT`` writes
 are at least two cycles apart and each causes at most one rejection. The
-queue therefore never holds more than seven reports, and a report of
-``prs_seq`` is presented at most seven cycles after its event.
+queue therefore never holds more than seven reports. A report enters the
+queue one cycle after its event and leaves it in the next cycle when the
+queue is empty, so it is presented at least three and at most nine cycles
+after its event.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Severity
-     - Errors
-     - Output
-   * - minor
-     - codes 1 to 10, 16 to 29, and every corrected ECC read as code 30
-     - ``err_minor``
-   * - major
-     - codes 11 to 15, every uncorrectable ECC read as code 11 (data and
-       shadow RAMs) or 12 (table RAMs)
-     - ``err_major``
+Every corrected ECC read is logged as ``ECC_CORR``, and every uncorrectable
+one as ``ECC_DATA`` (data and shadow RAMs) or ``ECC_TABLE`` (table RAMs).
+Minor errors drive ``err_minor`` and major errors ``err_major``.
 
 ERR_MINOR_COUNT and ERR_MAJOR_COUNT add every error of a cycle and saturate
 at 2\ :sup:`32` - 1. ECC_CORR_COUNT and ECC_UNCORR_COUNT count the ECC reads
@@ -1647,12 +1874,13 @@ ERR_CLEAR write with bit 0 set, which also sets ERR_MINOR_COUNT and
 ERR_FIRST_MINOR to 0. ``err_major`` and bit 1 work alike. Counts, the
 ERR_*, ECC_LAST and AXI_ERRORS registers and the outputs change three cycles
 after a unit presents its report, because the sum over all reports of a
-cycle is an adder tree over two registered stages. A clear acts in the cycle
-of its access phase and removes the reports presented up to three cycles
-before it. A report presented in one of the two cycles before the access
-phase, or later, is kept: it is counted after the clear, becomes the first
-error and raises the output again. A write to ECC_CORR_COUNT or ECC_UNCORR_COUNT clears
-that count with the same timing.
+cycle is an adder tree over two registered stages. ERR_CLEAR and the writes
+to ECC_CORR_COUNT and ECC_UNCORR_COUNT follow the clearing rule under
+Registers. In terms of presentation, a clear removes the reports presented
+three or more cycles before its access phase. A report presented in one of
+the two cycles before the access phase, or later, is kept: it is counted
+after the clear, becomes the first error and keeps or raises the output.
+ERR_LAST_*, ECC_LAST and AXI_ERRORS are not cleared.
 
 ECC and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1924,32 +2152,61 @@ Where requests meet
      - Outcome
    * - two commit writes
      - the second is rejected with ``COMMIT_PENDING`` or ``COMMIT_BUSY``
-   * - commit and frame start in one cycle
-     - the frame start is handled first
+   * - commit request and frame start in one cycle
+     - the frame start is handled first, and a slot that it takes no longer
+       counts as pending
    * - commit request and the end of another commit's check or load in one
        cycle
-     - the check or load ends first, so ``COMMIT_STATUS`` shows the request,
-       and every rejection among them is logged
+     - the request sees the slot states before the end and is rejected with
+       ``COMMIT_PENDING`` or ``COMMIT_BUSY``, ``COMMIT_STATUS`` shows that
+       rejection, and every rejection among them is logged
+   * - commit request and an abort in one cycle, also an abort of the frame
+       that took or would take the slot
+     - each is handled as if alone, and a frame keeps the slot it took at its
+       start (see Commit)
+   * - ``COMMIT`` write, then a write of ``COMMIT_CRC`` or ``COMMIT_FRAME``
+     - the commit keeps the values of its own write
+   * - ``COMMIT`` write, then a shadow write to the slot it names
+     - the shadow write is refused while the slot is not IDLE
    * - APB write to a slot that is not IDLE
-     - ``PSLVERR``, no change
+     - ``PSLVERR``, no change, ``APB_BUSY_SLOT`` logged
    * - APB read of a slot being checked or loaded
      - wait states until the slot's RAM is free
+   * - armed slot and a frame start dropped with ``NO_HALF``
+     - the slot takes effect with that frame
+   * - ``CTRL.ENABLE`` written around a frame-start beat
+     - the beat is numbered or discarded whole, as given under Frame start
+   * - ``CTRL.ENABLE`` cleared while frames are open or processed
+     - they run to their records, later frame starts are discarded
    * - ring full
      - records dropped and counted, never a wait
+   * - ``RING_TAIL`` write and a reservation or head move
+     - reservations see the new tail from the second cycle after the access
+       phase, and each uses one tail value
+   * - CUBE*, HALF_SIZE, RING_LO, RING_HI or RING_SIZE write while
+       ``CTRL.ENABLE`` is set or a frame is still captured or processed
+     - ``PSLVERR``, no change
    * - two requesters on the AXI port
-     - priority, then round robin; the order of their bursts is free
+     - priority, then round robin, and the order of their bursts is free
+   * - port limit lowered below the bursts the port holds
+     - no burst is withdrawn, bursts granted before the change are issued,
+       and the port waits until it holds fewer than the limit
+   * - error responses of a read and a write burst in one cycle, of one frame
+       or of two
+     - reported in turn, one per cycle, the direction not reported last
+       first, each counted and logged once, and a frame aborted once
    * - two errors of one frame, such as error responses to two bursts
      - the reason of the first abort that reaches ``prs_seq`` is recorded,
-       and every error is logged and counted; later aborts change nothing
+       and every error is logged and counted, later aborts change nothing
    * - aborts of one frame in one cycle
      - one reason is recorded in the order given under Abort broadcast
    * - abort of a frame and the close request of ``prs_post`` for it in one
        cycle
-     - the abort wins, the close is refused and the frame is recorded
-       aborted with the abort's reason
+     - the abort wins, the close is refused and the frame is recorded aborted
+       with the abort's reason
    * - close request of a frame with a burst in flight
-     - the close waits until no burst of the frame has been in flight for
-       two cycles, so an error response to the burst aborts the frame
+     - the close waits until no burst of the frame has been in flight for two
+       cycles, so an error response to the burst aborts the frame
    * - abort of a frame after ``prs_seq`` has granted its close
      - logged only, the ring and the half state do not change
    * - ECC repair and a table load to other slots
@@ -1957,19 +2214,18 @@ Where requests meet
    * - two uncorrectable table reads in one cycle, or one while a repair
        waits
      - every word is rewritten, in the order of the repair queue
-   * - IRQ_STATUS write with a bit set, and an event that sets that bit, in
-       one cycle
-     - the bit stays set
-   * - register read in a cycle in which the register changes (a count
-       steps or saturates, a status moves)
-     - the read returns the value before the change
-   * - ERR_CLEAR, or a write to ECC_CORR_COUNT or ECC_UNCORR_COUNT, and error
-       reports close to its access phase
-     - reports presented three or more cycles before the access phase are
-       cleared, later ones are kept (see Error log)
    * - several errors in one cycle
      - all are counted, the first and last are chosen in the order given
        under Error log
+   * - a clearing write (IRQ_STATUS, ERR_CLEAR, ECC_CORR_COUNT,
+       ECC_UNCORR_COUNT) and an event of the same bit or count close to its
+       access phase
+     - what the register shows in the access phase is cleared, an event that
+       first shows in a later cycle is kept (see Registers)
+   * - register read in a cycle in which the register changes (a count steps
+       or saturates, a status moves)
+     - the read returns the value of the first cycle of its access phase,
+       before the change
    * - write to a read-only register, read of a write-only register
      - no change and read data 0, no ``PSLVERR``
    * - access to an unmapped address
@@ -1978,24 +2234,6 @@ Where requests meet
      - held with ``apb_pready`` low, then completed against the reset state
    * - APB access while the ingress domain alone is in reset
      - completes normally
-   * - ``COMMIT`` write, then a shadow write to the slot it names
-     - the shadow write is refused while the slot is not IDLE
-   * - commit request and an abort in one cycle
-     - each is handled as if alone
-   * - armed slot and a frame start dropped with ``NO_HALF``
-     - the slot takes effect with that frame
-   * - ``RING_TAIL`` write and a reservation or head move
-     - reservations see the new tail from the second cycle after the access
-       phase
-   * - CUBE*, HALF_SIZE, RING_LO, RING_HI or RING_SIZE write while
-       ``CTRL.ENABLE`` is set or a frame is still captured or processed
-     - ``PSLVERR``, no change
-   * - ``CTRL.ENABLE`` cleared while frames are open or processed
-     - they run to their records, later frame starts are discarded
-   * - port limit lowered below the bursts the port holds
-     - no burst is withdrawn, the port waits until it holds fewer
-   * - error responses of a read and a write burst in one cycle
-     - reported in turn, one per cycle, each counted once
    * - ECC_INJECT write while an injection is armed, also in or right after
        the cycle in which it is stored
      - the new write replaces it and is stored exactly once (see ECC and
