@@ -297,9 +297,10 @@ A frame-start beat passes three steps after the port accepts it:
    dropped.
 
 Neither cycle is visible at the ports. What is visible is the result:
-STATUS bits 31:16, SLOT_STATE, the running slot in STATUS and, for a slot that
-takes effect, COMMIT_STATUS change in the cycle after ``prs_seq`` takes the
-start, and FRAME_COUNT one cycle later. A host can rely on the following:
+STATUS bits 31:16 change in the cycle after ``prs_seq`` takes the start, and
+so do SLOT_STATE, the running slot in STATUS and COMMIT_STATUS when an armed
+slot takes effect. FRAME_COUNT follows one cycle later. A host can rely on
+the following:
 
 * A CTRL write whose access phase ends before the ingress clock edge at
   which the port accepts the frame-start beat applies to that frame start.
@@ -401,8 +402,8 @@ are at the start of the request cycle. Only a frame start in the request
 cycle is ordered ahead of it (see below). A request in the cycle in which the
 check or load of another commit ends is therefore rejected with
 ``COMMIT_PENDING``, or ``COMMIT_BUSY`` when it names that slot, and a request
-naming a superseded slot whose last frame closes in that cycle is rejected
-with ``COMMIT_BUSY``.
+naming a superseded slot is rejected with ``COMMIT_BUSY`` until SLOT_STATE
+has shown the slot IDLE.
 
 An accepted commit moves the slot to CHECKING. ``prs_seq`` reads the whole
 image, one word per cycle, computes its CRC and checks every parameter range
