@@ -29,7 +29,11 @@ First review
      - serious
      - The watermark is a (frame, bin) pair that moves to a new frame only
        after every write of the previous frame has its response.
-     - ``test-e2e-ring_sizes``, ``test-e2e-ring_lastbins``, ``test-dfft`` (one bin's responses held back), ``test-top-watermark``; the watermark frame is asserted in the angle checker and the per-burst rules in the Doppler checker
+     - ``test-e2e-ring_sizes``, ``test-e2e-ring_lastbins``, ``test-dfft``
+       (one bin's responses held back) and ``test-top-watermark``. The
+       assertion ``gather_behind_mark`` of the angle checker and
+       ``a_mark_answered`` and ``a_mark_frame`` of the Doppler checker run
+       in every test that builds these units.
    * - 2
      - A commit of a slot that was not idle was accepted, so a running slot
        could be reloaded under a frame that read it, and a rejected retry of
@@ -54,7 +58,8 @@ First review
      - The ring writer never waits. A frame whose record does not fit is
        closed and counted in the next record. Ring sizes below 64 records get
        PSLVERR.
-     - ``test-e2e-ring_full``, ``test-angle``
+     - ``test-e2e-ring_full``, ``test-angle`` (ring of 64 records with the
+       host tail held back)
    * - 5
      - The last chirp of a frame stayed in the range FFT delay lines until new
        input pushed it out, so a last frame never completed.
@@ -73,7 +78,8 @@ First review
        write-back responses of the frame had arrived.
      - minor
      - A half is released only when no burst of its frame is in flight.
-     - half-release assertion in the sequencer checker, active in every top-level test
+     - assertion ``a_release_drained`` of the sequencer checker, in
+       ``test-seq`` and every top-level test
    * - 8
      - Switching from a large profile to a small one with frames back to back
        dropped every frame after the next one for lack of a half.
@@ -110,7 +116,9 @@ First review
        and the capture buffer holds at least 128 beats. Each write port of
        the AXI master buffers 128 beats, so complete capture bursts reach the
        arbiter and keep their priority when the memory stalls.
-     - ``test-top-fullrate`` (peak fill), ``test-axi`` (limits), ``test-top-capture_512`` with memory stalls
+     - ``test-top-fullrate`` (prints the elastic buffer's peak fill, and
+       an overflow would abort the frame and fail the case), ``test-axi``
+       (limits), ``test-top-capture_512`` with memory stalls
    * - 13
      - The frame-latency budget left out the partial first batch and the
        refill gaps between range groups.
@@ -128,7 +136,10 @@ First review
        that closes every cycle.
      - minor
      - Split accumulators with a registered carry.
-     - ``make synth`` (per unit), see the known issues for the units not timed
+     - ``make synth-prs_cfar`` times the channel integration (+10.2 ps). The
+       beam accumulators of ``prs_angle`` are not shown: ``make
+       synth-prs_angle`` was timed only without buffering and fails on a
+       read-address fanout (see the known issues).
    * - 16
      - OS-CFAR over a full 2D window cannot select every four cycles.
      - minor
@@ -223,7 +234,8 @@ built. Each was fixed and has its test.
        of the next job, which then stalled.
      - serious
      - The reader is idle only with its sample pipeline empty.
-     - ``test-dfft-abort_next``, corner-turn assertion in the Doppler checker
+     - ``test-dfft-abort_next``, and the assertion ``a_ct_in_job`` of the
+       Doppler checker
    * - 25
      - A stopped Doppler job's buffered write bursts were requested after
        its end marker, into a half that could already be released.
@@ -231,7 +243,9 @@ built. Each was fixed and has its test.
      - The data of a burst follows its request, an offered request stays up
        until taken, and a stopped job's remaining bursts stay out until the
        next job starts.
-     - ``test-top-watchdog``, ``test-top-ecc_doppler``, ``test-top-ecc_table_cal``, half-ownership assertion in the Doppler checker
+     - ``test-top-watchdog``, ``test-top-ecc_doppler``,
+       ``test-top-ecc_table_cal``, and the assertions ``a_rd_half`` and
+       ``a_wr_half`` of the Doppler checker
    * - 26
      - The ingress counted ``n_tx`` x *L* chirps in DDM, so every DDM frame
        was aborted at capture.
@@ -263,7 +277,8 @@ built. Each was fixed and has its test.
        without bound.
      - minor
      - Eight entries, with an assertion that a new frame finds one.
-     - ``test-axi`` (held frames)
+     - ``test-axi`` (four held frames and a fifth), and the assertion
+       ``a_entry_free`` of the AXI checker
    * - 31
      - An AXI, ECC or steering abort of a frame already closed by the ring
        writer, with bursts still in flight, marked its half aborted.
@@ -347,7 +362,7 @@ built. Each was fixed and has its test.
        one-entry hold and are presented in a cycle of their own. A checker
        asserts that every report taken is passed on or waits.
      - ``test-rfft`` (reports meeting in one cycle, report raised again while
-       held)
+       held), and the assertion ``no_report_lost`` of the ECC hold checker
    * - 41
      - The Doppler window RAM was merged after the 16 corner-turn RAMs, so a
        window word failing in the cycle of a corner-turn error was reported
