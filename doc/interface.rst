@@ -1411,8 +1411,10 @@ Registers
      - STATUS
      - RO
      - 0
-     - bit 0 enabled, 1 capture busy, 2 processing busy, 4 a slot is
-       running, 6:5 running slot, 31:16 next frame number
+     - bit 0 enabled (``CTRL.ENABLE``), 1 capture busy (a frame holds a
+       cube half and its capture is not done), 2 processing busy (a frame
+       has started and ``prs_post`` has not closed it), 4 a slot is running,
+       6:5 running slot, 31:16 next frame number
    * - 0x010, 0x014
      - CUBE0_LO, CUBE0_HI
      - RW
@@ -1602,7 +1604,9 @@ Registers
      - unknown
      - word *w* of slot *s* at 0x8000 + 8,192 *s* + 4 *w*
 
-A write of any value to an RWC register clears it. Every clearing write
+Bits that the table does not name read 0, and writes to them are ignored,
+except in RING_SIZE, whose whole written value must be legal (see below). A
+write of any value to an RWC register clears it. Every clearing write
 (IRQ_STATUS, ERR_CLEAR, ECC_CORR_COUNT and ECC_UNCORR_COUNT) acts at the end of
 its access phase. It removes what the register shows in that cycle, which is
 the value that a read with its access phase in that cycle returns. An event
