@@ -290,13 +290,13 @@ A frame-start beat passes three steps after the port accepts it:
 2. The core side takes the beat. ``CTRL.ENABLE`` is sampled and the frame
    number is given in this cycle, and any open frame is ended.
 3. Two cycles later, or three when an open frame is ended first, the start
-   request reaches ``prs_seq``, which takes it in that cycle or, while a frame abort is being recorded or broadcast,
-   while more than one error report of ``prs_seq`` is queued or while its
-   frame table of 16 entries is full, in the first cycle in which none of
-   these holds. In that cycle the frame takes its slot and half, or is
-   dropped.
+   request reaches ``prs_seq``. It takes the request in that cycle, or in
+   the first cycle in which no frame abort is being recorded or broadcast,
+   no more than one error report of ``prs_seq`` is queued and its frame
+   table of 16 entries is not full. In that cycle the frame takes its slot
+   and half, or is dropped.
 
-Neither cycle is visible at the ports. What is visible is the result:
+The cycles of steps 2 and 3 are not visible at the ports. What is visible is the result:
 STATUS bits 31:16 change in the cycle after ``prs_seq`` takes the start, and
 so do SLOT_STATE, the running slot in STATUS and COMMIT_STATUS when an armed
 slot takes effect. FRAME_COUNT follows one cycle later. A host can rely on
@@ -444,12 +444,12 @@ zero. A frame is in flight from its start until ``prs_post`` closes it.
 
 An armed slot also takes effect at a frame start that is then dropped with
 ``NO_HALF``, and that frame is the first to use it. A frame that has taken
-an armed slot keeps it when it is dropped or aborted later: the slot stays
-ACTIVE as the running slot, and ``COMMIT_STATUS`` keeps that frame's number.
-The slot named by an
-accepted ``COMMIT`` write leaves IDLE in the second cycle after the write's
-access phase, before another APB access phase can begin, so every later
-shadow write to it is refused until it is IDLE again. A commit changes no
+an armed slot keeps it whether it is dropped at its start or aborted later.
+The slot stays ACTIVE as the running slot, and ``COMMIT_STATUS`` keeps that
+frame's number. The slot named by an accepted ``COMMIT`` write leaves IDLE in
+the second cycle after the write's access phase, before another APB access
+phase can begin, so every later shadow write to it is refused until it is
+IDLE again. A commit changes no
 half and an abort changes no slot, so a commit request and an abort in one
 cycle are handled as if each were alone. The aborted frame stays in flight
 for its slot until ``prs_post`` closes it.
@@ -464,13 +464,13 @@ CHECKING or LOADING, armed, active with the number of the first frame that
 used it, or rejected. It always shows the latest of these events, so an
 armed slot taking effect replaces the rejection of a later request. A read
 that follows the ``COMMIT`` write shows the result of its request, busy
-while the check runs, unless a later event has replaced it. When a request
-meets the end of another commit's check or load, ``COMMIT_STATUS`` shows the
-request's rejection, both rejections are logged and ``IRQ_STATUS.PROFILE`` is
-set once. A frame start in the request cycle is ordered ahead of the
-request: the frame takes the slot that was armed or running before it, and
-a slot armed before that frame start counts as no longer pending, so a
-request for an IDLE slot in that cycle is accepted.
+while the check and load run, unless a later event has replaced it. When a
+request meets the end of another commit's check or load, ``COMMIT_STATUS``
+shows the request's rejection, every rejection among them is logged and
+``IRQ_STATUS.PROFILE`` is set once. A frame start in the request cycle is
+ordered ahead of the request: the frame takes the slot that was armed or
+running before it, and an armed slot that this frame takes no longer counts
+as pending, so a request for an IDLE slot in that cycle is accepted.
 
 CRC
 ~~~
