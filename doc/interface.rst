@@ -1170,6 +1170,9 @@ Abort broadcast
    cycle in which ``prs_seq`` would grant the close of the frame (see
    Detection ring) refuses the close, so the frame is recorded aborted with
    that reason. Every abort is logged.
+   ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
+   record-buffer read, and that ahead of a ring write error, when they name
+   its frame in one cycle.
 
    Every unit presents an abort request and its error report in the same
    cycle. This holds for the framing and ingress-reset aborts of
@@ -1183,16 +1186,13 @@ Abort broadcast
    and ``WATCHDOG`` aborts in the cycle they fire and presents their reports
    through its queue (see Error log), so the counts show them at least six
    cycles later.
-   ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
-   record-buffer read, and that ahead of a ring write error, when they name
-   its frame in one cycle.
 
 Capture overrun
    A data beat or exponent beat that finds the beat buffer or the burst
    queue of ``prs_cube_wr`` full overflows, and the frame's remaining data is
-   discarded. At the first overflow of a frame, ``prs_cube_wr`` logs
-   ``CAPTURE_OVR`` as minor and presents an abort request with that reason
-   to ``prs_seq`` in the next cycle, like the other abort sources. The half
+   discarded. In the cycle after the first overflow of a frame,
+   ``prs_cube_wr`` presents the ``CAPTURE_OVR`` report (minor) and an abort
+   request with that reason to ``prs_seq``, like the other abort sources. The half
    state shows the abort two cycles later and the broadcast follows, so the
    ingress discards the rest of the frame. Queued bursts of the frame are
    skipped, but a burst already offered at the write request port stays
