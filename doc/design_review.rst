@@ -87,14 +87,18 @@ First review
      - The specification states the frame-timing rule and each profile's
        processing time. Drops carry their reason, and tests that claim no drop
        keep the rule.
-     - ``test-seq`` (drops with their reason), ``test-switch-short`` and ``make switching`` (no drop at the rule), ``test-top-timing_rule``
+     - ``test-seq`` (drops with their reason), ``test-switch-short`` and
+       ``make switching`` (no drop at the rule, last run on an earlier
+       tree), ``test-top-timing_rule``
    * - 9
      - 1,024 range bins with 12-transmitter TDM zero-padded from 17 loops to
        32 needs more Doppler cycles than one frame lasts.
      - serious
      - Same rule as 8. The full-rate capture case uses 1,024 bins with
        8-transmitter TDM and 32 loops.
-     - ``test-top-fullrate`` with 1 transmitter and 17 loops in CI, ``make fullrate`` with 8 transmitters and 32 loops
+     - ``test-top-fullrate`` with 1 transmitter and 17 loops in CI, ``make
+       fullrate`` with 8 transmitters and 32 loops (last run on an earlier
+       tree)
    * - 10
      - A reset of one clock domain cleared only that side's FIFO pointer, so
        an old frame-start beat could be replayed.
@@ -124,7 +128,8 @@ First review
        refill gaps between range groups.
      - minor
      - Budget corrected.
-     - ``make latency`` (worst placement with the next frame captured)
+     - ``make latency`` (worst placement with the next frame captured, last
+       run on an earlier tree)
    * - 14
      - An in-place corner turn needed up to eight accesses per cycle on
        one-port RAMs.
@@ -174,7 +179,8 @@ Second review
      - serious
      - The default limit during capture is six IDs, and the frame-timing rule
        includes the write-back rate during capture.
-     - ``test-axi`` (limit of six measured), ``make latency`` with the next frame captured
+     - ``test-axi`` (limit of six measured), ``make latency`` with the next
+       frame captured (last run on an earlier tree)
    * - 19
      - An early frame start aborted the open frame while its bursts were in
        flight, and the new frame found no free half, so two frames were lost.
@@ -293,7 +299,10 @@ built. Each was fixed and has its test.
      - Each sample carries a poison bit through the stages and the reorder
        buffer, and the unit reports the error with the frame of the chirp
        when that chirp leaves.
-     - ``test-rfft`` (injection across frame boundaries), ``test-top-ecc_data_rfft``, ``test-top-ecc_front``, ``test-top-ecc_front_delay``, ``make ecc-rfft-1024``
+     - ``test-rfft`` (injection across frame boundaries),
+       ``test-top-ecc_data_rfft``, ``test-top-ecc_front``,
+       ``test-top-ecc_front_delay``, ``make ecc-rfft-1024`` (last run on an
+       earlier tree)
    * - 33
      - The range FFT delay lines moved within a chirp only on new input. A
        frame stopping in mid-chirp held the previous frame, and at decimation
@@ -325,14 +334,16 @@ built. Each was fixed and has its test.
      - minor
      - The write-back term follows the IDs left by capture at the frame's
        decimation.
-     - ``make latency``, ``test-top-timing_rule``
+     - ``make latency`` (last run on an earlier tree),
+       ``test-top-timing_rule``
    * - 37
      - ``s_axis_tready`` could be high while a reset was asserted, before the
        first clock edge, when a flop behind a reset synchronizer powered up
        low and saw no reset edge.
      - minor
      - ``s_axis_tready`` is gated by the ingress reset.
-     - ``test-top-ready_powerup``, ``make switching`` (ready in reset)
+     - ``test-top-ready_powerup``, ``make switching`` (ready in reset, last
+       run on an earlier tree)
    * - 38
      - A frame aborted by a capture overrun was reported to ``prs_seq`` only
        with its end of capture, after the next frame had started, so the
