@@ -277,7 +277,9 @@ built. Each was fixed and has its test.
        double-bit error was never repaired or a good word was rewritten.
      - serious
      - Table RAM reports carry the slot and table address.
-     - ``test-dfft`` (Doppler window of slot 3), ``test-top-ecc_table_*``
+     - ``test-dfft`` (Doppler window of slot 3), ``test-top-ecc_table_iq``,
+       ``test-top-ecc_table_windows`` and ``test-top-ecc_table_cal`` (slot
+       0). No test reports an I/Q or calibration error of slots 1 to 3.
    * - 30
      - With four in-flight table entries a burst of a fifth frame could wait
        without bound.
