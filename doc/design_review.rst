@@ -141,8 +141,9 @@ First review
        that closes every cycle.
      - minor
      - Split accumulators with a registered carry.
-     - ``make synth-prs_cfar`` times the channel integration (+10.2 ps). The
-       beam accumulators of ``prs_angle`` are not shown: ``make
+     - ``make synth-prs_cfar`` times the channel integration with the rest
+       of the unit (worst slack +10.2 ps). Whether the beam accumulators of
+       ``prs_angle`` meet 575 MHz is not known, because ``make
        synth-prs_angle`` was timed only without buffering and fails on a
        read-address fanout (see the known issues).
    * - 16
