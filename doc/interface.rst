@@ -108,7 +108,13 @@ and bits 17:16 the profile slot. At most 16 read and 16 write bursts are
 outstanding, each with its own ID, so IDs are never reused before their
 response. Read data may be returned in any order across IDs and interleaved.
 ``BRESP`` or ``RRESP`` of SLVERR or DECERR aborts the frame that owns the
-burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset.
+burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset. The
+ports are named ``m_axi_`` followed by the AXI signal name in lower case.
+There are no ``AxLOCK``, ``AxREGION``, ``WUSER``, ``RUSER`` or ``BUSER``
+signals, so a bus that has them ties them to 0. ``WSTRB`` is all ones except
+in the single-beat bursts that write the chirp-exponent table. Each of these
+carries 32 chirps, or the chirps left at the end of a frame, and enables only
+the bytes of the chirps it carries.
 
 A read burst with an error response on any of its beats is reported once,
 when its last beat arrives, and a write burst with its ``BRESP``. Reports go
