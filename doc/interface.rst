@@ -110,8 +110,9 @@ response. Read data may be returned in any order across IDs and interleaved.
 ``BRESP`` or ``RRESP`` of SLVERR or DECERR aborts the frame that owns the
 burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset. The
 ports are named ``m_axi_`` followed by the AXI signal name in lower case.
-There are no ``AxLOCK``, ``AxREGION``, ``WUSER``, ``RUSER`` or ``BUSER``
-signals, so a bus that has them ties them to 0. ``WSTRB`` is all ones except
+The block has no ``AxLOCK`` or ``AxREGION`` outputs, which an interconnect
+that needs them ties to 0, and no user signals other than ``AxUSER``.
+``WSTRB`` is all ones except
 in the single-beat bursts that write the chirp-exponent table. Each of these
 carries 32 chirps, or the chirps left at the end of a frame, and enables only
 the bytes of the chirps it carries.
