@@ -135,8 +135,35 @@ counted and logged.
 APB4 slave (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-16-bit byte address ``apb_paddr``, 32-bit data. Bits 1:0 of the address are
-ignored. Byte strobes ``apb_pstrb`` other than 1111 on a register or shadow
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - 1 each
+     - in
+   * - ``apb_paddr``
+     - 16
+     - in
+   * - ``apb_pwdata``
+     - 32
+     - in
+   * - ``apb_pstrb``
+     - 4
+     - in
+   * - ``apb_pprot``
+     - 3
+     - in
+   * - ``apb_prdata``
+     - 32
+     - out
+   * - ``apb_pready``, ``apb_pslverr``
+     - 1 each
+     - out
+
+``apb_paddr`` is a byte address. Bits 1:0 of the address are ignored. Byte strobes ``apb_pstrb`` other than 1111 on a register or shadow
 write are treated as 1111. ``apb_pprot`` is ignored. A register write
 completes with no wait state and takes effect at the end of its access
 phase. A register read takes one wait state (``apb_pready`` is low in the
