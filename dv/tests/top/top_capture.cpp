@@ -288,10 +288,12 @@ void fullrate_case(Bench &b) {
   // elastic buffer peak fill as the capture unit's checker prints it at the end
   const std::string text = env.finalize();
   std::smatch m;
-  if (std::regex_search(text, m, std::regex("cube_wr elastic peak fill: ([0-9]+) beats")))
-    std::printf("  elastic buffer peak fill: %s beats (of at least 128)\n", m[1].str().c_str());
-  else
-    std::printf("  elastic buffer peak fill: not reported by the design (no line from the capture checker)\n");
+  if (std::regex_search(text, m, std::regex("cube_wr elastic peak fill: ([0-9]+) beats"))) {
+    std::printf("  elastic buffer peak fill: %s beats\n", m[1].str().c_str());
+    env.check(std::stoul(m[1].str()) <= 128, "elastic buffer peak fill within 128 beats");
+  } else {
+    env.check(false, "elastic buffer peak fill reported by the capture checker");
+  }
 }
 
 Layout large_layout() {
