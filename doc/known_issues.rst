@@ -520,3 +520,14 @@ Weaknesses
        burst in flight is always shown to ``prs_seq`` did not close with
        pdr, and a bounded run did not pass 5 cycles within two minutes, even
        with three requesters.
+   * - Specified timing without a test
+     - No test checks the frame number logged with a commit rejection, with
+       ``APB_BUSY_SLOT`` or with a failing commit-check read
+       (``test-top-meet_axi_errors`` checks reasons and counts only). No test
+       checks the cycle of the FRAME and RING interrupt bits against
+       RING_HEAD, the bound of nine cycles on a ``prs_seq`` error report, or
+       that COMMIT captures COMMIT_CRC and COMMIT_FRAME at its write. These
+       were specified from the RTL.
+   * - Slot tables of slots 1 to 3
+     - No test reports an ECC error in the I/Q correction or calibration
+       tables of slots 1 to 3. The cases inject into slot 0 only.
