@@ -307,6 +307,21 @@ module prs_angle_tb
       .angle_regs_ecc_evt     (angle_ecc)
   );
 
+  // close requests granted on the next cycle, because the testbench broadcasts every abort at once
+  logic                         ask_valid;
+  logic         [FRAME_W-1:0]   ask_frame;
+  prs_abort_t                   answer;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      answer <= '0;
+    end else begin
+      answer.valid  <= ask_valid;
+      answer.frame  <= ask_frame;
+      answer.reason <= RSN_NONE;
+    end
+  end
+
   prs_post u_post (
       .core_clk              (clk),
       .core_rst_n            (rst_n),
@@ -316,6 +331,7 @@ module prs_angle_tb
       .seq_post_prof         (prof_q),
       .regs_post_cfg         (regs),
       .seq_post_abort        (abort_bcast),
+      .regs_post_ring_restart(1'b0),
       .post_axi_wr_valid     (w_req_valid),
       .axi_post_wr_ready     (w_req_ready),
       .post_axi_wr           (w_req),
@@ -326,6 +342,9 @@ module prs_angle_tb
       .axi_post_wrsp         (w_rsp),
       .post_seq_close_valid  (close_valid),
       .post_seq_close        (close_data),
+      .post_seq_ask_valid    (ask_valid),
+      .post_seq_ask_frame    (ask_frame),
+      .seq_post_answer       (answer),
       .post_regs_head        (head),
       .post_regs_err         (post_err),
       .regs_post_ecc_inj     ('0),
