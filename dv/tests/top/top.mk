@@ -20,6 +20,7 @@ TOP_CASES += regs_locks
 TOP_CASES += meet_regs meet_commit_abort meet_axi_errors meet_no_half meet_enable meet_port_limit meet_ring_tail \
   meet_abort_order
 TOP_CASES += late_axi_error abort_at_close ring_same_settings abort_reason_late
+TOP_CASES += meet_axi_frame_errors meet_no_half_at_frame
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -93,7 +94,8 @@ abort-sweep:
 
 # the other cases whose CI runs take a sample of a sweep, each run whole, and capture_1024, whose frame CI
 # runs inside sizes
-TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024
+TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
+  meet_axi_frame_errors
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top

@@ -252,6 +252,143 @@ void meet_axi_errors_case(Bench &b) {
 
 CaseRegistration meet_axi_errors_registration("meet_axi_errors", meet_axi_errors_case, Layout(), 400000);
 
+// error responses to a Doppler read and a Doppler write-back of one frame, with the write response
+// placed from two cycles before to two cycles after the read's last beat; the victim frames run back to
+// back and a good frame follows the last one
+void meet_axi_frame_errors_case(Bench &b) {
+  Env &env = b.env;
+  const Layout &layout = b.host.layout;
+  b.full = true;
+  const SlotSetup setup = prepare_slot(small_profile(), layout.steer(0));
+  const prs::Profile &p = setup.profile;
+  if (!b.bring_up(0, setup)) return;
+
+  // read beats of one burst back to back, so the last beat follows from the first
+  env.axi.cfg.valid_stall = 0.0;
+  env.axi.cfg.interleave = false;
+  env.axi.cfg.reorder = false;
+  std::shared_ptr<ErrorSeen> seen = watch_error_responses(env);
+  auto within = [&layout](uint64_t addr, uint64_t from, uint64_t to) {
+    for (int h = 0; h < 2; ++h)
+      if (addr >= layout.half[h] + from && addr < layout.half[h] + to) return true;
+    return false;
+  };
+
+  struct Meeting {
+    uint16_t frame = 0;
+    int offset = 0;
+    bool armed = false;
+    uint64_t write_addr = 0;
+    bool write_pinned = false;
+    uint64_t read_addr = 0;
+    int read_id = -1;
+    unsigned read_beats = 0;
+    uint64_t first_beat = 0;
+    uint64_t placed = 0;
+    unsigned last_ar_id = 0;
+    uint64_t last_ar_addr = 0;
+  };
+  auto meet = std::make_shared<Meeting>();
+
+  // the first write-back burst of the frame fails and is held; the first Doppler read of four beats
+  // or more taken after it fails too
+  env.axi.write_error = [&](uint64_t addr, unsigned, uint32_t user) -> uint8_t {
+    if (!meet->armed || meet->write_addr || uint16_t(user) != meet->frame || !within(addr, p.rd_base, p.footprint)) return 0;
+    meet->write_addr = addr;
+    return 2;
+  };
+  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t, uint64_t) -> uint64_t {
+    if (!meet->armed || meet->write_pinned || addr != meet->write_addr) return 0;
+    meet->write_pinned = true;
+    return env.core_cycle + 100000;
+  };
+  env.axi.read_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t) -> uint64_t {
+    if (!meet->write_pinned || meet->read_addr || uint16_t(user) != meet->frame || beats < 4 ||
+        !within(addr, 0, p.exponent_base) || addr != meet->last_ar_addr)
+      return 0;
+    meet->read_addr = addr;
+    meet->read_beats = beats;
+    meet->read_id = int(meet->last_ar_id);
+    env.axi.errors.push_back(ErrorRange{addr, 32ull * beats, true, false, 2});
+    return 0;
+  };
+  env.core_hooks.push_back([&env, meet] {
+    Vprs_top *t = env.top;
+    if (t->m_axi_arvalid && t->m_axi_arready) {
+      meet->last_ar_id = t->m_axi_arid;
+      meet->last_ar_addr = t->m_axi_araddr;
+    }
+    if (meet->read_id >= 0 && !meet->first_beat && t->m_axi_rvalid && int(t->m_axi_rid) == meet->read_id) {
+      meet->first_beat = env.core_cycle;
+      meet->placed = uint64_t(int64_t(env.core_cycle) + meet->read_beats - 1 + meet->offset);
+      env.axi.repin_write(meet->write_addr, meet->placed);
+    }
+  });
+
+  // CI places the write response one cycle either side of the read's last beat and in its cycle
+  const bool all = case_option("all", 0) != 0;
+  const std::vector<int> offsets = all ? std::vector<int>{-2, -1, 0, 1, 2} : std::vector<int>{-1, 0, 1};
+  const unsigned passes = unsigned(offsets.size());
+  const uint16_t first_victim = b.next_frame;
+  for (unsigned pass = 0; pass < passes; ++pass) {
+    const uint16_t frame = b.next_frame++;
+    push_frame(env.src, make_frame(p, simple_scene(1500 + pass, 2)));
+    b.expect_closed(frame, 0, prs::kAborted, PRS_RSN_AXI_RESP,
+                    "frame with failing Doppler read and write-back " + std::to_string(offsets[pass]) + " cycles apart");
+  }
+  const uint16_t good = b.push_good(0, setup, simple_scene(1510, 2), "good frame behind the last victim");
+
+  unsigned hits = 0;
+  for (unsigned pass = 0; pass < passes; ++pass) {
+    const uint16_t frame = uint16_t(first_victim + pass);
+    const std::string who = "frame " + std::to_string(frame);
+    *meet = Meeting();
+    meet->frame = frame;
+    meet->offset = offsets[pass];
+    seen->write_resp.clear();
+    seen->read_last.clear();
+    meet->armed = true;
+    if (!env.run_until([&] { return meet->first_beat != 0; }, 60000)) {
+      env.check(false, who + ": Doppler write-back held and a later Doppler read answered");
+      if (meet->write_pinned) env.axi.repin_write(meet->write_addr, env.core_cycle + 1);
+      meet->armed = false;
+      continue;
+    }
+    env.run_until([&] { return !seen->write_resp.empty() && !seen->read_last.empty(); }, 200);
+    meet->armed = false;
+    env.run_core(60);
+    const bool both = seen->write_resp.size() == 1 && seen->read_last.size() == 1;
+    const int64_t apart = both ? int64_t(seen->write_resp[0]) - int64_t(seen->read_last[0]) : 99;
+    std::printf("note: %s, read ID %d of %u beats from %llu, write response %lld cycles after the read's last beat\n",
+                who.c_str(), meet->read_id, meet->read_beats, (unsigned long long)meet->first_beat, (long long)apart);
+    env.check(both && apart == offsets[pass], who + ": one failing read and one failing write response, " +
+                                                  std::to_string(apart) + " cycles apart as placed (" +
+                                                  std::to_string(offsets[pass]) + ")");
+    hits += both && apart == 0;
+    b.check_reg(PRS_AXI_ERRORS, 2 * (pass + 1), who + ": AXI_ERRORS counts the read and the write burst once each");
+    b.check_reg(PRS_ERR_MAJOR_COUNT, 2, who + ": ERR_MAJOR_COUNT logs both bursts");
+    const uint32_t first_major = b.reg(PRS_ERR_FIRST_MAJOR), last_major = b.reg(PRS_ERR_LAST_MAJOR);
+    auto axi_resp_of_frame = [frame](uint32_t value) { return (value & PRS_ERR_REASON_MASK) == PRS_RSN_AXI_RESP && (value >> 16) == frame; };
+    env.check(axi_resp_of_frame(first_major) && axi_resp_of_frame(last_major), who + ": ERR_FIRST_MAJOR and ERR_LAST_MAJOR AXI_RESP of the frame (" +
+                                                             hex(first_major) + ", " + hex(last_major) + ")");
+    env.axi.errors.clear();
+    clear_errors(env);
+  }
+  env.check(hits > 0, "a read and a write error response of one frame met in one cycle");
+
+  b.wait_frames(200000);
+  env.core_hooks.clear();
+  env.axi.write_error = nullptr;
+  env.axi.write_due = nullptr;
+  env.axi.read_due = nullptr;
+  b.check_reg(PRS_FRAMES_ABORTED, passes, "FRAMES_ABORTED counts each victim once");
+  b.check_reg(PRS_FRAMES_DONE, 1, "FRAMES_DONE counts the good frame " + std::to_string(good));
+  b.check_reg(PRS_AXI_ERRORS, 2 * passes, "AXI_ERRORS");
+  b.check_src_ready("axi errors of one frame");
+}
+
+CaseRegistration meet_axi_frame_errors_registration("meet_axi_frame_errors", meet_axi_frame_errors_case, Layout(), 400000);
+
 // frame 2 starts right behind two whole frames while frame 0 is still in its Doppler FFTs, so it is
 // dropped with NO_HALF; slot 1, armed before frame 2, takes effect with it. A frame start behind an
 // aborted owner would take that half over instead, so both owners are whole, good frames. Error
@@ -325,6 +462,89 @@ void meet_no_half_case(Bench &b) {
 }
 
 CaseRegistration meet_no_half_registration("meet_no_half", meet_no_half_case, Layout(), 300000);
+
+// the same with slot 1 committed AT_FRAME for frame 3: frame 2, dropped with NO_HALF while slot 1 is
+// armed, keeps slot 0, and frame 3, also dropped with NO_HALF, is the first on slot 1
+void meet_no_half_at_frame_case(Bench &b) {
+  Env &env = b.env;
+  const Layout &layout = b.host.layout;
+  prs::Profile profile[2] = {small_profile(), small_profile()};
+  profile[1].alpha = 12 * 256;
+  const SlotSetup setup[2] = {prepare_slot(profile[0], layout.steer(0)), prepare_slot(profile[1], layout.steer(1))};
+  if (!b.bring_up(0, setup[0])) return;
+  b.host.place_steer(setup[1]);
+  env.check(b.host.write_image(1, setup[1].image) == 0, "slot 1 image written");
+
+  uint64_t doppler_reads = 0, failed_reads = 0;
+  env.axi.on_read_addr = [&](uint64_t addr, unsigned, uint32_t user) {
+    doppler_reads += uint16_t(user) == 0;
+    failed_reads += uint16_t(user) == 0 && !env.axi.errors.empty() && addr < layout.half[0] + setup[0].profile.rd_base;
+  };
+  const FrameSamples first = make_frame(setup[0].profile, simple_scene(840, 2));
+  push_frame(env.src, first);
+  push_frame(env.src, make_frame(setup[0].profile, simple_scene(841, 2)));
+  b.next_frame = 2;
+  env.check(env.run_until([&] { return doppler_reads > 0; }, 40000), "Doppler reads of frame 0 started");
+  env.check(!b.host.commit(1, setup[1].seal, true, 3), "COMMIT of slot 1 AT_FRAME 3 without PSLVERR");
+  const uint32_t armed = b.host.wait_commit();
+  env.check((armed & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed for frame 3 (" + hex(armed) + ")");
+  env.check(env.run_until([&] { return env.src.queue.empty(); }, 40000), "frames 0 and 1 sent");
+  env.run_core(200);
+  const uint32_t running = b.reg(PRS_STATUS);
+  env.check(((running & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == 0 && (running & PRS_STATUS_PROCESS),
+            "slot 0 running and a frame in processing (STATUS " + hex(running) + ")");
+
+  // frame 2: one chirp, dropped on slot 0
+  push_beats(env.src, first_chirps(setup[0], 842, 1));
+  env.check(env.run_until([&] { return env.src.queue.empty(); }, 20000), "frame 2 sent");
+  env.run_core(300);
+  const uint32_t still_armed = b.reg(PRS_COMMIT_STATUS);
+  env.check((still_armed & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "COMMIT_STATUS still armed after frame 2 (" + hex(still_armed) + ")");
+  uint32_t status = b.reg(PRS_STATUS);
+  env.check(((status & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == 0 && (status >> PRS_STATUS_NEXT_FRAME_SHIFT) == 3,
+            "slot 0 still running, next frame 3 (STATUS " + hex(status) + ")");
+  env.check(slot_state(b, 1) == PRS_SLOT_ARMED, "slot 1 still ARMED");
+
+  // frame 3: one chirp, dropped on slot 1
+  push_beats(env.src, first_chirps(setup[1], 843, 1));
+  env.check(env.run_until([&] { return env.src.queue.empty(); }, 20000), "frame 3 sent");
+  env.run_core(300);
+  const uint32_t active = b.reg(PRS_COMMIT_STATUS);
+  env.check((active & PRS_CS_RESULT_MASK) == PRS_CS_ACTIVE && (active & PRS_CS_FRAME_VALID) &&
+                ((active >> PRS_CS_FRAME_SHIFT) & 0xFFFF) == 3,
+            "COMMIT_STATUS active from the dropped frame 3 (" + hex(active) + ")");
+  status = b.reg(PRS_STATUS);
+  env.check(((status & PRS_STATUS_RUN_SLOT_MASK) >> PRS_STATUS_RUN_SLOT_SHIFT) == 1, "slot 1 running (STATUS " + hex(status) + ")");
+
+  // frames 0 and 1 end on their next Doppler read
+  const uint64_t range_cube = setup[0].profile.rd_base;
+  env.axi.errors = {ErrorRange{layout.half[0], range_cube, true, false, 2}, ErrorRange{layout.half[1], range_cube, true, false, 2}};
+  env.run_core(400);
+  if (failed_reads) {
+    b.expect_closed(0, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame 0, ended in its Doppler reads");
+  } else {
+    Expect e;
+    e.frame = 0;
+    e.setup = &setup[0];
+    e.samples = std::make_shared<FrameSamples>(first);
+    e.label = "frame 0, past its Doppler reads";
+    b.expected.push_back(e);
+  }
+  b.expect_closed(1, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame 1, ended in its Doppler reads");
+  b.expect_closed(2, 0, prs::kDropped, PRS_RSN_NO_HALF, "frame 2 dropped with NO_HALF on slot 0");
+  b.expect_closed(3, 1, prs::kDropped, PRS_RSN_NO_HALF, "frame 3 dropped with NO_HALF on slot 1");
+  b.wait_frames(40000);
+  env.axi.errors.clear();
+  env.axi.on_read_addr = nullptr;
+  b.check_reg(PRS_FRAMES_DROPPED, 2, "FRAMES_DROPPED");
+  b.check_reg(PRS_FRAMES_ABORTED, failed_reads ? 2 : 1, "FRAMES_ABORTED");
+  const uint32_t slots = b.reg(PRS_SLOT_STATE);
+  env.check(PRS_SLOT_STATE_OF(slots, 0) == PRS_SLOT_IDLE && PRS_SLOT_STATE_OF(slots, 1) == PRS_SLOT_ACTIVE,
+            "slot 0 IDLE and slot 1 ACTIVE once frames 0 to 2 are closed (" + hex(slots) + ")");
+  b.check_src_ready("no half at frame");
+}
+
+CaseRegistration meet_no_half_at_frame_registration("meet_no_half_at_frame", meet_no_half_at_frame_case, Layout(), 300000);
 
 // CTRL.ENABLE cleared around the cycles in which a frame-start beat reaches the core; every
 // frame start is either numbered and recorded or discarded whole
