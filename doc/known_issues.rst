@@ -291,10 +291,11 @@ Weaknesses
    * - Meetings without a test
      - No test places an abort other than the frame watchdog in the cycle
        of a close grant (``test-top-abort_at_close`` places the watchdog
-       there), or error responses
-       to a read and a write burst of the same frame in one cycle
-       (``test-top-meet_axi_errors`` meets a failing commit-check read with a
-       failing capture write). The other meetings of the interface
+       there). Error responses to a read and a write burst of the same frame
+       in one cycle are placed for a Doppler read and a Doppler write-back
+       only (``test-top-meet_axi_frame_errors``). Gathers and ring writes of
+       one frame are not met with each other or with the Doppler bursts. The
+       other meetings of the interface
        specification are swept over a few cycles by the ``meet_*`` top-level
        cases, but the ports do not show every meeting cycle. The cycle in
        which a frame-start beat is taken on the core side, and the cycle of a
@@ -305,7 +306,12 @@ Weaknesses
        ``test-top-meet_abort_order`` take the cycle of an abort from the
        error log outputs, assuming that a unit presents an abort and its log
        report in the same cycle, which the specification states for
-       ``prs_axi`` but not for ``prs_ingress``.
+       ``prs_axi`` but not for ``prs_ingress``. The cycle in which
+       RING_HEAD moves is not visible either. ``test-top-meet_irq_clears``
+       takes it from the rise of ``irq_ring`` after a publication without a
+       tail write, four cycles before that rise, and assumes that the head
+       then moves the same number of cycles after the record's write
+       response in every pass.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on

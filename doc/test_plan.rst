@@ -50,6 +50,77 @@ Tests
      - none
      - the reference model against NumPy, no RTL
 
+Meetings
+~~~~~~~~
+
+The ``meet_*`` top-level cases place two requests that the Purlin-RSP
+interface specification lists under Where requests meet in one cycle, and
+sweep them over a few cycles either side. Where the ports do not show the
+cycle of an event, the case first runs the event alone, takes its cycle from
+the outputs and places the sweep from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Meeting
+     - Checked
+   * - ``meet_regs``
+     - ``IRQ_STATUS`` writes of ERROR and PROFILE around the event that
+       sets the bit, ECC count writes around an ECC report, and register
+       accesses in the cycle in which a count steps
+     - the bit stays set when the event is in the cycle after the access
+       phase, each report is kept or cleared as the error log rules say,
+       and reads return the value before the step
+   * - ``meet_commit_abort``
+     - a ``COMMIT`` write around the abort of a frame by an error response
+     - the commit arms and the next frame runs on it
+   * - ``meet_axi_errors``
+     - error responses to two capture bursts of one frame on consecutive
+       cycles, and a failing commit-check read around a failing capture
+       write of a frame
+     - each burst is counted and logged, the frame is aborted once and
+       the commit is rejected with ``COMMIT_STEER``
+   * - ``meet_axi_frame_errors``
+     - error responses to a Doppler read and a Doppler write-back of the
+       same frame, the write response placed from one cycle before to one
+       cycle after the read's last beat
+     - each victim frame is recorded aborted with ``AXI_RESP`` and counted
+       once in FRAMES_ABORTED, both bursts are counted in AXI_ERRORS and
+       logged as ``AXI_RESP`` of the frame, and the good frame behind the
+       last victim equals the model's, detection records included
+   * - ``meet_no_half``
+     - an armed slot and a frame start dropped with ``NO_HALF``
+     - the slot takes effect with the dropped frame
+   * - ``meet_no_half_at_frame``
+     - a slot armed with ``AT_FRAME`` for frame 3 while frames 2 and 3 are
+       dropped with ``NO_HALF``
+     - frame 2 keeps the running slot, frame 3 is the first on the armed
+       slot, and ``COMMIT_STATUS`` shows it active from frame 3
+   * - ``meet_enable``
+     - ``CTRL.ENABLE`` cleared around a frame-start beat
+     - each frame start is numbered and recorded, or discarded whole
+   * - ``meet_port_limit``
+     - a port limit lowered while the Doppler read port holds more bursts
+     - no burst is withdrawn and no read is issued above the new limit
+   * - ``meet_ring_tail``
+     - a ``RING_TAIL`` write around the reservation of a record in a full
+       ring
+     - the ring equals the model's with the tail taken before or after the
+       reservation
+   * - ``meet_abort_order``
+     - an error response around the framing error of the same frame
+     - the reason of the abort logged first is recorded, ``AXI_RESP`` when
+       both are logged in one cycle
+   * - ``meet_irq_clears``
+     - ``IRQ_STATUS`` written with FRAME and RING around the publication
+       that sets them, and ``RING_TAIL`` moved one record around the head's
+       move with one record unread and RING_THRESH 1
+     - FRAME stays set when it is set in the cycle after the access phase
+       or later, RING is never cleared by the write, and ``irq_ring`` is
+       low only while the new tail is ahead of the new head, from the fourth
+       cycle after the tail register shows the write
+
 CI and long versions
 --------------------
 
@@ -125,6 +196,11 @@ cycles more than the drain bound.
        followed by its own frame. Only the long version reads
        ``COMMIT_STATUS`` after every accepted second commit, and CI reads
        it after the first and the last
+   * - ``meet_axi_frame_errors``
+     - three victim frames, the write response one cycle before, in and
+       one cycle after the cycle of the read's last beat
+     - ``make top-long``: five victim frames, from two cycles before to
+       two cycles after
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors
