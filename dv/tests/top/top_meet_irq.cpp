@@ -55,11 +55,9 @@ uint32_t tail_register(uint32_t pointer, uint32_t size) {
   return (pointer % size) | (pointer >= size ? PRS_RING_WRAP : 0);
 }
 
-// Every frame is dropped with NO_SLOT and writes one frame record, whose write response is held to a
-// cycle set by the test. IRQ_STATUS is written with FRAME and RING set around the cycles in which the
-// record's publication sets them; FRAME is cleared only by a write before the cycle that sets it, and
-// RING, a level, never. Then RING_TAIL is moved one record around the publication of the next record,
-// with one record unread and RING_THRESH 1, so irq_ring falls only while the tail is ahead of the head.
+// frames dropped with NO_SLOT each publish one record, whose write response the test places; IRQ_STATUS
+// is written with FRAME and RING around the publication that sets them, then RING_TAIL moves one record
+// around the head's move with one record unread and RING_THRESH 1
 void meet_irq_clears_case(Bench &b) {
   Env &env = b.env;
   const Layout &layout = b.host.layout;
