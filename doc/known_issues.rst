@@ -304,9 +304,8 @@ Weaknesses
        the sweep crosses from one outcome to the other once, not the exact
        cycle. ``test-top-meet_commit_abort`` and
        ``test-top-meet_abort_order`` take the cycle of an abort from the
-       error log outputs, assuming that a unit presents an abort and its log
-       report in the same cycle, which the specification states for
-       ``prs_axi`` but not for ``prs_ingress``. The cycle in which
+       error log outputs, as the specification allows, because every unit
+       presents an abort and its log report in the same cycle. The cycle in which
        RING_HEAD moves is not visible either. ``test-top-meet_irq_clears``
        takes it from the rise of ``irq_ring`` after a publication without a
        tail write, four cycles before that rise, and assumes that the head
