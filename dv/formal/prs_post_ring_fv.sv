@@ -6,6 +6,7 @@ module prs_post_ring_fv
     input logic [RING_IDX_W:0]   ring_size,
     input logic [AXI_ADDR_W-1:0] ring_base,
     input logic [RING_IDX_W:0]   ring_tail,
+    input logic                  ring_restart,
     input logic [RING_IDX_W:0]   head,
     input logic [RING_IDX_W:0]   reserved,
     input logic                  detection_taken,
@@ -21,7 +22,7 @@ module prs_post_ring_fv
   logic [RING_IDX_W:0] size_q;
   logic [AXI_ADDR_W-1:0] base_q;
 
-  // fixed ring settings
+  // fixed ring settings, never written again, so the ring is never restarted
   // A four-record ring reaches full and wraps within the depth of the proof.
   always_ff @(posedge core_clk) begin
     started_q <= 1'b1;
@@ -36,6 +37,7 @@ module prs_post_ring_fv
     assume (size_q == (RING_IDX_W + 1)'(RING_SIZE));
     assume (ring_size == size_q);
     assume (ring_base == base_q);
+    assume (!ring_restart);
   end
 
   // records between two pointers, counted on a line of twice the ring size
@@ -111,6 +113,7 @@ bind prs_post prs_post_ring_fv u_ring_fv (
     .ring_size      (regs_post_cfg.ring_size),
     .ring_base      (regs_post_cfg.ring_base),
     .ring_tail      (regs_post_cfg.ring_tail),
+    .ring_restart   (regs_post_ring_restart),
     .head           (post_regs_head),
     .reserved       (resv_q),
     .detection_taken(in_fire && in_data && state_q == FRM_OPEN && !frame_aborted),
