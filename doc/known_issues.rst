@@ -449,9 +449,10 @@ Weaknesses
        whether it hits ``cov_saturation_across_chirps``, which
        ``test-top-cover_modes`` hits.
    * - CI samples
-     - ``test-switch-short`` runs 10 frames and reaches four of the seven
-       profiles, with no GO-CFAR, 1,024-point or DDM frame, so switching
-       into those is checked only by ``make switching``. Several top-level
+     - ``test-switch-short`` runs 9 frames and reaches three of the seven
+       profiles, with no GO-CFAR, 1,024-point, 64-point Doppler or DDM
+       frame, so switching into those is checked only by ``make
+       switching``. Several top-level
        cases run a sample of their sweeps or matrix cells in CI, listed in
        ``doc/test_plan.rst``, and some lost a leading good frame, so their
        set-up checks were run on seed 1 only. The harness does not enforce

@@ -181,8 +181,10 @@ cycles more than the drain bound.
        512 Doppler points, a separate 192-channel frame on the reference
        memory, and the flat DDM map without an injection
    * - ``test-switch-short``
-     - 10 frames on seed 2, rotating through the profiles. The run meets
-       four of the seven profiles and has no GO, 1,024-point or DDM frame
+     - 9 frames on seed 2, rotating through the profiles, with an ECC abort
+       in frame 7 and a good frame behind it. The run meets three of the
+       seven profiles and has no GO, 1,024-point, 64-point Doppler or DDM
+       frame
      - ``switching``: 1,002 frames over three seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the

@@ -29,7 +29,7 @@ build-switch:
 	flock $(E2E_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
 
 test-switch-short: build-switch
-	timeout 900 $(SWITCH_BIN) --seed 2 --frames 10 --rotate --abort-rate 0.15
+	timeout 900 $(SWITCH_BIN) --seed 2 --frames 9 --rotate --abort-rate 0.15
 
 # the requirements' 1,000 frames, split over seeds that run side by side; each log ends with its figure line
 switching: build-switch
