@@ -213,8 +213,14 @@ cycles more than the drain bound.
        the long version makes it over the whole range
    * - ``commit_frame_passed``
      - delays 0 and 4,800 cycles and a search, in steps of 200, for the
-       end of loading between them
+       end of loading between them, which stops once the end of loading
+       lies between two delays at most 600 cycles apart
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
+   * - ``ecc_multi``
+     - the first site is taken by the table load of slot 0 at bring-up,
+       so no frame runs ahead of the injections
+     - ``make top-long``: a good frame on slot 0 first, then every site
+       in a slot of its own
    * - ``timing_rule``
      - decimation 1 with four frames, decimation 4 with the frame after
        idle input

@@ -92,10 +92,10 @@ abort-sweep:
 	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
 	done; done; exit $$status
 
-# the other cases whose CI runs take a sample of a sweep, each run whole, and capture_1024, whose frame CI
-# runs inside sizes
+# the other cases whose CI runs take a sample of a sweep or leave out a leading frame, each run whole, and
+# capture_1024, whose frame CI runs inside sizes
 TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
-  meet_axi_frame_errors
+  meet_axi_frame_errors ecc_multi
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top

@@ -26,10 +26,8 @@ void ecc_multi_case(Bench &b) {
   const prs::Profile p = safety_profile();
   static std::deque<SlotSetup> setups;
   for (unsigned s = 0; s < 4; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
-  if (!b.bring_up(0, setups[0])) return;
   const Scene scene = target_scene(500);
-  b.push_good(0, setups[0], scene, "frame before the injections");
-  b.wait_frames(600000);
+  const bool all = case_option("all", 0) != 0;
 
   const RamSite sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
                            {PRS_RAM_DWIN, 0, Phase::Doppler, true},
@@ -78,10 +76,27 @@ void ecc_multi_case(Bench &b) {
     return corr;
   };
 
+  // Without --opt all=1 the load of slot 0 at bring-up takes the first injection, so that no frame runs
+  // ahead of the injections. With it, a good frame on slot 0 comes first and every site is loaded into a
+  // slot of its own.
+  if (all) {
+    if (!b.bring_up(0, setups[0])) return;
+    b.push_good(0, setups[0], scene, "frame before the injections");
+    b.wait_frames(600000);
+  } else {
+    env.reset_all();
+    b.next_frame = 0;
+    b.forget();
+    env.check(b.host.configure() == 0, "layout registers written without PSLVERR");
+    env.apb.write(PRS_IRQ_ENABLE, 0xF);
+    slot = 3;
+  }
+
   unsigned sum = 0;
   for (const RamSite &site : sites) {
     const std::string who = "single-bit " + site_name(site) + " alone";
     load_with({site}, who);
+    if (!all && slot == 0) env.check(b.host.enable(true) == 0, "CTRL.ENABLE set");
     const unsigned reads = run_frames(who, 1);
     env.check(reads >= 1, who + ": " + std::to_string(reads) + " corrected reads in one frame");
     sum += reads;

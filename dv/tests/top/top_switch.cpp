@@ -64,7 +64,8 @@ void commit_frame_passed_case(Bench &b) {
     running = slot;
   };
 
-  // every delay with --opt all=1; otherwise both ends and a search for the end of loading between them
+  // every delay with --opt all=1; otherwise both ends and a search for the end of loading between them,
+  // stopped once it is bracketed within three steps
   const unsigned step = 200, last = 4800;
   if (case_option("all", 0)) {
     for (unsigned delay = 0; delay <= last; delay += step) trial(delay);
@@ -72,7 +73,7 @@ void commit_frame_passed_case(Bench &b) {
     trial(0);
     trial(last);
     unsigned lo = 0, hi = last;
-    while (!in_time[lo] && in_time[hi] && hi - lo > step) {
+    while (!in_time[lo] && in_time[hi] && hi - lo > 3 * step) {
       const unsigned mid = (lo + hi) / 2 / step * step;
       trial(mid);
       (in_time[mid] ? hi : lo) = mid;
