@@ -272,20 +272,25 @@ cycles more than the drain bound.
      - ``make ecc-sweep``: single-bit into every lane, double-bit also
        into lane 31
    * - ``ecc_table_iq``, ``ecc_table_cal``
-     - the last instance, one frame after a single-bit load
-     - ``make ecc-sweep``: every instance, two frames after a single-bit load
+     - the last instance, one frame after a single-bit load. The first
+       load of slot 0 takes the first injection
+     - ``make ecc-sweep``: every instance, two frames after a single-bit
+       load, behind a good frame on slot 0
    * - ``ecc_table_windows``
      - single-bit into the range window, double-bit into the Doppler
-       window, one frame after the single-bit load
+       window, one frame after the single-bit load. The first load of
+       slot 0 takes the first injection
      - ``make ecc-sweep``: both kinds into both RAMs, two frames after a
-       single-bit load
+       single-bit load, behind a good frame on slot 0
    * - ``ecc_shadow``
-     - slots 2 and 3, single-bit and double-bit each
-     - ``make ecc-sweep``: all four slots
+     - slots 2 and 3, single-bit and double-bit each, with no slot loaded
+       before the first commit
+     - ``make ecc-sweep``: all four slots, behind a good frame on slot 0
    * - ``ecc_absent``
      - three of the 14 absent identifiers and instances (identifier 5,
-       range FFT delay line 20, I/Q table 4)
-     - ``make ecc-sweep``: all 14
+       range FFT delay line 20, I/Q table 4), with no slot loaded before
+       the first load
+     - ``make ecc-sweep``: all 14, behind a good frame on slot 0
    * - ``safety_dwin_ct``
      - corner-turn instances 0 and 8
      - ``make ecc-sweep``: all 16 instances

@@ -77,6 +77,15 @@ bool Bench::bring_up(unsigned slot, const SlotSetup &setup) {
   return (status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED;
 }
 
+void Bench::bring_up_empty() {
+  env.reset_all();
+  next_frame = 0;
+  forget();
+  env.check(host.configure() == 0, "layout registers written without PSLVERR");
+  env.apb.write(PRS_IRQ_ENABLE, 0xF);
+  env.check(host.enable(true) == 0, "CTRL.ENABLE set");
+}
+
 uint16_t Bench::push_good(unsigned slot, const SlotSetup &setup, const Scene &scene, const std::string &label) {
   Expect e;
   e.frame = next_frame++;

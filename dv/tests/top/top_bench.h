@@ -54,6 +54,8 @@ class Bench {
 
   // reset, registers, slot and enable
   bool bring_up(unsigned slot, const SlotSetup &setup);
+  // reset, registers and enable with no slot loaded, so that the first commit can take an injection
+  void bring_up_empty();
   // push a frame of the scene for the slot and expect it good
   uint16_t push_good(unsigned slot, const SlotSetup &setup, const Scene &scene, const std::string &label);
   void expect_closed(uint16_t frame, unsigned slot, unsigned status, unsigned reason, const std::string &label);

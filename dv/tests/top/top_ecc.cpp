@@ -334,7 +334,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
 }
 
 void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile, const std::vector<Scene> &scenes,
-                   const std::vector<RamSite> *double_sites) {
+                   const std::vector<RamSite> *double_sites, unsigned first_slot) {
   Env &env = b.env;
   static std::deque<SlotSetup> setups;
   const SlotSetup *slot_setup[2];
@@ -342,7 +342,7 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
     setups.push_back(prepare_slot(profile, b.host.layout.steer(s)));
     slot_setup[s] = &setups.back();
   }
-  unsigned current = 0, scene = 0;
+  unsigned current = 1 - first_slot, scene = 0;
   const uint64_t limit = 300000;
   for (bool two_bits : {false, true})
     for (const RamSite &site : two_bits && double_sites ? *double_sites : sites) {
@@ -764,10 +764,16 @@ void run_table_group(Bench &b, const Group &g, const Group *doubles = nullptr) {
   const prs::Profile p = ecc_profile();
   const std::vector<Scene> scenes = target_scenes(6, 400);
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
-  if (!b.bring_up(0, setup)) return;
-  b.push_good(0, setup, scenes[0], "frame before the table injections");
-  b.wait_frames(300000);
-  inject_tables(b, g.sites, p, scenes, doubles ? &doubles->sites : nullptr);
+  // without --opt all=1 the first load of slot 0 takes the first injection, and no frame runs ahead of it
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, setup)) return;
+    b.push_good(0, setup, scenes[0], "frame before the table injections");
+    b.wait_frames(300000);
+    inject_tables(b, g.sites, p, scenes, doubles ? &doubles->sites : nullptr);
+  } else {
+    b.bring_up_empty();
+    inject_tables(b, g.sites, p, scenes, doubles ? &doubles->sites : nullptr, 0);
+  }
   b.check_src_ready("tables");
 }
 
@@ -802,9 +808,14 @@ void ecc_shadow_case(Bench &b) {
   const prs::Profile p = ecc_profile();
   const std::vector<Scene> scenes = target_scenes(4, 420);
   const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
-  if (!b.bring_up(0, setup)) return;
-  b.push_good(0, setup, scenes[0], "frame before the shadow injections");
-  b.wait_frames(300000);
+  // without --opt all=1 no slot runs ahead of the first commit
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, setup)) return;
+    b.push_good(0, setup, scenes[0], "frame before the shadow injections");
+    b.wait_frames(300000);
+  } else {
+    b.bring_up_empty();
+  }
   Env &env = b.env;
   // slots 0 and 1 with --opt all=1 only
   const std::pair<unsigned, bool> order[] = {{2, false}, {3, true}, {3, false}, {2, true},
@@ -855,9 +866,14 @@ void ecc_absent_case(Bench &b) {
   const std::vector<Scene> scenes = target_scenes(4, 440);
   static std::deque<SlotSetup> setups;
   for (unsigned s = 0; s < 2; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
-  if (!b.bring_up(0, setups[0])) return;
-  b.push_good(0, setups[0], scenes[3], "frame before the injections");
-  b.wait_frames(300000);
+  // without --opt all=1 the first site's load of slot 1 is the first, and no frame runs ahead of it
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, setups[0])) return;
+    b.push_good(0, setups[0], scenes[3], "frame before the injections");
+    b.wait_frames(300000);
+  } else {
+    b.bring_up_empty();
+  }
   const RamSite absent[] = {{5, 0, Phase::Capture, false},  {18, 0, Phase::Capture, false},
                             {19, 0, Phase::Capture, false}, {23, 0, Phase::Capture, false},
                             {31, 0, Phase::Capture, false}, {PRS_RAM_RFFT_DLY, 20, Phase::Capture, false},

@@ -84,11 +84,7 @@ void ecc_multi_case(Bench &b) {
     b.push_good(0, setups[0], scene, "frame before the injections");
     b.wait_frames(600000);
   } else {
-    env.reset_all();
-    b.next_frame = 0;
-    b.forget();
-    env.check(b.host.configure() == 0, "layout registers written without PSLVERR");
-    env.apb.write(PRS_IRQ_ENABLE, 0xF);
+    b.bring_up_empty();
     slot = 3;
   }
 
@@ -96,7 +92,6 @@ void ecc_multi_case(Bench &b) {
   for (const RamSite &site : sites) {
     const std::string who = "single-bit " + site_name(site) + " alone";
     load_with({site}, who);
-    if (!all && slot == 0) env.check(b.host.enable(true) == 0, "CTRL.ENABLE set");
     const unsigned reads = run_frames(who, 1);
     env.check(reads >= 1, who + ": " + std::to_string(reads) + " corrected reads in one frame");
     sum += reads;

@@ -77,8 +77,9 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
 void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites,
                         const std::vector<Scene> &scenes, uint64_t site_limit);
 // table rams: single-bit and double-bit on the next load of an idle slot, frames on that slot; the
-// double-bit injections go into double_sites where it is given
+// double-bit injections go into double_sites where it is given, and slots 1 and 0 take turns from first_slot
 void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profile &profile,
-                   const std::vector<Scene> &scenes, const std::vector<RamSite> *double_sites = nullptr);
+                   const std::vector<Scene> &scenes, const std::vector<RamSite> *double_sites = nullptr,
+                   unsigned first_slot = 1);
 
 }  // namespace prs_tb
