@@ -203,6 +203,13 @@ Targets not met or not measured
        cycle. The top-level cases cost about 100
        CPU minutes, the end-to-end, switching and unit cases about 45, the
        builds of the shared model about 10 and the mutants about 30.
+       Later cuts to ``commit_frame_passed``, ``ecc_multi``, the ECC table,
+       shadow and absent-RAM cases and ``test-switch-short`` remove 371,478
+       core cycles from the suite, about 2.6 CPU minutes at that rate, so
+       the budget is still missed. The longest cases left spend their
+       cycles on frames that their checks or sizes need, such as the
+       512-point Doppler frames of ``ecc_dfft_delay_long``, and a unit test
+       spends most of its time on its own build.
 
 Weaknesses
 ----------
@@ -454,10 +461,29 @@ Weaknesses
        frame, so switching into those is checked only by ``make
        switching``. Several top-level
        cases run a sample of their sweeps or matrix cells in CI, listed in
-       ``doc/test_plan.rst``, and some lost a leading good frame, so their
-       set-up checks were run on seed 1 only. The harness does not enforce
+       the test plan under CI and long versions, and some lost a leading
+       good frame, so their set-up checks were run on seed 1 only. The
+       long versions of ``ecc_multi`` and of the ECC table, shadow and
+       absent-RAM cases, which keep that frame, have not been run since
+       the cut. The harness does not enforce
        the frame-timing rule, so a case that queues short frames back to
        back can see legal ``NO_HALF`` drops.
+   * - Cover point of a commit in the frame-start cycle
+     - ``cov_commit_on_frame_start`` is hit only by ``test-top-commit``
+       and ``test-seq``. The trials of ``commit`` are placed from the cycle
+       the frame is queued, and the frame-start beat is accepted 3 to 6
+       cycles later, varying between trials. The 2 to 24 search hits the
+       point, and two of its trials wrote ``COMMIT`` five cycles after the
+       acceptance. Searches between 2 and 12 and between 2 and 18 cycles
+       passed every check but had no such trial and missed the point, so
+       the case hits it by the chance of its trial order.
+   * - Lane count of ``ecc_same_cycle``
+     - The check that ``ECC_LAST`` names lane vector instance 0 assumes
+       that every armed lane took a word at the same address. Without the
+       good frame ahead of the injections, 16 of 32 lanes were armed in the
+       second pass and ``ECC_LAST`` named instance 2 at address 0x21. It
+       was not found whether lanes 0 and 1 took other words, so the case
+       keeps that frame.
    * - Reset synchronizers in the harness
      - The harness sets the output flops of the three reset synchronizers
        high before power-up through the simulator's internal names, so that

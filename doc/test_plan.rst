@@ -363,7 +363,11 @@ of 2,908 branches (97.7 %), and 89 of the 89 cover points. The run was made
 before the last cuts to the ``commit``, abort-matrix, ``framing`` and
 ``safety_abort_reason`` cases and ``test-switch-short``, and before the new
 placement of the ``test-top-capture_blank`` burst, which were not run with
-coverage.
+coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
+``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow`` and ``ecc_absent``
+cases and ``test-switch-short`` were shortened later. Each was run alone with
+``COVERAGE=1`` and hit the same cover points as before the cut, and the line
+and branch figures were not measured again.
 
 Cover points
 ------------
