@@ -221,6 +221,10 @@ cycles more than the drain bound.
        so no frame runs ahead of the injections
      - ``make top-long``: a good frame on slot 0 first, then every site
        in a slot of its own
+   * - ``errpair_sources``
+     - the slot with ``max_dets`` 1 is the first loaded, with no good
+       frame ahead of it
+     - ``make top-long``: a good frame on slot 0 first
    * - ``timing_rule``
      - decimation 1 with four frames, decimation 4 with the frame after
        idle input
@@ -292,8 +296,9 @@ cycles more than the drain bound.
        the first load
      - ``make ecc-sweep``: all 14, behind a good frame on slot 0
    * - ``safety_dwin_ct``
-     - corner-turn instances 0 and 8
-     - ``make ecc-sweep``: all 16 instances
+     - corner-turn instances 0 and 8, with no slot loaded before the
+       first pair
+     - ``make ecc-sweep``: all 16 instances, behind a good frame on slot 0
    * - ``safety_rwin_dly``
      - gaps of 0 and 1 ingress cycles between the two frames
      - ``make ecc-sweep``: gaps of 0 to 3 cycles
@@ -364,8 +369,9 @@ before the last cuts to the ``commit``, abort-matrix, ``framing`` and
 ``safety_abort_reason`` cases and ``test-switch-short``, and before the new
 placement of the ``test-top-capture_blank`` burst, which were not run with
 coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
-``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow`` and ``ecc_absent``
-cases and ``test-switch-short`` were shortened later. Each was run alone with
+``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow``, ``ecc_absent``,
+``errpair_sources`` and ``safety_dwin_ct`` cases and ``test-switch-short``
+were shortened later. Each was run alone with
 ``COVERAGE=1`` and hit the same cover points as before the cut, and the line
 and branch figures were not measured again.
 

@@ -621,10 +621,15 @@ void errpair_sources_case(Bench &b) {
   capped.max_dets = 1;
   setups.push_back(prepare_slot(capped, l.steer(1)));
   const SlotSetup &capped_setup = setups.back();
-  if (!b.bring_up(0, setup)) return;
   const prs::Profile &q = setup.profile;
-  b.push_good(0, setup, target_scene(1200), "frame before the error sources");
-  b.wait_frames(600000);
+  // without --opt all=1 no slot runs ahead of the capped one, so no good frame comes first
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, setup)) return;
+    b.push_good(0, setup, target_scene(1200), "frame before the error sources");
+    b.wait_frames(600000);
+  } else {
+    b.bring_up_empty();
+  }
 
   auto clear = [&] {
     env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);

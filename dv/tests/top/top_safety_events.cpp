@@ -221,9 +221,15 @@ void table_and_data(Bench &b, const std::vector<TableAndData> &pairs, uint64_t s
   b.full = true;
   const prs::Profile p = plain_profile();
   const SlotSetup *setups[2] = {&keep(p, b.host.layout.steer(0)), &keep(p, b.host.layout.steer(1))};
-  if (!b.bring_up(0, *setups[0])) return;
-  b.push_good(0, *setups[0], simple_scene(seed++), "frame before the paired injections");
-  b.wait_frames(600000);
+  // without --opt all=1 the first pair's load of slot 1 is the first, and no good frame comes first
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, *setups[0])) return;
+    b.push_good(0, *setups[0], simple_scene(seed), "frame before the paired injections");
+    b.wait_frames(600000);
+  } else {
+    b.bring_up_empty();
+  }
+  seed++;
   unsigned slot = 0;
   for (const TableAndData &pair : pairs) {
     const std::string who = std::string(pair.table_ram == PRS_RAM_DWIN ? "DWIN" : "RWIN") + " and " +
