@@ -225,6 +225,10 @@ cycles more than the drain bound.
      - the slot with ``max_dets`` 1 is the first loaded, with no good
        frame ahead of it
      - ``make top-long``: a good frame on slot 0 first
+   * - ``safety_steer_reo``
+     - the commit that takes the single-bit injection is the first, with
+       no slot loaded before it
+     - ``make top-long``: a good frame on slot 0 first
    * - ``timing_rule``
      - decimation 1 with four frames, decimation 4 with the frame after
        idle input
@@ -370,8 +374,8 @@ before the last cuts to the ``commit``, abort-matrix, ``framing`` and
 placement of the ``test-top-capture_blank`` burst, which were not run with
 coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
 ``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow``, ``ecc_absent``,
-``errpair_sources`` and ``safety_dwin_ct`` cases and ``test-switch-short``
-were shortened later. Each was run alone with
+``errpair_sources``, ``safety_dwin_ct`` and ``safety_steer_reo`` cases and
+``test-switch-short`` were shortened later. Each was run alone with
 ``COVERAGE=1`` and hit the same cover points as before the cut, and the line
 and branch figures were not measured again.
 

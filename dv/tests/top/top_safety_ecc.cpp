@@ -291,9 +291,15 @@ void commit_group(Bench &b, unsigned ram, const std::vector<unsigned> &instances
   const std::vector<Scene> scenes = scenes_from(1600, 4);
   const SlotSetup *setups[4];
   for (unsigned s = 0; s < 4; ++s) setups[s] = &keep(p, b.host.layout.steer(s));
-  if (!b.bring_up(0, *setups[0])) return;
-  b.push_good(0, *setups[0], scenes[0], "frame before the commit injections");
-  b.wait_frames(300000);
+  // The steering reorder buffer needs no running slot for its first commit, so without --opt all=1 no
+  // slot is loaded ahead of it and no good frame comes first. A shadow instance must not be the running slot.
+  if (ram == PRS_RAM_SHADOW || case_option("all", 0)) {
+    if (!b.bring_up(0, *setups[0])) return;
+    b.push_good(0, *setups[0], scenes[0], "frame before the commit injections");
+    b.wait_frames(300000);
+  } else {
+    b.bring_up_empty();
+  }
   unsigned running = 0, scene = 1;
   for (unsigned inst : instances) {
     if (ram != PRS_RAM_SHADOW) {
