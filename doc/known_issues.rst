@@ -205,9 +205,9 @@ Targets not met or not measured
        builds of the shared model about 10 and the mutants about 30.
        Later cuts to ``commit_frame_passed``, ``ecc_multi``, the ECC table,
        shadow and absent-RAM cases, ``errpair_sources``, ``safety_dwin_ct``,
-       ``safety_steer_reo`` and ``test-switch-short`` remove 503,080 core
-       cycles from the suite, about 3.5 CPU minutes at that rate, so the
-       budget is still missed. The longest cases left spend their
+       ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and
+       ``test-switch-short`` remove 587,250 core cycles from the suite,
+       about 4.1 CPU minutes at that rate, so the budget is still missed. The longest cases left spend their
        cycles on frames that their checks or sizes need, such as the
        512-point Doppler frames of ``ecc_dfft_delay_long``, and a unit test
        spends most of its time on its own build.
@@ -465,8 +465,8 @@ Weaknesses
        the test plan under CI and long versions, and some lost a leading
        good frame, so their set-up checks were run on seed 1 only. The
        long versions of ``ecc_multi``, ``errpair_sources``,
-       ``safety_dwin_ct``, ``safety_steer_reo`` and the ECC table, shadow
-       and absent-RAM cases,
+       ``safety_dwin_ct``, ``safety_steer_reo``, ``safety_rfft_pair``,
+       ``safety_band`` and the ECC table, shadow and absent-RAM cases,
        which keep that frame, have not been run since the cut. The harness does not enforce
        the frame-timing rule, so a case that queues short frames back to
        back can see legal ``NO_HALF`` drops.

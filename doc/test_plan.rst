@@ -240,9 +240,10 @@ cycles more than the drain bound.
        ``FRAMES_DONE`` check
      - ``make top-long``: one 1,024-point frame straight after bring-up
    * - ``safety_band``
-     - double-bit into band-line instances 2 and 13
-     - ``make top-long``: instances 2, 7, 10 and 13. ``make ecc-sweep``
-       takes all 16
+     - double-bit into band-line instances 2 and 13, with no good frame
+       ahead of the first victim
+     - ``make top-long``: instances 2, 7, 10 and 13 behind a good frame.
+       ``make ecc-sweep`` takes all 16
    * - ``safety_vec``
      - double-bit into lane vectors 5 and 27
      - ``make top-long``: lanes 5, 18 and 27. ``make ecc-sweep`` takes all
@@ -307,8 +308,10 @@ cycles more than the drain bound.
      - gaps of 0 and 1 ingress cycles between the two frames
      - ``make ecc-sweep``: gaps of 0 to 3 cycles
    * - ``safety_rfft_pair``
-     - the pair of instances 9 and 14
-     - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12
+     - the pair of instances 9 and 14, with no good frame ahead of the
+       victim
+     - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12, behind a good
+       frame
    * - ``abort_capture``
      - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
@@ -374,8 +377,9 @@ before the last cuts to the ``commit``, abort-matrix, ``framing`` and
 placement of the ``test-top-capture_blank`` burst, which were not run with
 coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
 ``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow``, ``ecc_absent``,
-``errpair_sources``, ``safety_dwin_ct`` and ``safety_steer_reo`` cases and
-``test-switch-short`` were shortened later. Each was run alone with
+``errpair_sources``, ``safety_dwin_ct``, ``safety_steer_reo``,
+``safety_rfft_pair`` and ``safety_band`` cases and ``test-switch-short`` were
+shortened later. Each was run alone with
 ``COVERAGE=1`` and hit the same cover points as before the cut, and the line
 and branch figures were not measured again.
 

@@ -169,8 +169,12 @@ void band_doubles(Bench &b, const std::vector<unsigned> &instances) {
   const prs::Profile &p = setup.profile;
   if (!b.bring_up(0, setup)) return;
   unsigned seed = 1400;
-  b.push_good(0, setup, band_scene(seed++, 1), "DDM frame before the band-line injections");
-  b.wait_frames(600000);
+  // a good frame ahead of the injections with --opt all=1 only
+  if (case_option("all", 0)) {
+    b.push_good(0, setup, band_scene(seed, 1), "DDM frame before the band-line injections");
+    b.wait_frames(600000);
+  }
+  seed++;
 
   for (unsigned inst : instances) {
     const unsigned residue = inst % 4;

@@ -349,8 +349,12 @@ void rfft_pair_case(Bench &b) {
   const prs::Profile &p = setup.profile;
   if (!b.bring_up(0, setup)) return;
   uint64_t seed = 2100;
-  b.push_good(0, setup, simple_scene(seed++), "frame before the delay-line pairs");
-  b.wait_frames(600000);
+  // a good frame ahead of the pairs with --opt all=1 only
+  if (case_option("all", 0)) {
+    b.push_good(0, setup, simple_scene(seed), "frame before the delay-line pairs");
+    b.wait_frames(600000);
+  }
+  seed++;
   const uint64_t per_frame = frame_beats_of(p);
   // the first pair without --opt all=1
   const std::pair<unsigned, unsigned> pairs[] = {{9, 14}, {19, 4}, {7, 12}};
