@@ -466,8 +466,10 @@ Weaknesses
        good frame, so their set-up checks were run on seed 1 only. The
        long versions of ``ecc_multi``, ``errpair_sources``,
        ``safety_dwin_ct``, ``safety_steer_reo``, ``safety_rfft_pair``,
-       ``safety_band`` and the ECC table, shadow and absent-RAM cases,
-       which keep that frame, have not been run since the cut. The harness does not enforce
+       ``safety_band`` and the ECC table, shadow and absent-RAM cases keep
+       that frame. Each was run alone with ``--opt all=1`` on seed 1 after
+       the cut and passed, but ``make top-long``, ``make ecc-sweep`` and
+       ``make switching`` were not run whole. The harness does not enforce
        the frame-timing rule, so a case that queues short frames back to
        back can see legal ``NO_HALF`` drops.
    * - Cover point of a commit in the frame-start cycle
