@@ -181,8 +181,10 @@ cycles more than the drain bound.
        512 Doppler points, a separate 192-channel frame on the reference
        memory, and the flat DDM map without an injection
    * - ``test-switch-short``
-     - 10 frames on seed 2, rotating through the profiles. The run meets
-       four of the seven profiles and has no GO, 1,024-point or DDM frame
+     - 9 frames on seed 2, rotating through the profiles, with an ECC abort
+       in frame 7 and a good frame behind it. The run meets three of the
+       seven profiles and has no GO, 1,024-point, 64-point Doppler or DDM
+       frame
      - ``switching``: 1,002 frames over three seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the
@@ -211,8 +213,22 @@ cycles more than the drain bound.
        the long version makes it over the whole range
    * - ``commit_frame_passed``
      - delays 0 and 4,800 cycles and a search, in steps of 200, for the
-       end of loading between them
+       end of loading between them, which stops once the end of loading
+       lies between two delays at most 600 cycles apart
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
+   * - ``ecc_multi``
+     - the first site is taken by the table load of slot 0 at bring-up,
+       so no frame runs ahead of the injections
+     - ``make top-long``: a good frame on slot 0 first, then every site
+       in a slot of its own
+   * - ``errpair_sources``
+     - the slot with ``max_dets`` 1 is the first loaded, with no good
+       frame ahead of it
+     - ``make top-long``: a good frame on slot 0 first
+   * - ``safety_steer_reo``
+     - the commit that takes the single-bit injection is the first, with
+       no slot loaded before it
+     - ``make top-long``: a good frame on slot 0 first
    * - ``timing_rule``
      - decimation 1 with four frames, decimation 4 with the frame after
        idle input
@@ -224,9 +240,10 @@ cycles more than the drain bound.
        ``FRAMES_DONE`` check
      - ``make top-long``: one 1,024-point frame straight after bring-up
    * - ``safety_band``
-     - double-bit into band-line instances 2 and 13
-     - ``make top-long``: instances 2, 7, 10 and 13. ``make ecc-sweep``
-       takes all 16
+     - double-bit into band-line instances 2 and 13, with no good frame
+       ahead of the first victim
+     - ``make top-long``: instances 2, 7, 10 and 13 behind a good frame.
+       ``make ecc-sweep`` takes all 16
    * - ``safety_vec``
      - double-bit into lane vectors 5 and 27
      - ``make top-long``: lanes 5, 18 and 27. ``make ecc-sweep`` takes all
@@ -264,29 +281,37 @@ cycles more than the drain bound.
      - ``make ecc-sweep``: single-bit into every lane, double-bit also
        into lane 31
    * - ``ecc_table_iq``, ``ecc_table_cal``
-     - the last instance, one frame after a single-bit load
-     - ``make ecc-sweep``: every instance, two frames after a single-bit load
+     - the last instance, one frame after a single-bit load. The first
+       load of slot 0 takes the first injection
+     - ``make ecc-sweep``: every instance, two frames after a single-bit
+       load, behind a good frame on slot 0
    * - ``ecc_table_windows``
      - single-bit into the range window, double-bit into the Doppler
-       window, one frame after the single-bit load
+       window, one frame after the single-bit load. The first load of
+       slot 0 takes the first injection
      - ``make ecc-sweep``: both kinds into both RAMs, two frames after a
-       single-bit load
+       single-bit load, behind a good frame on slot 0
    * - ``ecc_shadow``
-     - slots 2 and 3, single-bit and double-bit each
-     - ``make ecc-sweep``: all four slots
+     - slots 2 and 3, single-bit and double-bit each, with no slot loaded
+       before the first commit
+     - ``make ecc-sweep``: all four slots, behind a good frame on slot 0
    * - ``ecc_absent``
      - three of the 14 absent identifiers and instances (identifier 5,
-       range FFT delay line 20, I/Q table 4)
-     - ``make ecc-sweep``: all 14
+       range FFT delay line 20, I/Q table 4), with no slot loaded before
+       the first load
+     - ``make ecc-sweep``: all 14, behind a good frame on slot 0
    * - ``safety_dwin_ct``
-     - corner-turn instances 0 and 8
-     - ``make ecc-sweep``: all 16 instances
+     - corner-turn instances 0 and 8, with no slot loaded before the
+       first pair
+     - ``make ecc-sweep``: all 16 instances, behind a good frame on slot 0
    * - ``safety_rwin_dly``
      - gaps of 0 and 1 ingress cycles between the two frames
      - ``make ecc-sweep``: gaps of 0 to 3 cycles
    * - ``safety_rfft_pair``
-     - the pair of instances 9 and 14
-     - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12
+     - the pair of instances 9 and 14, with no good frame ahead of the
+       victim
+     - ``make ecc-sweep``: also the pairs 19 and 4, 7 and 12, behind a good
+       frame
    * - ``abort_capture``
      - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
@@ -350,7 +375,13 @@ of 2,908 branches (97.7 %), and 89 of the 89 cover points. The run was made
 before the last cuts to the ``commit``, abort-matrix, ``framing`` and
 ``safety_abort_reason`` cases and ``test-switch-short``, and before the new
 placement of the ``test-top-capture_blank`` burst, which were not run with
-coverage.
+coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
+``ecc_table_cal``, ``ecc_table_windows``, ``ecc_shadow``, ``ecc_absent``,
+``errpair_sources``, ``safety_dwin_ct``, ``safety_steer_reo``,
+``safety_rfft_pair`` and ``safety_band`` cases and ``test-switch-short`` were
+shortened later. Each was run alone with
+``COVERAGE=1`` and hit the same cover points as before the cut, and the line
+and branch figures were not measured again.
 
 Cover points
 ------------

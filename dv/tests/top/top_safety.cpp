@@ -26,10 +26,8 @@ void ecc_multi_case(Bench &b) {
   const prs::Profile p = safety_profile();
   static std::deque<SlotSetup> setups;
   for (unsigned s = 0; s < 4; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
-  if (!b.bring_up(0, setups[0])) return;
   const Scene scene = target_scene(500);
-  b.push_good(0, setups[0], scene, "frame before the injections");
-  b.wait_frames(600000);
+  const bool all = case_option("all", 0) != 0;
 
   const RamSite sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
                            {PRS_RAM_DWIN, 0, Phase::Doppler, true},
@@ -77,6 +75,18 @@ void ecc_multi_case(Bench &b) {
     b.check_reg(PRS_ECC_UNCORR_COUNT, 0, who + ": ECC_UNCORR_COUNT");
     return corr;
   };
+
+  // Without --opt all=1 the load of slot 0 at bring-up takes the first injection, so that no frame runs
+  // ahead of the injections. With it, a good frame on slot 0 comes first and every site is loaded into a
+  // slot of its own.
+  if (all) {
+    if (!b.bring_up(0, setups[0])) return;
+    b.push_good(0, setups[0], scene, "frame before the injections");
+    b.wait_frames(600000);
+  } else {
+    b.bring_up_empty();
+    slot = 3;
+  }
 
   unsigned sum = 0;
   for (const RamSite &site : sites) {
@@ -611,10 +621,15 @@ void errpair_sources_case(Bench &b) {
   capped.max_dets = 1;
   setups.push_back(prepare_slot(capped, l.steer(1)));
   const SlotSetup &capped_setup = setups.back();
-  if (!b.bring_up(0, setup)) return;
   const prs::Profile &q = setup.profile;
-  b.push_good(0, setup, target_scene(1200), "frame before the error sources");
-  b.wait_frames(600000);
+  // without --opt all=1 no slot runs ahead of the capped one, so no good frame comes first
+  if (case_option("all", 0)) {
+    if (!b.bring_up(0, setup)) return;
+    b.push_good(0, setup, target_scene(1200), "frame before the error sources");
+    b.wait_frames(600000);
+  } else {
+    b.bring_up_empty();
+  }
 
   auto clear = [&] {
     env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
