@@ -56,21 +56,21 @@ Runs outside CI
    * - Run
      - Status
    * - ``make switching``
-     - 1,002 frames over seven profiles (TDM and DDM, 128 and 1,024 points)
-       with no frame lost and no mismatch. One check failed in seed 2: frame
-       39, aborted by an injected ECC error, was recorded before a commit
-       racing its start had settled, and the harness flagged every such
-       frame. The frame had been checked against the profile it ran with, so
-       the check was narrowed to fail only when a frame was checked against
-       a profile it did not take. The 1,002-frame run has not been repeated
-       with the narrowed check, only ``test-switch-short``. The run was made
-       on the tree before the last timing changes to ``prs_post``,
-       ``prs_axi``, ``prs_seq`` and ``prs_safe_regs``, before the early
-       overrun report and the overrun abort request of ``prs_cube_wr``, and
-       before ``STEER_REO`` was added to ``prs_seq``. Its frame spacing uses a Doppler
-       write-back rate of 0.508 beats per cycle, faster than the corrected
-       frame-timing rule allows, so its frames come closer together than the
-       rule requires.
+     - Passed on the current RTL with the narrowed check, in which a frame
+       recorded before a racing commit settled fails only if it was checked
+       against a profile it did not take. Seeds 1 to 4 ran 251 frames each,
+       1,004 frames in all, over the seven profiles (169 at 128 points CA,
+       169 GO, 183 decimation 2 SO, 157 two-transmitter OS, 38 at 1,024
+       points, 145 at 64 Doppler points, 143 DDM). Every frame matched the
+       model for the profile armed at its start, none was lost or dropped,
+       and every frame after the 41 injected aborts was exact. Of the
+       commits timed around a frame start, 118 were ordered before it (the
+       latest 11 cycles after the frame was queued) and 229 after it (the
+       earliest 8 cycles after). The four seeds took 46.7 million core
+       cycles in all. The harness spaces frames with a Doppler write-back
+       rate of 0.508 beats per cycle, faster than the frame-timing rule
+       allows, so its frames come closer together than the rule requires.
+       The longest processing time seen was 0.76 of the harness's bound.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
        unchecked before placement. ``prs_rfft`` (901,851 cells)

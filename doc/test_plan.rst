@@ -112,7 +112,7 @@ cycles more than the drain bound.
    * - ``test-switch-short``
      - 10 frames on seed 2, rotating through the profiles. The run meets
        four of the seven profiles and has no GO, 1,024-point or DDM frame
-     - ``switching``: 1,002 frames over three seeds
+     - ``switching``: 1,004 frames over four seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the
        frame-start switch point between 2 and 24 cycles after the frame is

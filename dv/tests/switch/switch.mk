@@ -1,9 +1,9 @@
 SWITCH_BUILD := $(BUILD)/switch
 SWITCH_BIN := $(SWITCH_BUILD)/prs_switch
-SWITCH_SEEDS ?= 1 2 3
-SWITCH_FRAMES ?= 334
+SWITCH_SEEDS ?= 1 2 3 4
+SWITCH_FRAMES ?= 251
 SWITCH_OPTS ?=
-SWITCH_PARALLEL ?= 3
+SWITCH_PARALLEL ?= 4
 
 SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp \
   $(wildcard dv/tests/switch/*.cpp)
