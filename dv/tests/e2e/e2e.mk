@@ -48,9 +48,11 @@ latency:
 	  grep '^frame latency:' $(E2E_BUILD)/latency.log || echo "frame latency: no figure"; exit $$rc
 
 # seeds run side by side and their targets are summed; each seed runs all four profiles ACCURACY_FRAMES times, and
-# the single-transmitter run repeats accuracy_detect at its full size
+# the single-transmitter run repeats accuracy_detect at its full size. At most ACCURACY_PARALLEL runs go at once, and
+# GNU xargs takes one more for every SIGUSR1, so a shared machine can widen the pool as other runs end.
 ACCURACY_SEEDS ?= 2 3 4 5 6 7
 ACCURACY_FRAMES ?= 4
+ACCURACY_PARALLEL ?= 7
 DETECT_FRAMES ?= 16
 DETECT_TARGETS ?= 25
 
@@ -58,14 +60,12 @@ accuracy:
 	$(E2E_BUILD_ONCE)
 	rm -rf $(E2E_BUILD)/accuracy
 	mkdir -p $(E2E_BUILD)/accuracy
-	for seed in $(ACCURACY_SEEDS); do \
-	  ( E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 E2E_ACCURACY_PROFILES=0123 timeout 7200 \
-	    $(E2E_BIN) accuracy_mimo $$seed > $(E2E_BUILD)/accuracy/seed$$seed.log 2>&1; \
-	    echo "seed $$seed exit $$?" >> $(E2E_BUILD)/accuracy/seed$$seed.log ) & \
-	done; \
-	( E2E_DETECT_FRAMES=$(DETECT_FRAMES) E2E_DETECT_TARGETS=$(DETECT_TARGETS) timeout 3600 $(E2E_BIN) accuracy_detect \
-	  $(E2E_SEED) > $(E2E_BUILD)/accuracy/detect.log 2>&1; echo "detect exit $$?" >> $(E2E_BUILD)/accuracy/detect.log ) & \
-	wait
+	printf '%s\n' detect $(ACCURACY_SEEDS) | xargs -P $(ACCURACY_PARALLEL) -I{} sh -c 'if [ {} = detect ]; then \
+	  E2E_DETECT_FRAMES=$(DETECT_FRAMES) E2E_DETECT_TARGETS=$(DETECT_TARGETS) timeout 3600 $(E2E_BIN) accuracy_detect \
+	  $(E2E_SEED) > $(E2E_BUILD)/accuracy/detect.log 2>&1; echo "detect exit $$?" >> $(E2E_BUILD)/accuracy/detect.log; \
+	  else E2E_ACCURACY_FRAMES=$(ACCURACY_FRAMES) E2E_ACCURACY_TARGETS=0 E2E_ACCURACY_PROFILES=0123 timeout 7200 \
+	  $(E2E_BIN) accuracy_mimo {} > $(E2E_BUILD)/accuracy/seed{}.log 2>&1; \
+	  echo "seed {} exit $$?" >> $(E2E_BUILD)/accuracy/seed{}.log; fi'
 	grep -h -E '^  miss|^FAIL|exit' $(E2E_BUILD)/accuracy/seed*.log $(E2E_BUILD)/accuracy/detect.log; true
 	grep -h -E 'targets 3 dB or more above threshold, ' $(E2E_BUILD)/accuracy/detect.log
 	$(PYTHON) dv/tests/e2e/accuracy_sum.py $(E2E_BUILD)/accuracy $(words $(ACCURACY_SEEDS))
