@@ -310,7 +310,7 @@ Weaknesses
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on
        the memory's latency. The Doppler term alone is slightly optimistic
-       (1,081,600 cycles measured against 1,074,700 in ``make latency``); the
+       (1,086,195 cycles measured against 1,074,700 in ``make latency``); the
        bound *T* holds because beam batches overlap the Doppler work. The
        gather time *G* of a batch is given only approximately, so tests of
        the rule use an estimate.
