@@ -185,7 +185,7 @@ cycles more than the drain bound.
        in frame 7 and a good frame behind it. The run meets three of the
        seven profiles and has no GO, 1,024-point, 64-point Doppler or DDM
        frame
-     - ``switching``: 1,002 frames over three seeds
+     - ``switching``: 1,004 frames over four seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the
        frame-start switch point between 2 and 24 cycles after the frame is
