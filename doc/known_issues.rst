@@ -71,6 +71,13 @@ Runs outside CI
        rate of 0.508 beats per cycle, faster than the frame-timing rule
        allows, so its frames come closer together than the rule requires.
        The longest processing time seen was 0.76 of the harness's bound.
+   * - ``make latency``, ``make fullrate`` and ``make accuracy``
+     - Passed on the current RTL, built without coverage, with the figures
+       given in the README. The runs took 2,977,309 core cycles
+       (``latency``), 4,850,283 (``fullrate``) and about 2.51 million for
+       each of the six accuracy seeds. ``make accuracy`` ran with
+       ``ACCURACY_PARALLEL=2`` beside the other two runs, and its pool was
+       widened to four as they ended.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
        unchecked before placement. ``prs_rfft`` (901,851 cells)
