@@ -159,8 +159,13 @@ Runs outside CI
        than the 24 GB of the machine.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
-       and of the abort matrix (seeds 2 to 9, every cell). Both passed when
-       they were added, on trees before the last merges.
+       and of the abort matrix (seeds 2 to 9, every cell). Both were run on
+       the current RTL and passed. ``make ecc-rfft-1024`` injects into
+       ``RFFT_DLY`` instances 0 to 4 (the five stages of pipeline 0), and
+       every victim was aborted on its first try (1,974,316 core cycles,
+       155 checks). The other 15 instances are reached with ``--opt first``
+       and ``--opt count``. ``make abort-sweep`` passed all 216 cells, 27
+       per seed, as listed in the README.
 
    * - ``make formal``
      - Eleven SymbiYosys tasks under ``dv/formal`` pass. The target is not
@@ -361,14 +366,16 @@ Weaknesses
        the RAM table, one group of RAMs per run, and requires that exactly
        the victim frame is aborted with its reason and that the next frame
        is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
-       rejected and the running slot is untouched. It takes several hours.
-       Only its groups ``band`` (16 instances), ``vec`` and ``acc`` (32
-       instances each) have been run, through the ``ecc_sweep`` case that the target calls,
-       and every instance passed. The other groups are covered only by the
-       CI samples below and the older ECC cases. Its ``front`` group inherits from the
-       older cases the rule that a range FFT delay-line word below 1,024
-       points may hold no sample and abort no frame, which the
-       specification does not allow. CI runs samples: ``CFAR_BAND`` 2, 7,
+       rejected and the running slot is untouched. All 15 groups (196
+       instances) were run on the current RTL with seed 1, each group as its
+       own run of the ``ecc_sweep`` case that the target calls, and every
+       instance passed. The groups and their cycle counts are listed in the
+       README. Its ``front`` group inherits from the older cases the rule
+       that a range FFT delay-line word below 1,024 points may hold no
+       sample and abort no frame, which the specification does not allow.
+       In the run at 128 points every ``RFFT_DLY`` instance aborted its
+       victim on the first try, so the rule was not needed, but the check
+       would still pass a victim that is not aborted. CI runs samples: ``CFAR_BAND`` 2, 7,
        10 and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21, and
        ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
        target at range bin 0 in folded cells *j* and *j* + 4 and arm the
@@ -431,9 +438,8 @@ Weaknesses
        of ``prs_axi`` (see Power-up in the testbench). Built with
        ``COVERAGE=1``, ``capture_128`` with seeds 1 to 11, ``drain`` with
        seeds 3, 4, 5, 9 and 10, and ``pipeline`` and ``cover_modes`` with
-       seed 3 now pass. Of ``make abort-sweep`` (seeds 2 to 9) only
-       ``abort_capture`` with seeds 3 and 9 has been run since, and it
-       passed.
+       seed 3 now pass. ``make abort-sweep`` (seeds 2 to 9) has since been
+       run whole on the current RTL and passed.
    * - Saturation burst of ``test-top-capture_blank``
      - The burst starts 12 input samples before the end of chirp 3 and
        runs 18 samples into chirp 4. Before the frame is sent, the case
