@@ -369,8 +369,9 @@ Weaknesses
        rejected and the running slot is untouched. All 15 groups (196
        instances) were run on the current RTL with seed 1, each group as its
        own run of the ``ecc_sweep`` case that the target calls, and every
-       instance passed. The groups and their cycle counts are listed in the
-       README. Its ``front`` group inherits from the older cases the rule
+       instance passed. The 23 ECC cases that the target runs after the
+       groups also passed with every site. The groups, the cases and their
+       cycle counts are listed in the README. Its ``front`` group inherits from the older cases the rule
        that a range FFT delay-line word below 1,024 points may hold no
        sample and abort no frame, which the specification does not allow.
        In the run at 128 points every ``RFFT_DLY`` instance aborted its
@@ -399,9 +400,11 @@ Weaknesses
        frame boundary, step their distance (in CI two corner-turn instances
        and ingress gaps of 0 and 1 cycles, in ``make ecc-sweep`` every
        instance and gaps of 0 to 3 cycles) and check the window repair
-       through the next frame. These three cases passed with three
-       corner-turn instances and gaps of 0 to 3 cycles, and none of them shows the
-       range FFT delay-line or Doppler window weaknesses above.
+       through the next frame. Run with ``--opt all=1`` on the current RTL,
+       ``safety_dwin_ct`` passed with all 16 corner-turn instances,
+       ``safety_rwin_dly`` with gaps of 0 to 3 cycles and
+       ``safety_rfft_pair`` with its three instance pairs. None of them
+       shows the range FFT delay-line or Doppler window weaknesses above.
 
        The report hold is tested in ``test-rfft`` with reports forced at its
        input, but no test makes a Doppler window read and a corner-turn read
