@@ -163,9 +163,11 @@ Runs outside CI
        the current RTL and passed. ``make ecc-rfft-1024`` injects into
        ``RFFT_DLY`` instances 0 to 4 (the five stages of pipeline 0), and
        every victim was aborted on its first try (1,974,316 core cycles,
-       155 checks). The other 15 instances are reached with ``--opt first``
-       and ``--opt count``. ``make abort-sweep`` passed all 216 cells, 27
-       per seed, as listed in the README.
+       155 checks). The other 15 instances, run from the same binary in
+       three runs of five with ``--opt first`` and ``--opt count``, also
+       passed with every victim aborted on its first try.
+       ``make abort-sweep`` passed all 216 cells, 27 per seed, as listed in
+       the README.
 
    * - ``make formal``
      - Eleven SymbiYosys tasks under ``dv/formal`` pass. The target is not
