@@ -229,13 +229,11 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
   for (const RamSite &site : sites) {
     const std::string who = "double-bit " + site_name(site);
     const bool overlap = site.phase == Phase::Capture || site.phase == Phase::Doppler;
-    // A range FFT delay-line word written while the lines advance between samples holds no sample; its
-    // error is reported without a frame and aborts none, and the victim is exact. Which lines hold samples
-    // below 1,024 points is not specified, so there either outcome passes; at 1,024 points every line
-    // holds samples and an abort is required within three tries.
+    // Every range FFT delay line holds samples of every chirp, so the victim of a delay-line word is
+    // aborted on the first try at every size. Its outcome is read from the counters, so that a word
+    // reported without a frame fails with its log.
     const bool maybe_empty = site.ram == PRS_RAM_RFFT_DLY;
-    const bool must_abort = !maybe_empty || watch.setup->profile.R == 1024;
-    const unsigned attempts = maybe_empty && must_abort ? case_option("rfft_tries", 3) : 1;
+    const unsigned attempts = 1;
     bool aborted = false;
     for (unsigned attempt = 1; attempt <= attempts && !aborted; ++attempt) {
       b.wait_frames(1500000);
@@ -325,10 +323,7 @@ void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &
       std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
       aborted = true;
     }
-    if (must_abort)
-      env.check(aborted, who + ": a victim frame aborted within " + std::to_string(attempts) + " tries");
-    else if (!aborted)
-      std::printf("  %s: no try at %u points landed on a sample\n", who.c_str(), watch.setup->profile.R);
+    env.check(aborted, who + ": victim frame aborted");
   }
   b.wait_frames(1500000);
 }
