@@ -393,12 +393,11 @@ Weaknesses
        own run of the ``ecc_sweep`` case that the target calls, and every
        instance passed. The 23 ECC cases that the target runs after the
        groups also passed with every site. The groups, the cases and their
-       cycle counts are listed in the README. Its ``front`` group inherits from the older cases the rule
-       that a range FFT delay-line word below 1,024 points may hold no
-       sample and abort no frame, which the specification does not allow.
-       In the run at 128 points every ``RFFT_DLY`` instance aborted its
-       victim on the first try, so the rule was not needed, but the check
-       would still pass a victim that is not aborted. CI runs samples: ``CFAR_BAND`` 2, 7,
+       cycle counts are listed in the README. In that run its ``front`` group still let a range FFT
+       delay-line victim below 1,024 points go unaborted, which the
+       specification does not allow, although every ``RFFT_DLY`` instance
+       aborted its victim on the first try. The ECC cases now require the
+       abort on the first try at every size. CI runs samples: ``CFAR_BAND`` 2, 7,
        10 and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21, and
        ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
        target at range bin 0 in folded cells *j* and *j* + 4 and arm the
