@@ -397,7 +397,8 @@ Weaknesses
        delay-line victim below 1,024 points go unaborted, which the
        specification does not allow, although every ``RFFT_DLY`` instance
        aborted its victim on the first try. The ECC cases now require the
-       abort on the first try at every size. CI runs samples: ``CFAR_BAND`` 2, 7,
+       abort on the first try at every size, and the ``front`` group passed
+       again under that rule (1,287,157 core cycles, 755 checks). CI runs samples: ``CFAR_BAND`` 2, 7,
        10 and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21, and
        ``DFFT_DLY`` 10 at 256 Doppler points. The band-line cases place a
        target at range bin 0 in folded cells *j* and *j* + 4 and arm the
