@@ -136,18 +136,10 @@ Runs outside CI
        synth-prs_top`` had not written it. On unit netlists, where inputs
        from other units are held at 0, the synthesized ``prs_ingress``
        (``make synth-prs_ingress``) and ``prs_axi`` (``make pnr-prs_axi``)
-       pass. The ``prs_safe_regs`` netlist of the current RTL (``make
-       synth-prs_safe_regs``) fails: ``apb_pslverr`` is unknown in every
-       phase while ``apb_psel`` is low and ``apb_paddr`` is X. PSLVERR
-       chooses between the shadow port and the register port by address
-       bit 15 without PSEL. Both choices are 0 with the shadow port's
-       inputs at 0, as in the harness, but the gates of the netlist pass
-       the unknown select through.
-       ``apb_pready``, which failed in the same way before it was gated by
-       PSEL, is now known. With PSLVERR also gated by PSEL, in a copy of the
-       RTL that is not part of the tree, the same check passed with no
-       unknown output sample. The routed netlist of the current RTL was not
-       checked, because ``prs_safe_regs`` has not been laid out again.
+       pass, and so does the synthesized ``prs_safe_regs`` (``make
+       synth-prs_safe_regs``) now that PREADY and PSLVERR are both gated by
+       PSEL. The routed netlist of the current ``prs_safe_regs`` has not
+       been checked yet.
        The Icarus run of the whole block may not fit the machine: the
        46,352-cell ``prs_axi`` netlist took 450 MB to compile and 250 MB to
        run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and 80 MB,
