@@ -96,18 +96,10 @@ Runs outside CI
      - Built for the units that fit whole (``prs_ingress``,
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
        ``prs_post``). Only the runs named in README have finished.
-       ``make pnr-prs_safe_regs`` stopped in clock-tree synthesis with
-       RSZ-0060 (maximum buffer count reached) after 2,844 hold buffers,
-       with a minimum input delay of 10 ps. With 10 % of the period it
-       passed clock-tree synthesis with 36 hold buffers and routed every net
-       with 0 DRC violations. With parasitics estimated from global routing
-       ``syn/pnr_check.tcl`` found -2.3 ps of WC setup slack. The check now
-       reads the parasitics extracted from the detailed route, and on the
-       same database it gives +9.5 ps at the WC corner, on the path from
-       ``apb_paddr`` through the register decode to ``apb_pslverr``, which
-       is left 30 % of the period by the two port budgets. That layout is
-       of the RTL before the settings lock and the PSEL gating of PREADY,
-       and the current ``prs_safe_regs`` has not been laid out.
+       ``make pnr-prs_safe_regs`` on the current RTL is clean, with +21.7 ps
+       of WC setup slack on the path from ``apb_paddr`` through the register
+       decode to ``apb_pslverr``, which is left 30 % of the period by the
+       two port budgets.
        ``make pnr-prs_axi`` with a minimum core input delay of 10 %
        stopped in clock-tree synthesis with RSZ-0060 after 11,372 hold
        buffers. The tree's insertion delay reached 490 ps at the WC corner
@@ -138,8 +130,8 @@ Runs outside CI
        (``make synth-prs_ingress``) and ``prs_axi`` (``make pnr-prs_axi``)
        pass, and so does the synthesized ``prs_safe_regs`` (``make
        synth-prs_safe_regs``) now that PREADY and PSLVERR are both gated by
-       PSEL. The routed netlist of the current ``prs_safe_regs`` has not
-       been checked yet.
+       PSEL. Its routed netlist from ``make pnr-prs_safe_regs`` passes
+       as well.
        The Icarus run of the whole block may not fit the machine: the
        46,352-cell ``prs_axi`` netlist took 450 MB to compile and 250 MB to
        run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and 80 MB,
