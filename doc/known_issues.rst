@@ -108,10 +108,18 @@ Runs outside CI
        reset removal checks on the unit's ``core_rst_n`` and 2,951 input
        registers and macro inputs. With a minimum of 30 % the run passed
        clock-tree synthesis with 109 hold buffers on 97 endpoints, but it
-       was stopped unfinished in global routing. ``make pnr-prs_cube_wr``,
-       with a minimum core input delay of 10 %, was stopped unfinished in
-       detailed routing. Both ran beside synthesis and simulation on the
-       shared machine. ``prs_post`` (69,990
+       was stopped unfinished in global routing. ``make pnr-prs_axi`` has
+       not been run again. ``make pnr-prs_cube_wr`` on the
+       current RTL, with a minimum core input delay of 30 %, passed
+       clock-tree synthesis (29,516 cells with 898 hold buffers on 167
+       endpoints, +1.1 ps setup and +0.01 ps hold at the WC corner with
+       parasitics estimated from placement) and was stopped unfinished in
+       the pin access of global routing, 25 minutes after it started,
+       because the time available for it ran out. An earlier run with a
+       minimum of 10 % was stopped unfinished in detailed routing. These
+       runs were made beside synthesis and simulation on the shared
+       machine, where the detailed route of the 13,538-cell
+       ``prs_safe_regs`` took 106 minutes. ``prs_post`` (69,990
        synthesized cells) was not laid out, because the flow needs about 18 GB
        for 60,000 cells and at most 7 GB was free on the shared machine.
        ``prs_seq`` was not laid out after its timing change.
