@@ -192,31 +192,32 @@ Targets not met or not measured
        ``prs_dfft`` is not timed on the current tree, and the whole block
        is not timed.
    * - CI time on a 2-core machine
-     - Missed, and not measured on 2 cores. ``.ci/run`` from a clean clone,
-       with an empty HOME and limited to 6 of the 8 cores of the shared
-       machine (``taskset -c 2-7``), passed in 58.5 minutes of wall time and
-       195 CPU minutes: lint, elaboration and the suite with coverage (110
-       passed, 2 known failures), coverage (98.4 % of lines, 97.7 % of
-       branches, 89 of 89 cover points), formal (11 of 11) and mutants (29
-       killed, M24 waived, 29.8 CPU minutes). On 2 cores that is at least
-       about 98 minutes, against the budget of 60 and the limit of 120. The
-       run was made before the last cuts to the ``commit``, abort-matrix,
-       ``framing`` and ``safety_abort_reason`` cases and
-       ``test-switch-short``, which save about 6 CPU minutes. The top-level
-       model runs at about 2,400 core cycles per CPU second with coverage,
-       and in a profile of ``test-top-capture_128`` about a quarter of the
-       time went to the 32 beamformer lanes, which are evaluated every
-       cycle. The top-level cases cost about 100
-       CPU minutes, the end-to-end, switching and unit cases about 45, the
-       builds of the shared model about 10 and the mutants about 30.
-       Later cuts to ``commit_frame_passed``, ``ecc_multi``, the ECC table,
-       shadow and absent-RAM cases, ``errpair_sources``, ``safety_dwin_ct``,
+     - Missed. ``.ci/run`` from a clean clone of the current tree, with an
+       empty HOME and limited to cores 0 and 1 of the shared 8-core machine
+       (``taskset -c 0,1``), passed in 70.5 minutes of wall time and 136 CPU
+       minutes, against the budget of 60 minutes and the limit of 120: lint,
+       elaboration, the suite with coverage (123 passed, 3 known failures),
+       coverage (98.3 % of lines, 97.6 % of branches, 89 of 89 cover
+       points), formal (11 of 11) and mutants (29 killed, M24 waived, 24.0
+       CPU minutes). The suite took about 61 minutes of it. An earlier
+       measurement on 2 cores, on the tree before the last fix to the angle
+       testbench and the ring proof, took 62.0 minutes and 121 CPU minutes
+       with ``test-angle``, the ring proof and the seven angle mutant rows
+       failing early. Its tests ran about a quarter faster than the same tests
+       in the passing run, so the machine's load accounts for much of the
+       difference. The top-level model runs at about 2,000 to 2,400 core
+       cycles per CPU second with coverage, and in a profile of
+       ``test-top-capture_128`` about a quarter of the time went to the 32
+       beamformer lanes, which are evaluated every cycle. The last cuts to
+       ``commit_frame_passed``, ``ecc_multi``, the ECC table, shadow and
+       absent-RAM cases, ``errpair_sources``, ``safety_dwin_ct``,
        ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and
-       ``test-switch-short`` remove 587,250 core cycles from the suite,
-       about 4.1 CPU minutes at that rate, so the budget is still missed. The longest cases left spend their
-       cycles on frames that their checks or sizes need, such as the
-       512-point Doppler frames of ``ecc_dfft_delay_long``, and a unit test
-       spends most of its time on its own build.
+       ``test-switch-short`` removed 587,250 core cycles, about 4 CPU
+       minutes. The longest cases left spend their cycles on frames that
+       their checks or sizes need, such as the 512-point Doppler frames of
+       ``ecc_dfft_delay_long``, and a unit test spends most of its time on
+       its own build. Faster simulation of the top-level model, rather than
+       shorter cases, is what the budget needs.
 
 Weaknesses
 ----------
@@ -432,8 +433,8 @@ Weaknesses
        cycles, a limit of the testbench.
    * - Cover points
      - ``make coverage`` over the CI suite hits all 89 cover points of
-       ``doc/test_plan.rst``, but the last cuts to case sizes were not run
-       with coverage. The 12-transmitter TDM and the K = 16 DDM points each
+       ``doc/test_plan.rst``, measured by the 2-core CI run of the current
+       tree. The 12-transmitter TDM and the K = 16 DDM points each
        rest on one CI case, and the DROP point on ``test-top-cover_modes``,
        whose detection FIFO never fills, so dropping itself is checked only
        by ``test-dfft``. The two range-size points could not be met as first written,
