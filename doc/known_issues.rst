@@ -73,17 +73,21 @@ Runs outside CI
        rule requires.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
-       unchecked before placement. ``prs_rfft`` (901,851 cells)
-       and ``prs_angle`` (1,451,813 cells) synthesize on the current tree,
-       but the flow's timing step was stopped unfinished for lack of time,
-       so both were timed by OpenSTA alone (``SYNTH_LEAN``). With no net
-       buffered, ``prs_rfft`` fails by 8,573.6 ps (TNS -23,858,551 ps, 4,057
-       endpoints), 8,177 ps of it in one inverter that drives a
-       reorder-buffer read-address bit to 257 loads, and ``prs_angle`` by
-       4,744.0 ps (TNS -4,447,881 ps, 1,966 endpoints), 5,227 ps of it in one
-       inverter that drives a vector RAM read-address bit to 192 loads.
-       These figures measure the missing buffer trees and say nothing yet
-       about logic depth, and whether the lane RAM read into the ECC merge
+       unchecked before placement. The flow's own timing step did not finish
+       on the largest units in the time available, so ``prs_rfft`` and
+       ``prs_angle`` are timed as lean designs (``SYNTH_LEAN``), by OpenROAD
+       after ``repair_design -pre_placement`` where they are also named in
+       ``SYNTH_BUFFERED``. That timing has no wire delay and no timing
+       repair, so its slack is not a placed result. ``prs_rfft`` (901,029
+       cells) meets the core clock by 80.2 ps with buffered nets
+       (``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``).
+       Its worst path is logic depth in the ECC report of a delay-line RAM,
+       and the 8,573.6 ps it failed by with no net buffered was the missing
+       buffer tree of one reorder-buffer read-address bit with 257 loads.
+       ``prs_angle`` (1,451,813 cells) was timed only with no net buffered,
+       where it fails by 4,744.0 ps (TNS -4,447,881 ps, 1,966 endpoints),
+       5,227 ps of it in one inverter that drives a vector RAM read-address
+       bit to 192 loads. Whether the lane RAM read into the ECC merge
        (-14.5 ps in a partial run on an earlier tree) still fails is not
        known. ``prs_dfft`` was not timed on the current tree, and its figures
        come from the tree before the twiddle table was folded to one octant
@@ -181,10 +185,9 @@ Targets not met or not measured
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
-       count through a register). ``prs_rfft`` and
-       ``prs_angle`` were timed only without buffering and fail there,
-       ``prs_dfft`` is not timed on the current tree, and the whole block
-       is not timed.
+       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle`` was
+       timed only without buffering and fails there, ``prs_dfft`` is not
+       timed on the current tree, and the whole block is not timed.
    * - CI time on a 2-core machine
      - Missed, and not measured on 2 cores. ``.ci/run`` from a clean clone,
        with an empty HOME and limited to 6 of the 8 cores of the shared
