@@ -84,14 +84,25 @@ Runs outside CI
        Its worst path is logic depth in the ECC report of a delay-line RAM,
        and the 8,573.6 ps it failed by with no net buffered was the missing
        buffer tree of one reorder-buffer read-address bit with 257 loads.
-       ``prs_angle`` (1,451,813 cells) was timed only with no net buffered,
-       where it fails by 4,744.0 ps (TNS -4,447,881 ps, 1,966 endpoints),
-       5,227 ps of it in one inverter that drives a vector RAM read-address
-       bit to 192 loads. Whether the lane RAM read into the ECC merge
-       (-14.5 ps in a partial run on an earlier tree) still fails is not
-       known. ``prs_dfft`` was not timed on the current tree, and its figures
-       come from the tree before the twiddle table was folded to one octant
-       and before the held ECC reports and delay-line changes.
+       ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
+       buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
+       endpoint is a stage 1 count register of ``u_ecc_merge``
+       (``group_corr_q``). The path starts at the read data of a lane's
+       vector RAM macro (218 ps), crosses the SECDED decoder (about 900 ps)
+       and the merge's group count (about 530 ps), with no net above a
+       fanout of 10, so buffering cannot close it. ``prs_angle`` feeds the
+       ECC reports of its RAMs to ``prs_ecc_merge`` without a register. The
+       fix is to register the corrected and uncorrectable flags and their
+       information ahead of the merge, as ``prs_rfft`` does, which delays
+       the ECC event by one cycle and leaves the decoder path alone in its
+       cycle. The 4,744.0 ps it failed by with no net buffered was the
+       missing buffer tree of one vector RAM read-address bit with 192
+       loads.
+       ``prs_dfft`` was not synthesized on the current tree, because the two
+       runs ahead of it took the time, and its figures come from the tree
+       before the twiddle table was folded to one octant and before the held
+       ECC reports and delay-line changes.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
@@ -185,9 +196,10 @@ Targets not met or not measured
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
-       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle`` was
-       timed only without buffering and fails there, ``prs_dfft`` is not
-       timed on the current tree, and the whole block is not timed.
+       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
+       fails by 30.4 ps in its ECC merge (see ``make synth`` above),
+       ``prs_dfft`` is not timed on the current tree, and the whole block is
+       not timed.
    * - CI time on a 2-core machine
      - Missed, and not measured on 2 cores. ``.ci/run`` from a clean clone,
        with an empty HOME and limited to 6 of the 8 cores of the shared
