@@ -99,10 +99,13 @@ Runs outside CI
        cycle. The 4,744.0 ps it failed by with no net buffered was the
        missing buffer tree of one vector RAM read-address bit with 192
        loads.
-       ``prs_dfft`` was not synthesized on the current tree, because the two
-       runs ahead of it took the time, and its figures come from the tree
-       before the twiddle table was folded to one octant and before the held
-       ECC reports and delay-line changes.
+       ``prs_dfft`` has not been synthesized on the current tree. Its run
+       (``make synth-prs_dfft SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
+       SYNTH_MEMORY=9``) was started after the other two and stopped for
+       lack of time after 7.6 minutes of synthesis, at 2.1 GB, in Yosys's
+       flip-flop legalization ahead of technology mapping by ABC. Its
+       figures come from the tree before the twiddle table was folded to
+       one octant and before the held ECC reports and delay-line changes.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
