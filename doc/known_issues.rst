@@ -80,21 +80,39 @@ Runs outside CI
        widened to four as they ended.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
-       unchecked before placement. ``prs_rfft`` (901,851 cells)
-       and ``prs_angle`` (1,451,813 cells) synthesize on the current tree,
-       but the flow's timing step was stopped unfinished for lack of time,
-       so both were timed by OpenSTA alone (``SYNTH_LEAN``). With no net
-       buffered, ``prs_rfft`` fails by 8,573.6 ps (TNS -23,858,551 ps, 4,057
-       endpoints), 8,177 ps of it in one inverter that drives a
-       reorder-buffer read-address bit to 257 loads, and ``prs_angle`` by
-       4,744.0 ps (TNS -4,447,881 ps, 1,966 endpoints), 5,227 ps of it in one
-       inverter that drives a vector RAM read-address bit to 192 loads.
-       These figures measure the missing buffer trees and say nothing yet
-       about logic depth, and whether the lane RAM read into the ECC merge
-       (-14.5 ps in a partial run on an earlier tree) still fails is not
-       known. ``prs_dfft`` was not timed on the current tree, and its figures
-       come from the tree before the twiddle table was folded to one octant
-       and before the held ECC reports and delay-line changes.
+       unchecked before placement. The flow's own timing step did not finish
+       on the largest units in the time available, so ``prs_rfft`` and
+       ``prs_angle`` are timed as lean designs (``SYNTH_LEAN``), by OpenROAD
+       after ``repair_design -pre_placement`` where they are also named in
+       ``SYNTH_BUFFERED``. That timing has no wire delay and no timing
+       repair, so its slack is not a placed result. ``prs_rfft`` (901,029
+       cells) meets the core clock by 80.2 ps with buffered nets
+       (``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``).
+       Its worst path is logic depth in the ECC report of a delay-line RAM,
+       and the 8,573.6 ps it failed by with no net buffered was the missing
+       buffer tree of one reorder-buffer read-address bit with 257 loads.
+       ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
+       buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
+       endpoint is a stage 1 count register of ``u_ecc_merge``
+       (``group_corr_q``). The path starts at the read data of a lane's
+       vector RAM macro (218 ps), crosses the SECDED decoder (about 900 ps)
+       and the merge's group count (about 530 ps), with no net above a
+       fanout of 10, so buffering cannot close it. ``prs_angle`` feeds the
+       ECC reports of its RAMs to ``prs_ecc_merge`` without a register. The
+       fix is to register the corrected and uncorrectable flags and their
+       information ahead of the merge, as ``prs_rfft`` does, which delays
+       the ECC event by one cycle and leaves the decoder path alone in its
+       cycle. The 4,744.0 ps it failed by with no net buffered was the
+       missing buffer tree of one vector RAM read-address bit with 192
+       loads.
+       ``prs_dfft`` has not been synthesized on the current tree. Its run
+       (``make synth-prs_dfft SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
+       SYNTH_MEMORY=9``) was started after the other two and stopped for
+       lack of time after 7.6 minutes of synthesis, at 2.1 GB, in Yosys's
+       flip-flop legalization ahead of technology mapping by ABC. Its
+       figures come from the tree before the twiddle table was folded to
+       one octant and before the held ECC reports and delay-line changes.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
@@ -187,10 +205,10 @@ Targets not met or not measured
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
-       count through a register). ``prs_rfft`` and
-       ``prs_angle`` were timed only without buffering and fail there,
-       ``prs_dfft`` is not timed on the current tree, and the whole block
-       is not timed.
+       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
+       fails by 30.4 ps in its ECC merge (see ``make synth`` above),
+       ``prs_dfft`` is not timed on the current tree, and the whole block is
+       not timed.
    * - CI time on a 2-core machine
      - Missed. ``.ci/run`` from a clean clone of the current tree, with an
        empty HOME and limited to cores 0 and 1 of the shared 8-core machine
