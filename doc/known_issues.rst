@@ -404,7 +404,7 @@ Weaknesses
        own run of the ``ecc_sweep`` case that the target calls, and every
        instance passed. The 23 ECC cases that the target runs after the
        groups also passed with every site. The groups, the cases and their
-       cycle counts are listed in the README. In that run its ``front`` group still let a range FFT
+       cycle counts are listed in ``doc/safety_sweeps.rst``. In that run its ``front`` group still let a range FFT
        delay-line victim below 1,024 points go unaborted, which the
        specification does not allow, although every ``RFFT_DLY`` instance
        aborted its victim on the first try. The ECC cases now require the
