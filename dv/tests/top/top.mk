@@ -96,7 +96,7 @@ abort-sweep:
 # the other cases whose CI runs take a sample of a sweep or leave out a leading frame, each run whole, and
 # capture_1024, whose frame CI runs inside sizes
 TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
-  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo
+  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo spec_table_iq_slots spec_table_cal_slots
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top
