@@ -51,6 +51,9 @@ Reset of the core domain alone
    next frame start after the handshake. The AXI4 protocol requires the
    memory side to be reset together with the core domain whenever bursts are
    in flight; the block does not wait for outstanding responses.
+   While ``core_rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
+   ``m_axi_arvalid``, ``apb_pready``, the four interrupts and the error
+   pair are 0.
 
 The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
 released. An APB access that starts earlier, including one in the first

@@ -343,7 +343,11 @@ Weaknesses
        takes it from the rise of ``irq_ring`` after a publication without a
        tail write, four cycles before that rise, and assumes that the head
        then moves the same number of cycles after the record's write
-       response in every pass.
+       response in every pass. ``test-top-spec_irq_head`` reads RING_HEAD
+       at each offset from a pinned write response, and in its 37 trials
+       the head showed 5 cycles after the response and ``irq_frame`` rose
+       at the same offset every time, but that delay is not given by the
+       specification.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on
@@ -585,14 +589,22 @@ Weaknesses
        burst in flight is always shown to ``prs_seq`` did not close with
        pdr, and a bounded run did not pass 5 cycles within two minutes, even
        with three requesters.
-   * - Specified timing without a test
-     - No test checks the frame number logged with a commit rejection, with
-       ``APB_BUSY_SLOT`` or with a failing commit-check read
-       (``test-top-meet_axi_errors`` checks reasons and counts only). No test
-       checks the cycle of the FRAME and RING interrupt bits against
-       RING_HEAD, the bound of nine cycles on a ``prs_seq`` error report, or
-       that COMMIT captures COMMIT_CRC and COMMIT_FRAME at its write. These
-       were specified from the RTL.
-   * - Slot tables of slots 1 to 3
-     - No test reports an ECC error in the I/Q correction or calibration
-       tables of slots 1 to 3. The cases inject into slot 0 only.
+   * - Logged frame numbers of shadow writes
+     - ``spec_log_frames`` checks the frame number of ``APB_BUSY_SLOT``
+       exactly only where the STATUS reads three cycles before and two
+       cycles after the access phase agree, because two APB accesses cannot
+       share a cycle. In 7 of its 21 trials the frame start fell between the
+       two reads and the logged number was checked against both.
+   * - Report bound of ``prs_seq``
+     - ``spec_seq_bound`` places at most four commit rejections and one
+       dropped frame in a burst, and every report was counted 6 cycles after
+       its event, the earliest the specification allows. The upper bound of
+       nine cycles to presentation is therefore checked only where it is not
+       approached. The queue filled by chirp timeouts and watchdogs of both
+       halves is not built, because their events are not visible at the
+       ports.
+   * - Frame numbers of rejections after the check
+     - ``spec_log_frames`` starts its frame during the image scan, more than
+       2,000 cycles from the ``COMMIT_CRC`` and ``COMMIT_STEER`` rejections,
+       so a frame start in the cycles around a rejection after the check is
+       not tested.

@@ -121,6 +121,68 @@ the outputs and places the sweep from there.
        low only while the new tail is ahead of the new head, from the fourth
        cycle after the tail register shows the write
 
+Specified timing
+~~~~~~~~~~~~~~~~
+
+The ``spec_*`` cases check the frame numbers, cycles and table outcomes that
+the Purlin-RSP interface specification gives under Interrupts and error pair,
+Commit, Error log and ECC and error injection. Where an event is not visible
+at the ports, the case pins it to a port event (a write response placed by
+the memory model, or a ``COMMIT`` access phase) and reads one register per
+trial at a chosen access phase.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Checked
+   * - ``spec_log_frames``
+     - ``COMMIT`` naming an ARMED or another slot, and a shadow write to the
+       ARMED slot, swept over 21 access phases around a frame start;
+       rejections after the image check with a frame started during the
+       check, an error response to the first steering-matrix burst and a
+       double-bit shadow word
+     - a rejection at the request logs the STATUS next frame of the cycle
+       after its request cycle, ``APB_BUSY_SLOT`` the one of its access
+       phase (bracketed by reads three cycles before and two after), both
+       sides of the frame start are reached, ``COMMIT_CRC`` and
+       ``COMMIT_STEER`` log the frame number after the rejection, the
+       matrix reads carry *N* + 32,768 and the slot in ``ARUSER``, and
+       ``AXI_RESP`` is logged with that number and ``ECC_DATA`` of the
+       shadow read with frame 0
+   * - ``spec_seq_bound``
+     - two or four ``COMMIT`` requests rejected two cycles apart, with and
+       without a dropped frame in the burst, and ERR_MINOR_COUNT read at
+       one of 15 access phases per trial
+     - each rejection is counted from 6 to 12 cycles after its request
+       cycle (presented 3 to 9 cycles after it), ``err_minor`` rises in
+       that window of the first one, and every rejection is counted
+   * - ``spec_irq_head``
+     - one dropped frame per trial with its record's write response pinned,
+       RING_HEAD, IRQ_STATUS or FRAMES_DROPPED read at one of 12 access
+       phases
+     - with H the first cycle in which RING_HEAD shows the new head,
+       IRQ_STATUS.FRAME and the FRAMES_DROPPED step read from H + 1,
+       IRQ_STATUS.RING from H + 3, ``irq_frame`` rises at H + 2 and
+       ``irq_ring`` at H + 4, at the same offset in every trial
+   * - ``spec_commit_capture``
+     - ``COMMIT_CRC`` or ``COMMIT_FRAME`` rewritten in the first and second
+       access phases after ``COMMIT`` (bad seal then good, passed
+       ``AT_FRAME`` number then none, ``AT_FRAME`` two frames ahead then
+       none and a bad seal)
+     - the outcome is the model's for the values of the ``COMMIT`` access
+       phase, and the slot armed for a frame takes effect at that frame,
+       which is exact
+   * - ``spec_table_iq_slots``, ``spec_table_cal_slots``
+     - single-bit and double-bit injections into the I/Q correction and
+       calibration tables, each taken by the table load of slot 1, 2 or 3
+     - a single-bit error is counted and logged as ``ECC_CORR`` and the
+       frame is exact, a double-bit error aborts exactly the first frame on
+       the slot with ``ECC_TABLE`` and its number, the next frame on the
+       slot is exact, and ECC_LAST names the instance and a table address
+       in that slot
+
 CI and long versions
 --------------------
 
@@ -285,6 +347,12 @@ cycles more than the drain bound.
        load of slot 0 takes the first injection
      - ``make ecc-sweep``: every instance, two frames after a single-bit
        load, behind a good frame on slot 0
+   * - ``spec_table_iq_slots``, ``spec_table_cal_slots``
+     - three injections each, one per slot. I/Q double-bit into slots 1
+       and 3 and single-bit into slot 2, calibration single-bit into slot 1
+       and double-bit into slots 2 and 3
+     - ``make top-long``: both kinds into each of slots 1 to 3, six
+       injections per table
    * - ``ecc_table_windows``
      - single-bit into the range window, double-bit into the Doppler
        window, one frame after the single-bit load. The first load of
