@@ -593,8 +593,12 @@ Weaknesses
      - ``spec_log_frames`` checks the frame number of ``APB_BUSY_SLOT``
        exactly only where the STATUS reads three cycles before and two
        cycles after the access phase agree, because two APB accesses cannot
-       share a cycle. In 7 of its 21 trials the frame start fell between the
-       two reads and the logged number was checked against both.
+       share a cycle. On seed 1, in 7 of its 21 trials the frame start fell
+       between the two reads and the logged number was checked against both.
+       When ``APB_BUSY_SLOT`` is counted in the cycle of the dropped frame's
+       ``NO_SLOT``, both ERR_FIRST_MINOR and ERR_LAST_MINOR show
+       ``NO_SLOT``, so its frame number cannot be read. This happened in 3
+       trials on seed 2 and none on seed 1.
    * - Report bound of ``prs_seq``
      - ``spec_seq_bound`` places at most four commit rejections and one
        dropped frame in a burst, and every report was counted 6 cycles after

@@ -66,7 +66,7 @@ void frames_at_request(Bench &b, const SlotSetup &setup) {
   const unsigned reasons[] = {PRS_RSN_COMMIT_BUSY, PRS_RSN_COMMIT_PENDING, PRS_RSN_APB_BUSY_SLOT};
   uint64_t seed = 2100;
   for (Kind kind : {kBusy, kPending, kShadow}) {
-    unsigned before_start = 0, after_start = 0, exact = 0, bracketed = 0;
+    unsigned before_start = 0, after_start = 0, exact = 0, bracketed = 0, hidden = 0;
     for (unsigned delay = 4; delay <= 24; ++delay) {
       clear_all(b);
       const uint16_t dropped = b.next_frame;
@@ -92,6 +92,15 @@ void frames_at_request(Bench &b, const SlotSetup &setup) {
       const uint32_t logged = reason_of(first) == reasons[kind] ? first : last;
       const uint32_t drop = reason_of(first) == reasons[kind] ? last : first;
       const std::string who = std::string(names[kind]) + " at +" + std::to_string(delay) + " from the frame push";
+
+      // APB_BUSY_SLOT logged in the cycle of the drop's report comes after prs_seq in the order that picks
+      // both ERR_FIRST_MINOR and ERR_LAST_MINOR, so its frame number cannot be read
+      if (kind == kShadow && count == 2 && first == last && reason_of(first) == PRS_RSN_NO_SLOT) {
+        hidden++;
+        env.check(frame_of(first) == dropped, who + ": logged in the cycle of NO_SLOT, which both registers show (" +
+                                                  entry(first) + ")");
+        continue;
+      }
       env.check(count == 2 && reason_of(logged) == reasons[kind] && reason_of(drop) == PRS_RSN_NO_SLOT,
                 who + ": two minor errors, the trial's and NO_SLOT (count " + std::to_string(count) + ", first " +
                     entry(first) + ", last " + entry(last) + ")");
@@ -117,8 +126,8 @@ void frames_at_request(Bench &b, const SlotSetup &setup) {
       env.check(seen == dropped || seen == uint16_t(dropped + 1),
                 who + ": logged frame is the dropped frame or the one after it (" + std::to_string(seen) + ")");
     }
-    std::printf("  %s: %u trials logged the dropped frame, %u the next one; %u exact, %u bracketed\n", names[kind],
-                before_start, after_start, exact, bracketed);
+    std::printf("  %s: %u trials logged the dropped frame, %u the next one; %u exact, %u bracketed, %u hidden\n",
+                names[kind], before_start, after_start, exact, bracketed, hidden);
     env.check(before_start > 0 && after_start > 0,
               std::string(names[kind]) + ": the sweep placed the access phase on both sides of the frame start");
   }
