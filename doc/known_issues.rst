@@ -608,7 +608,9 @@ Weaknesses
        halves is not built, because their events are not visible at the
        ports.
    * - Frame numbers of rejections after the check
-     - ``spec_log_frames`` starts its frame during the image scan, more than
-       2,000 cycles from the ``COMMIT_CRC`` and ``COMMIT_STEER`` rejections,
-       so a frame start in the cycles around a rejection after the check is
-       not tested.
+     - The cycle of a rejection after the image check is not visible, and
+       the specification bounds it only by the cycle in which COMMIT_STATUS
+       shows it. ``spec_log_frames`` therefore checks the ``COMMIT_CRC``
+       frame number exactly only in trials whose STATUS read in that cycle
+       still shows the dropped frame's number (3 of 10 on seed 1), and
+       otherwise checks that it is that number or the next.

@@ -141,13 +141,16 @@ trial at a chosen access phase.
      - ``COMMIT`` naming an ARMED or another slot, and a shadow write to the
        ARMED slot, swept over 21 access phases around a frame start;
        rejections after the image check with a frame started during the
-       check, an error response to the first steering-matrix burst and a
-       double-bit shadow word
+       check or pushed 4 to 22 cycles before COMMIT_STATUS shows the
+       rejection (10 trials), an error response to the first steering-matrix burst and
+       a double-bit shadow word
      - a rejection at the request logs the STATUS next frame of the cycle
        after its request cycle, ``APB_BUSY_SLOT`` the one of its access
        phase (bracketed by reads three cycles before and two after), both
        sides of the frame start are reached, ``COMMIT_CRC`` and
-       ``COMMIT_STEER`` log the frame number after the rejection, the
+       ``COMMIT_STEER`` log the frame number after the rejection (the
+       dropped frame's number wherever STATUS still shows it in the cycle
+       COMMIT_STATUS shows the rejection), the
        matrix reads carry *N* + 32,768 and the slot in ``ARUSER``, and
        ``AXI_RESP`` is logged with that number and ``ECC_DATA`` of the
        shadow read with frame 0

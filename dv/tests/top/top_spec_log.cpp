@@ -172,6 +172,64 @@ void frames_after_check(Bench &b) {
   env.check(first == (PRS_RSN_NO_SLOT | (uint32_t(next) << PRS_ERR_FRAME_SHIFT)),
             "the frame dropped during the check logged first (" + entry(first) + ")");
 
+  // COMMIT_CRC with a frame start swept around the cycle COMMIT_STATUS shows the rejection. The rejection
+  // comes before that cycle, so a STATUS read in it that still shows N fixes the logged number at N.
+  auto rise = std::make_shared<uint64_t>(0);
+  env.core_hooks.push_back([&env, rise] {
+    if (env.top->irq_profile && !*rise) *rise = env.core_cycle;
+  });
+  auto bad_commit = [&]() -> uint64_t {
+    clear_all(b);
+    env.apb.write(PRS_IRQ_STATUS, PRS_IRQ_PROFILE);
+    env.run_core(4);
+    *rise = 0;
+    env.apb.write(PRS_COMMIT_CRC, setup.seal ^ 1u);
+    const uint64_t access = env.core_cycle + 1;
+    env.apb.write(PRS_COMMIT, 1);
+    return access;
+  };
+  uint64_t access = bad_commit();
+  env.run_until([&] { return *rise != 0; }, 20000);
+  const int64_t shown = int64_t(*rise) - 2 - int64_t(access);
+  env.check(*rise != 0, "rejection alone raises irq_profile, COMMIT_STATUS shows it " + std::to_string(shown) +
+                            " cycles after the COMMIT access phase");
+  env.run_core(40);
+  b.service();
+  unsigned logged_before = 0, logged_after = 0, fixed = 0;
+  for (int offset = -22; offset <= -4 && *rise; offset += 2) {
+    next = b.next_frame;
+    access = bad_commit();
+    const uint64_t push = uint64_t(int64_t(access) + shown + offset);
+    while (env.core_cycle < push) env.step_core();
+    send_stub(b, setup, seed++, "frame started near the CRC rejection");
+    const uint64_t read_access = uint64_t(int64_t(access) + shown);
+    uint32_t status_value = 0;
+    const bool placed = wait_access(env, read_access);
+    env.apb.read(PRS_STATUS, status_value);
+    env.run_until([&] { return *rise != 0; }, 20000);
+    env.run_core(40);
+    b.service();
+    const std::string who = "frame pushed " + std::to_string(-offset) + " cycles before COMMIT_STATUS shows the rejection";
+    const bool after_shown = placed && *rise && read_access >= *rise - 2;
+    const uint32_t first = b.reg(PRS_ERR_FIRST_MINOR), last = b.reg(PRS_ERR_LAST_MINOR);
+    const uint32_t logged = reason_of(first) == PRS_RSN_COMMIT_CRC ? first : last;
+    const uint16_t seen = frame_of(logged);
+    env.check(reason_of(logged) == PRS_RSN_COMMIT_CRC && (seen == next || seen == uint16_t(next + 1)),
+              who + ": COMMIT_CRC logged with frame " + std::to_string(next) + " or " + std::to_string(next + 1) + " (" +
+                  entry(logged) + ")");
+    if (after_shown && frame_of(status_value) == next) {
+      fixed++;
+      env.check(seen == next, who + ": STATUS still shows " + std::to_string(next) +
+                                  " when COMMIT_STATUS shows the rejection, so the logged frame is " + std::to_string(next) +
+                                  " (" + entry(logged) + ")");
+    }
+    logged_before += seen == next;
+    logged_after += seen == uint16_t(next + 1);
+  }
+  env.core_hooks.clear();
+  std::printf("  COMMIT_CRC near a frame start: %u trials logged the dropped frame, %u the next one, %u fixed by STATUS\n",
+              logged_before, logged_after, fixed);
+
   // COMMIT_STEER from an error response, with a frame started during the image scan
   clear_all(b);
   next = b.next_frame;
