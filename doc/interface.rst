@@ -52,8 +52,9 @@ Reset of the core domain alone
    memory side to be reset together with the core domain whenever bursts are
    in flight; the block does not wait for outstanding responses.
    While ``core_rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
-   ``m_axi_arvalid``, ``apb_pready``, the four interrupts and the error
-   pair are 0.
+   ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``apb_pready``,
+   the four interrupts and the error pair are 0. ``m_axi_bready`` and
+   ``m_axi_rready`` rise in the cycle after the core logic leaves reset.
 
 The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
 released. An APB access that starts earlier, including one in the first
@@ -98,9 +99,64 @@ of the first sample instant of a chirp, and chirp end on the group-1 beat of
 its last instant. Frame start is set together with chirp start on the first
 beat of the first chirp of a frame. At 80 MS/s per receiver the stream is
 fully loaded, and the block never lowers ``s_axis_tready`` outside reset.
+The port has no TLAST, TKEEP or TSTRB, so frames and chirps are delimited by
+``s_axis_tuser`` alone.
 
 AXI4 master (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Direction
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``,
+       ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``
+     - 1 each
+     - out
+   * - ``m_axi_awready``, ``m_axi_wready``, ``m_axi_bvalid``,
+       ``m_axi_arready``, ``m_axi_rvalid``, ``m_axi_rlast``
+     - 1 each
+     - in
+   * - ``m_axi_awid``, ``m_axi_arid``
+     - 4
+     - out
+   * - ``m_axi_bid``, ``m_axi_rid``
+     - 4
+     - in
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - 40
+     - out
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - 8
+     - out
+   * - ``m_axi_awsize``, ``m_axi_arsize``, ``m_axi_awprot``,
+       ``m_axi_arprot``
+     - 3
+     - out
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - 2
+     - out
+   * - ``m_axi_awcache``, ``m_axi_arcache``, ``m_axi_awqos``,
+       ``m_axi_arqos``
+     - 4
+     - out
+   * - ``m_axi_awuser``, ``m_axi_aruser``
+     - 18
+     - out
+   * - ``m_axi_wdata``
+     - 256
+     - out
+   * - ``m_axi_wstrb``
+     - 32
+     - out
+   * - ``m_axi_rdata``
+     - 256
+     - in
+   * - ``m_axi_bresp``, ``m_axi_rresp``
+     - 2
+     - in
 
 All five channels of AXI4 with 40-bit addresses, 256-bit data and 4-bit IDs.
 Bursts are INCR (``AxBURST`` = 1) of 32-byte beats (``AxSIZE`` = 5) with
@@ -111,8 +167,8 @@ and bits 17:16 the profile slot. At most 16 read and 16 write bursts are
 outstanding, each with its own ID, so IDs are never reused before their
 response. Read data may be returned in any order across IDs and interleaved.
 ``BRESP`` or ``RRESP`` of SLVERR or DECERR aborts the frame that owns the
-burst. The block keeps ``BREADY`` and ``RREADY`` high outside reset. The
-ports are named ``m_axi_`` followed by the AXI signal name in lower case.
+burst, and OKAY and EXOKAY are both taken as success. The block keeps
+``BREADY`` and ``RREADY`` high outside reset (see Clocks and resets).
 The block has no ``AxLOCK`` or ``AxREGION`` outputs, which an interconnect
 that needs them ties to 0, and no user signals other than ``AxUSER``.
 ``WSTRB`` is all ones except
@@ -174,11 +230,17 @@ first cycle of the access phase) because its data and ``apb_pslverr`` are
 registered before they reach the port. The data is the value that the
 register holds in the first cycle of the access phase, so a change in that
 cycle, such as a counter step, shows only in a later read. The shadow window
-may insert wait states. ``apb_pslverr`` is set for the cases listed in the
+inserts wait states (see Shadow window). ``apb_pslverr`` is set for the cases listed in the
 register map and for an address that maps to nothing (reads then return 0).
 A write to a read-only register changes nothing, and a read of a write-only
 register returns 0, both without ``apb_pslverr``. No read changes a
 register, so a read of ``COMMIT`` or ``ERR_CLEAR`` has no effect.
+
+``apb_pslverr`` is 0 in every cycle other than the completing cycle of an
+access. ``apb_prdata`` is valid only in the completing cycle of a read.
+In other cycles it is 0 while ``apb_paddr`` bit 15 is 0. While bit 15 is 1
+it is driven from the shadow port, whether or not ``apb_psel`` is set, and
+its value is not defined.
 
 Interrupts and error pair (``core_clk``)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,6 +297,15 @@ a fixed number of cycles after a register that shows its cause, as below.
 A frame closed without a record steps its FRAMES_* count but does not set
 FRAME. A commit request that is accepted shows busy in COMMIT_STATUS but does
 not set PROFILE.
+
+For a frame record written as aborted or dropped, RING_HEAD shows the new
+head in the fifth cycle after the cycle in which the port takes the last
+``BRESP`` of the frame's ring writes. With *H* that cycle, IRQ_STATUS.FRAME
+and the FRAMES_* step read from *H* + 1, ``irq_frame`` rises at *H* + 2,
+IRQ_STATUS.RING reads 1 from *H* + 3 and ``irq_ring`` rises at *H* + 4 when
+the threshold is reached and the tail does not move. A record written as good
+moves the head only once ``prs_seq`` has granted the close (see Detection
+ring), and the same offsets from *H* apply.
 
 Framing
 -------
@@ -509,6 +580,59 @@ ordered ahead of the request: the frame takes the slot that was armed or
 running before it, and an armed slot that this frame takes no longer counts
 as pending, so a request for an IDLE slot in that cycle is accepted.
 
+.. list-table:: COMMIT_STATUS fields by result
+   :header-rows: 1
+
+   * - Result
+     - Reason
+     - Slot
+     - Frame valid
+     - Frame
+   * - none (after reset)
+     - 0
+     - 0
+     - 0
+     - 0
+   * - busy
+     - 0
+     - the slot named
+     - 0
+     - 0
+   * - armed
+     - 0
+     - the slot named
+     - 0
+     - ``COMMIT_FRAME`` bits 15:0 with ``AT_FRAME``, else 0
+   * - active
+     - 0
+     - the slot named
+     - 1
+     - the first frame that used the slot
+   * - rejected
+     - the reason code
+     - the slot named
+     - 0
+     - 0
+
+COMMIT_STATUS shows each event from the cycle after it. The result of the
+request (busy, or a rejection at the request) therefore reads from the
+second cycle after the access phase of the ``COMMIT`` write, together with
+the slot leaving IDLE in SLOT_STATE. A rejection after the image checks
+(``COMMIT_ECC``, ``COMMIT_CRC``, ``COMMIT_RANGE`` or ``COMMIT_FOOT``) reads
+from the 2,061st cycle after that access phase, one cycle later for every
+table repair read, of any slot, during the scan, because repairs go ahead of
+the scan on the shadow RAMs. The other
+results depend on the memory: a ``COMMIT_STEER`` rejection, or the steering
+matrix check passing, follows the matrix reads, ARMED follows the table load
+of 992 words, and active reads in the same cycle as the new STATUS bits
+31:16 of the frame that takes the slot (see Frame start).
+
+A superseded slot returns to IDLE when its count of frames in flight reaches
+zero. SLOT_STATE shows it IDLE from the second cycle after the FRAMES_* step
+of its last frame, or, when no frame of it is still in flight as the new
+slot takes effect, from the cycle after SLOT_STATE shows the new slot
+ACTIVE.
+
 CRC
 ~~~
 
@@ -768,6 +892,15 @@ counted, and the frame record carries the ring-overflow flag. When even the
 frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number
 that got no record. ``prs_post`` never waits for ring space.
+
+The host must write a tail whose index is below RING_SIZE and which does not
+pass the head. RING_TAIL is not checked: a tail that breaks this rule is
+stored as written, without ``PSLVERR``. Records are then still written only
+inside the ring, but the free space and the unread count are computed from
+the illegal tail, so records can be dropped while the ring has room or
+written over records that the host has not read, and ``irq_ring`` can be
+wrong, until a legal tail is written. A RING_THRESH above RING_SIZE is
+accepted and is never reached, so ``irq_ring`` stays low.
 
 The cycle of a reservation is not visible at the ports. The frame record is
 reserved when the frame's start marker reaches ``prs_post``, and each
@@ -1618,7 +1751,7 @@ Registers
      - DET_DROPPED
      - RO
      - 0
-     - detections dropped (saturating)
+     - detections dropped by frames closed good or truncated (saturating)
    * - 0x0D0
      - AXI_ERRORS
      - RO
@@ -1650,6 +1783,23 @@ the value that a read with its access phase in that cycle returns. An event
 that first shows in the register in a later cycle is kept, also when it was
 raised before the write, so a clear never loses an event.
 
+CTRL and STATUS bit 0 show a CTRL write from the cycle after its access
+phase. STATUS bits 1 and 2 are set in the cycle after ``prs_seq`` takes a
+frame start, together with the new bits 31:16: bit 2 for every numbered
+frame, dropped ones included, and bit 1 for a frame that takes a cube half.
+Bit 2 reads 0 from the cycle after the FRAMES_* step of the last frame in
+flight. Bit 1 stays set while a frame that holds a cube half has not
+reported its capture done to ``prs_seq``, which happens after the last write
+response of its range cube and exponent table or after a capture overrun
+(see Capture overrun), and while a frame that took over an aborted frame's
+half waits for that frame's capture done.
+
+DET_DROPPED adds the dropped-detection count of frame record word 2 of each
+frame closed good or truncated, and reads the new value from the same cycle
+as the frame's FRAMES_* step. Drops by ``max_dets``, by the detection FIFO
+and by a full ring count alike, and so does every detection of a frame
+closed without a record. Aborted and dropped frames add nothing.
+
 Read ports: 0 Doppler reads, 1 gathers, 2 steering matrix, 3 commit check.
 Write ports: 0 capture, 1 Doppler write-back, 2 ring. Reset values: read
 ports priority 1 and limit 16, write port 0 priority 3 and limit 16, write
@@ -1663,7 +1813,8 @@ allows 16 bursts. While a frame is being captured, write port 1 holds at most
 the free write IDs plus those held by port 0 exceed the reserve, so at least
 the reserve stays for port 0.
 
-The arbiter uses new values of these settings from the second cycle after
+These registers and AXI_CAPTURE are not locked and can be written while
+frames run. The arbiter uses new values of them from the second cycle after
 the access phase that writes them, and the start or end of a capture one
 cycle after STATUS bit 1 shows it. A limit lowered below the bursts that a
 port holds withdraws none of them. A burst granted before the change is
@@ -1689,10 +1840,31 @@ sets its head to 0 two cycles after the write's access phase. RING_HEAD, the unr
 count and ``irq_ring`` use a head of 0 from the cycle after the access phase,
 so they never combine the old head with the new tail.
 
+Shadow window
+~~~~~~~~~~~~~
+
 A write to a shadow word of a slot that is not IDLE gets ``PSLVERR``, no
 change, and logs ``APB_BUSY_SLOT`` as minor. The slot state is taken in the
-first cycle of the access phase. Shadow reads are allowed at any time and may
-wait for the slot's RAM.
+first cycle of the access phase. Shadow reads are allowed at any time.
+
+Each slot image is one RAM with one port. A refused shadow write completes
+after one wait state. Any other shadow access is served in the first cycle
+in which neither the commit check nor a table repair uses that slot's RAM,
+and then completes after one wait state for a write and two for a read. The
+commit check
+holds the RAM of the slot it checks for the whole image scan (2,048 cycles)
+and again for the table load (992 cycles), and a table repair holds it for
+one cycle per word read. An access to the slot being checked or loaded
+therefore waits for the rest of that scan or load, which every table repair
+read meanwhile lengthens by one cycle, before the wait states above.
+Accesses to the other slots do not wait for the check.
+
+The shadow RAMs are not cleared by reset. A read of a word that has not been
+written since power-up returns an unknown value, and its SECDED check can
+report a corrected or an uncorrectable read, which is counted and logged as
+for any shadow read (see ECC and error injection). The CRC runs over every
+word, so the host writes the whole image, reserved words included, before
+it seals a slot.
 
 Errors
 ------
@@ -2011,8 +2183,9 @@ ECC_INJECT with bit 31 set arms an injection into that instance: its first
 write from the second cycle after the access phase stores the word with code
 bit 0 inverted, or bits 0 and 1 with bit 8 set, and bit 31 reads 0 from the
 second cycle after that write. An instance that is not written keeps the
-injection armed. A new ECC_INJECT write replaces it, and one with bit 31
-clear cancels it. An injection stored in or before the cycle of the access
+injection armed. Bits 30:0 of ECC_INJECT keep the written RAM, two-bit and
+instance fields after the injection is stored, and only bit 31 clears. A new
+ECC_INJECT write replaces it, and one with bit 31 clear cancels it. An injection stored in or before the cycle of the access
 phase belongs to the replaced arm. Every write with bit 31 set is therefore
 stored exactly once unless a later write replaces or cancels it, whatever
 the cycle of the previous injection. An identifier or instance that is not
