@@ -87,9 +87,10 @@ First review
      - The specification states the frame-timing rule and each profile's
        processing time. Drops carry their reason, and tests that claim no drop
        keep the rule.
-     - ``test-seq`` (drops with their reason), ``test-switch-short`` and
-       ``make switching`` (no drop at the rule, last run on an earlier
-       tree), ``test-top-timing_rule``
+     - ``test-seq`` (drops with their reason), ``test-top-meet_no_half``
+       (a frame start with no free half recorded as dropped with
+       ``NO_HALF``), ``test-switch-short``, ``make switching`` (1,004 frames
+       with no drop) and ``test-top-timing_rule``
    * - 9
      - 1,024 range bins with 12-transmitter TDM zero-padded from 17 loops to
        32 needs more Doppler cycles than one frame lasts.
@@ -97,8 +98,8 @@ First review
      - Same rule as 8. The full-rate capture case uses 1,024 bins with
        8-transmitter TDM and 32 loops.
      - ``test-top-fullrate`` with 1 transmitter and 17 loops in CI, ``make
-       fullrate`` with 8 transmitters and 32 loops (last run on an earlier
-       tree)
+       fullrate`` with 8 transmitters and 32 loops (``s_axis_tready`` never
+       fell and no sample was lost)
    * - 10
      - A reset of one clock domain cleared only that side's FIFO pointer, so
        an old frame-start beat could be replayed.
@@ -128,8 +129,8 @@ First review
        refill gaps between range groups.
      - minor
      - Budget corrected.
-     - ``make latency`` (worst placement with the next frame captured, last
-       run on an earlier tree)
+     - ``make latency`` (worst placement with the next frame captured,
+       1,278,246 cycles)
    * - 14
      - An in-place corner turn needed up to eight accesses per cycle on
        one-port RAMs.
@@ -142,10 +143,11 @@ First review
      - minor
      - Split accumulators with a registered carry.
      - ``make synth-prs_cfar`` times the channel integration with the rest
-       of the unit (worst slack +10.2 ps). Whether the beam accumulators of
-       ``prs_angle`` meet 575 MHz is not known, because ``make
-       synth-prs_angle`` was timed only without buffering and fails on a
-       read-address fanout (see the known issues).
+       of the unit (worst slack +10.2 ps). ``make synth-prs_angle
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle`` fails by 30.4 ps, and
+       all nine failing endpoints are ECC merge counts, so the beam
+       accumulators meet 575 MHz in that timing before placement. No placed
+       timing of either unit exists (see the known issues).
    * - 16
      - OS-CFAR over a full 2D window cannot select every four cycles.
      - minor
@@ -181,7 +183,7 @@ Second review
      - The default limit during capture is six IDs, and the frame-timing rule
        includes the write-back rate during capture.
      - ``test-axi`` (limit of six measured), ``make latency`` with the next
-       frame captured (last run on an earlier tree)
+       frame captured
    * - 19
      - An early frame start aborted the open frame while its bursts were in
        flight, and the new frame found no free half, so two frames were lost.
@@ -280,7 +282,9 @@ built. Each was fixed and has its test.
      - Table RAM reports carry the slot and table address.
      - ``test-dfft`` (Doppler window of slot 3), ``test-top-ecc_table_iq``,
        ``test-top-ecc_table_windows`` and ``test-top-ecc_table_cal`` (slot
-       0). No test reports an I/Q or calibration error of slots 1 to 3.
+       0), ``test-top-spec_table_iq_slots`` and
+       ``test-top-spec_table_cal_slots`` (slots 1 to 3, the slot and index
+       in ECC_LAST and the frame after the victim exact)
    * - 30
      - With four in-flight table entries a burst of a fifth frame could wait
        without bound.
@@ -304,8 +308,8 @@ built. Each was fixed and has its test.
        when that chirp leaves.
      - ``test-rfft`` (injection across frame boundaries),
        ``test-top-ecc_data_rfft``, ``test-top-ecc_front``,
-       ``test-top-ecc_front_delay``, ``make ecc-rfft-1024`` (last run on an
-       earlier tree)
+       ``test-top-ecc_front_delay``, ``make ecc-rfft-1024`` (every victim
+       aborted on its first try)
    * - 33
      - The range FFT delay lines moved within a chirp only on new input. A
        frame stopping in mid-chirp held the previous frame, and at decimation
@@ -337,16 +341,14 @@ built. Each was fixed and has its test.
      - minor
      - The write-back term follows the IDs left by capture at the frame's
        decimation.
-     - ``make latency`` (last run on an earlier tree),
-       ``test-top-timing_rule``
+     - ``make latency``, ``test-top-timing_rule``
    * - 37
      - ``s_axis_tready`` could be high while a reset was asserted, before the
        first clock edge, when a flop behind a reset synchronizer powered up
        low and saw no reset edge.
      - minor
      - ``s_axis_tready`` is gated by the ingress reset.
-     - ``test-top-ready_powerup``, ``make switching`` (ready in reset, last
-       run on an earlier tree)
+     - ``test-top-ready_powerup``, ``make switching`` (ready in reset)
    * - 38
      - A frame aborted by a capture overrun was reported to ``prs_seq`` only
        with its end of capture, after the next frame had started, so the
