@@ -346,8 +346,27 @@ Weaknesses
        response in every pass. ``test-top-spec_irq_head`` reads RING_HEAD
        at each offset from a pinned write response, and in its 37 trials
        the head showed 5 cycles after the response and ``irq_frame`` rose
-       at the same offset every time, but that delay is not given by the
-       specification.
+       at the same offset every time. The specification gives that delay
+       for records written as aborted or dropped. The case measures it for
+       dropped frames only, and the delay of a good record, which waits for
+       the close grant of ``prs_seq``, is not given by the specification.
+   * - Ring tail
+     - RING_TAIL is stored as written, with no check against RING_SIZE or
+       the head and no ``PSLVERR``, while an illegal RING_SIZE write gets
+       ``PSLVERR``. A tail index at or above RING_SIZE, or a tail that passes
+       the head, makes ``prs_post`` drop records while the ring has room or
+       write over unread ones, and makes the unread count and ``irq_ring``
+       wrong. Records stay inside the ring. No test writes such a tail.
+   * - Specified cycles not measured
+     - The cycle in which STATUS bit 1 clears after the last capture write
+       response, the cycle of ARMED and of a ``COMMIT_STEER`` rejection
+       after the last read beat of the steering matrix, and the delay from
+       the last ring write response to RING_HEAD for a good record are not
+       given by the specification. The COMMIT_STATUS fields by result, the
+       return of a superseded slot to IDLE two cycles after the FRAMES_*
+       step of its last frame, DET_DROPPED, the shadow wait states and the
+       read-back of ECC_INJECT bits 30:0 are specified from the RTL and have
+       no test of their own.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on
