@@ -365,8 +365,8 @@ Weaknesses
        given by the specification. The COMMIT_STATUS fields by result, the
        return of a superseded slot to IDLE two cycles after the FRAMES_*
        step of its last frame, DET_DROPPED, the shadow wait states and the
-       read-back of ECC_INJECT bits 30:0 are specified from the RTL and have
-       no test of their own.
+       read-back of ECC_INJECT bits 30:0 are specified from the RTL. Which of
+       them the existing tests check exactly was not reviewed.
    * - Frame-timing rule
      - The write-back term during capture uses the time a write ID is held
        with the reference memory (about 200 cycles), so the rule depends on
