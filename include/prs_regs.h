@@ -87,7 +87,7 @@
 #define PRS_CS_FRAME_VALID      (1u << 12)
 #define PRS_CS_FRAME_SHIFT      16
 
-/* SLOT_STATE, 4 bits per slot */
+/* SLOT_STATE, a 3-bit state in each 4-bit field */
 #define PRS_SLOT_STATE_OF(v, s) (((v) >> (4u * (s))) & 0x7u)
 #define PRS_SLOT_IDLE           0u
 #define PRS_SLOT_CHECKING       1u
@@ -166,7 +166,7 @@
 #define PRS_RAM_CFAR_BAND       24u
 #define PRS_RAM_STEER_REO       25u
 
-/* reason codes in COMMIT_STATUS, ERR_LAST_* and frame records */
+/* reason codes in COMMIT_STATUS, ERR_FIRST_*, ERR_LAST_* and frame records */
 #define PRS_RSN_NONE            0u
 #define PRS_RSN_GROUP_ORDER     1u
 #define PRS_RSN_CHIRP_START     2u
