@@ -1667,7 +1667,8 @@ Registers
      - IRQ_ENABLE
      - RW
      - 0
-     - enables of the four interrupts
+     - bits 3:0 enable ``irq_frame``, ``irq_ring``, ``irq_profile`` and
+       ``irq_error``, in the bit order of IRQ_STATUS
    * - 0x070
      - ERR_MINOR_COUNT
      - RO
