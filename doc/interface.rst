@@ -230,7 +230,8 @@ first cycle of the access phase) because its data and ``apb_pslverr`` are
 registered before they reach the port. The data is the value that the
 register holds in the first cycle of the access phase, so a change in that
 cycle, such as a counter step, shows only in a later read. The shadow window
-inserts wait states (see Shadow window). ``apb_pslverr`` is set for the cases listed in the
+inserts wait states (see Shadow window). ``apb_pslverr`` is set for the
+cases listed in the
 register map and for an address that maps to nothing (reads then return 0).
 A write to a read-only register changes nothing, and a read of a write-only
 register returns 0, both without ``apb_pslverr``. No read changes a
@@ -621,11 +622,11 @@ the slot leaving IDLE in SLOT_STATE. A rejection after the image checks
 (``COMMIT_ECC``, ``COMMIT_CRC``, ``COMMIT_RANGE`` or ``COMMIT_FOOT``) reads
 from the 2,061st cycle after that access phase, one cycle later for every
 table repair read, of any slot, during the scan, because repairs go ahead of
-the scan on the shadow RAMs. The other
-results depend on the memory: a ``COMMIT_STEER`` rejection, or the steering
-matrix check passing, follows the matrix reads, ARMED follows the table load
-of 992 words, and active reads in the same cycle as the new STATUS bits
-31:16 of the frame that takes the slot (see Frame start).
+the scan on the shadow RAMs. The other results depend on the memory. A
+``COMMIT_STEER`` rejection, or the pass of the matrix check, follows the
+matrix reads, ARMED follows the table load of 992 words, and active reads in
+the same cycle as the new STATUS bits 31:16 of the frame that takes the slot
+(see Frame start).
 
 A superseded slot returns to IDLE when its count of frames in flight reaches
 zero. SLOT_STATE shows it IDLE from the second cycle after the FRAMES_* step
@@ -1814,8 +1815,8 @@ allows 16 bursts. While a frame is being captured, write port 1 holds at most
 the free write IDs plus those held by port 0 exceed the reserve, so at least
 the reserve stays for port 0.
 
-These registers and AXI_CAPTURE are not locked and can be written while
-frames run. The arbiter uses new values of them from the second cycle after
+AXI_RD_CFG*, AXI_WR_CFG* and AXI_CAPTURE are not locked and can be written
+while frames run. The arbiter uses new values of them from the second cycle after
 the access phase that writes them, and the start or end of a capture one
 cycle after STATUS bit 1 shows it. A limit lowered below the bursts that a
 port holds withdraws none of them. A burst granted before the change is
@@ -1852,10 +1853,9 @@ Each slot image is one RAM with one port. A refused shadow write completes
 after one wait state. Any other shadow access is served in the first cycle
 in which neither the commit check nor a table repair uses that slot's RAM,
 and then completes after one wait state for a write and two for a read. The
-commit check
-holds the RAM of the slot it checks for the whole image scan (2,048 cycles)
-and again for the table load (992 cycles), and a table repair holds it for
-one cycle per word read. An access to the slot being checked or loaded
+commit check holds the RAM of the slot it checks for the whole image scan
+(2,048 cycles) and again for the table load (992 cycles), and a table repair
+holds it for one cycle per word read. An access to the slot being checked or loaded
 therefore waits for the rest of that scan or load, which every table repair
 read meanwhile lengthens by one cycle, before the wait states above.
 Accesses to the other slots do not wait for the check.
@@ -2186,7 +2186,8 @@ bit 0 inverted, or bits 0 and 1 with bit 8 set, and bit 31 reads 0 from the
 second cycle after that write. An instance that is not written keeps the
 injection armed. Bits 30:0 of ECC_INJECT keep the written RAM, two-bit and
 instance fields after the injection is stored, and only bit 31 clears. A new
-ECC_INJECT write replaces it, and one with bit 31 clear cancels it. An injection stored in or before the cycle of the access
+ECC_INJECT write replaces it, and one with bit 31 clear cancels it. An
+injection stored in or before the cycle of the access
 phase belongs to the replaced arm. Every write with bit 31 set is therefore
 stored exactly once unless a later write replaces or cancels it, whatever
 the cycle of the previous injection. An identifier or instance that is not
@@ -2386,8 +2387,12 @@ Where requests meet
      - the shadow write is refused while the slot is not IDLE
    * - APB write to a slot that is not IDLE
      - ``PSLVERR``, no change, ``APB_BUSY_SLOT`` logged
-   * - APB read of a slot being checked or loaded
-     - wait states until the slot's RAM is free
+   * - APB read of a slot being checked or loaded, or shadow access to a
+       slot whose RAM a table repair reads
+     - wait states until the slot's RAM is free (see Shadow window)
+   * - ``RING_TAIL`` write at or above RING_SIZE, or past the head
+     - stored without ``PSLVERR``, the ring accounting is wrong until a
+       legal tail is written (see Detection ring)
    * - armed slot and a frame start dropped with ``NO_HALF``
      - the slot takes effect with that frame
    * - ``CTRL.ENABLE`` written around a frame-start beat
