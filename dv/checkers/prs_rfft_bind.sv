@@ -14,14 +14,24 @@ bind prs_rfft prs_rfft_chk u_prs_rfft_chk (
 );
 
 bind prs_rfft_stage prs_rfft_line_chk #(
-    .DEPTH  (DEPTH),
-    .COUNT_W(COUNT_W)
+    .DEPTH          (DEPTH),
+    .COUNT_W        (COUNT_W),
+    .SEGMENTS       (SEGMENTS),
+    .SEGMENT_COUNT_W(SEGMENT_COUNT_W)
 ) u_prs_rfft_line_chk (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .push      (in_valid),
-    .pop       (pop),
-    .combine   (combine),
-    .head_ready(head_ready),
-    .ahead     (ahead_q)
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .push            (in_valid),
+    .pop             (pop),
+    .combine         (combine),
+    .head_ready      (head_ready),
+    .ahead           (ahead_q),
+    .in_valid        (in_valid),
+    .in_start        (in_start),
+    .segment_push    (segment_push),
+    .segment_advance (segment_advance),
+    .segment_count   (segment_count_q),
+    .head_cut        (segment_head.cut),
+    .head_used       (head_used),
+    .head_second_half(offset[ADDR_W])
 );

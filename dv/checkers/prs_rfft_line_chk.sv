@@ -1,6 +1,8 @@
 module prs_rfft_line_chk #(
-    parameter int DEPTH   = 64,
-    parameter int COUNT_W = 7
+    parameter int DEPTH           = 64,
+    parameter int COUNT_W         = 7,
+    parameter int SEGMENTS        = 3,
+    parameter int SEGMENT_COUNT_W = 2
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -8,7 +10,15 @@ module prs_rfft_line_chk #(
     input logic               pop,
     input logic               combine,
     input logic               head_ready,
-    input logic [COUNT_W-1:0] ahead
+    input logic [COUNT_W-1:0] ahead,
+    input logic               in_valid,
+    input logic               in_start,
+    input logic               segment_push,
+    input logic               segment_advance,
+    input logic [SEGMENT_COUNT_W-1:0] segment_count,
+    input logic               head_cut,
+    input logic               head_used,
+    input logic               head_second_half
 );
 
   logic [13:0] count_q;
@@ -30,5 +40,18 @@ module prs_rfft_line_chk #(
 
   line_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) count_q <= 14'(DEPTH));
+
+  // the derived control of a paired head agrees with the queue: a first half of an uncut chirp
+  pair_in_chirp :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      combine |-> !head_cut && head_used && !head_second_half);
+
+  segment_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      segment_push && !segment_advance |-> segment_count < SEGMENT_COUNT_W'(SEGMENTS));
+
+  sample_in_segment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid && !in_start |-> segment_count != '0);
 
 endmodule

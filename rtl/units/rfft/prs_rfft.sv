@@ -258,10 +258,6 @@ module prs_rfft
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_failed;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_valid;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] line_start;
-  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][1:0] line_size;
 
   // delay line instance lane x 5 + line
   always_comb begin
@@ -274,19 +270,6 @@ module prs_rfft
   end
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
-    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_failed;
-    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_valid;
-    logic [NUM_LANES-2:0][DELAY_RAMS-1:0] peer_start;
-    logic [NUM_LANES-2:0][DELAY_RAMS-1:0][1:0] peer_size;
-
-    // other pipelines in the order p + 1, p + 2, p + 3
-    for (genvar peer = 0; peer < NUM_LANES - 1; peer++) begin : g_peer
-      assign peer_failed[peer] = line_failed[(lane+peer+1)%NUM_LANES];
-      assign peer_valid[peer]  = line_valid[(lane+peer+1)%NUM_LANES];
-      assign peer_start[peer]  = line_start[(lane+peer+1)%NUM_LANES];
-      assign peer_size[peer]   = line_size[(lane+peer+1)%NUM_LANES];
-    end
-
     prs_rfft_sdf u_sdf (
         .clk              (core_clk),
         .rst_n            (core_rst_n),
@@ -305,14 +288,6 @@ module prs_rfft
         .ecc_uncorr_sample(delay_uncorr_sample[lane]),
         .ecc_uncorr_idle  (delay_uncorr_idle[lane]),
         .ecc_addr         (delay_addr[lane]),
-        .own_failed       (line_failed[lane]),
-        .own_valid        (line_valid[lane]),
-        .own_start        (line_start[lane]),
-        .own_size         (line_size[lane]),
-        .peer_failed      (peer_failed),
-        .peer_valid       (peer_valid),
-        .peer_start       (peer_start),
-        .peer_size        (peer_size),
         .inj_arm          (delay_inj_arm[lane]),
         .inj_double       (regs_rfft_ecc_inj.double_bit),
         .inj_done         (delay_inj_done[lane])

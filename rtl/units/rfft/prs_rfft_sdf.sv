@@ -1,37 +1,28 @@
 module prs_rfft_sdf #(
     localparam int SLOTS     = 10,
-    localparam int PEERS     = 3,
     localparam int RAM_SLOTS = 5,
     localparam int OUT_W     = 17 + SLOTS
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            in_valid,
-    input  logic                                            in_start,
-    input  logic        [          1:0]                     in_size,
-    input  logic signed [         15:0]                     in_i,
-    input  logic signed [         15:0]                     in_q,
-    output logic                                            out_valid,
-    output logic                                            out_start,
-    output logic                                            out_poison,
-    output logic        [          1:0]                     out_size,
-    output logic signed [    OUT_W-1:0]                     out_i,
-    output logic signed [    OUT_W-1:0]                     out_q,
-    output logic        [RAM_SLOTS-1:0]                     ecc_corr,
-    output logic        [RAM_SLOTS-1:0]                     ecc_uncorr_sample,
-    output logic        [RAM_SLOTS-1:0]                     ecc_uncorr_idle,
-    output logic        [RAM_SLOTS-1:0][         15:0]      ecc_addr,
-    output logic        [RAM_SLOTS-1:0]                     own_failed,
-    output logic        [RAM_SLOTS-1:0]                     own_valid,
-    output logic        [RAM_SLOTS-1:0]                     own_start,
-    output logic        [RAM_SLOTS-1:0][          1:0]      own_size,
-    input  logic        [    PEERS-1:0][RAM_SLOTS-1:0]      peer_failed,
-    input  logic        [    PEERS-1:0][RAM_SLOTS-1:0]      peer_valid,
-    input  logic        [    PEERS-1:0][RAM_SLOTS-1:0]      peer_start,
-    input  logic        [    PEERS-1:0][RAM_SLOTS-1:0][1:0] peer_size,
-    input  logic        [RAM_SLOTS-1:0]                     inj_arm,
-    input  logic                                            inj_double,
-    output logic                                            inj_done
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic                              in_valid,
+    input  logic                              in_start,
+    input  logic        [          1:0]       in_size,
+    input  logic signed [         15:0]       in_i,
+    input  logic signed [         15:0]       in_q,
+    output logic                              out_valid,
+    output logic                              out_start,
+    output logic                              out_poison,
+    output logic        [          1:0]       out_size,
+    output logic signed [    OUT_W-1:0]       out_i,
+    output logic signed [    OUT_W-1:0]       out_q,
+    output logic        [RAM_SLOTS-1:0]       ecc_corr,
+    output logic        [RAM_SLOTS-1:0]       ecc_uncorr_sample,
+    output logic        [RAM_SLOTS-1:0]       ecc_uncorr_idle,
+    output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
+    input  logic        [RAM_SLOTS-1:0]       inj_arm,
+    input  logic                              inj_double,
+    output logic                              inj_done
 );
 
   // stage links, widest width everywhere, each stage uses its own share
@@ -46,10 +37,6 @@ module prs_rfft_sdf #(
   logic        [SLOTS-1:0]       stage_uncorr_idle;
   logic        [SLOTS-1:0][15:0] stage_addr;
   logic        [SLOTS-1:0]       stage_inj_done;
-  logic        [SLOTS-1:0]       stage_own_failed;
-  logic        [SLOTS-1:0]       stage_own_valid;
-  logic        [SLOTS-1:0]       stage_own_start;
-  logic        [SLOTS-1:0][ 1:0] stage_own_size;
 
   assign link_valid[0]  = in_valid;
   assign link_start[0]  = in_start;
@@ -62,35 +49,16 @@ module prs_rfft_sdf #(
     localparam int IN_W = 16 + slot;
     localparam int STAGE_W = IN_W + 1;
 
-    logic                           stage_valid;
-    logic                           stage_start;
-    logic                           stage_poison;
-    logic        [        1:0]      stage_size;
-    logic signed [STAGE_W-1:0]      stage_i;
-    logic signed [STAGE_W-1:0]      stage_q;
-    logic        [  PEERS-1:0]      slot_peer_failed;
-    logic        [  PEERS-1:0]      slot_peer_valid;
-    logic        [  PEERS-1:0]      slot_peer_start;
-    logic        [  PEERS-1:0][1:0] slot_peer_size;
-
-    for (genvar peer = 0; peer < PEERS; peer++) begin : g_peer
-      if (slot <= RAM_SLOTS) begin : g_ram
-        assign slot_peer_failed[peer] = peer_failed[peer][slot-1];
-        assign slot_peer_valid[peer]  = peer_valid[peer][slot-1];
-        assign slot_peer_start[peer]  = peer_start[peer][slot-1];
-        assign slot_peer_size[peer]   = peer_size[peer][slot-1];
-      end else begin : g_flop
-        assign slot_peer_failed[peer] = 1'b0;
-        assign slot_peer_valid[peer]  = 1'b0;
-        assign slot_peer_start[peer]  = 1'b0;
-        assign slot_peer_size[peer]   = 2'd0;
-      end
-    end
+    logic                      stage_valid;
+    logic                      stage_start;
+    logic                      stage_poison;
+    logic        [        1:0] stage_size;
+    logic signed [STAGE_W-1:0] stage_i;
+    logic signed [STAGE_W-1:0] stage_q;
 
     prs_rfft_stage #(
-        .SLOT (slot),
-        .IN_W (IN_W),
-        .PEERS(PEERS)
+        .SLOT(slot),
+        .IN_W(IN_W)
     ) u_stage (
         .clk              (clk),
         .rst_n            (rst_n),
@@ -110,14 +78,6 @@ module prs_rfft_sdf #(
         .ecc_uncorr_sample(stage_uncorr_sample[slot-1]),
         .ecc_uncorr_idle  (stage_uncorr_idle[slot-1]),
         .ecc_addr         (stage_addr[slot-1]),
-        .own_failed       (stage_own_failed[slot-1]),
-        .own_valid        (stage_own_valid[slot-1]),
-        .own_start        (stage_own_start[slot-1]),
-        .own_size         (stage_own_size[slot-1]),
-        .peer_failed      (slot_peer_failed),
-        .peer_valid       (slot_peer_valid),
-        .peer_start       (slot_peer_start),
-        .peer_size        (slot_peer_size),
         .inj_arm          (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
         .inj_double       (inj_double),
         .inj_done         (stage_inj_done[slot-1])
@@ -180,18 +140,11 @@ module prs_rfft_sdf #(
   assign ecc_uncorr_idle   = stage_uncorr_idle[RAM_SLOTS-1:0];
   assign ecc_addr          = stage_addr[RAM_SLOTS-1:0];
   assign inj_done          = |stage_inj_done[RAM_SLOTS-1:0];
-  assign own_failed        = stage_own_failed[RAM_SLOTS-1:0];
-  assign own_valid         = stage_own_valid[RAM_SLOTS-1:0];
-  assign own_start         = stage_own_start[RAM_SLOTS-1:0];
-  assign own_size          = stage_own_size[RAM_SLOTS-1:0];
 
   // flop slots report nothing
   logic unused_flop_slots;
   assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr_sample[SLOTS-1:RAM_SLOTS],
                                stage_uncorr_idle[SLOTS-1:RAM_SLOTS],
-                               stage_own_failed[SLOTS-1:RAM_SLOTS],
-                               stage_own_valid[SLOTS-1:RAM_SLOTS], stage_own_start[SLOTS-1:RAM_SLOTS],
-                               stage_own_size[SLOTS-1:RAM_SLOTS],
                                stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:RAM_SLOTS]};
 
 endmodule

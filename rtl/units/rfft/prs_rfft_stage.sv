@@ -1,91 +1,108 @@
 module prs_rfft_stage #(
     parameter  int SLOT  = 1,
     parameter  int IN_W  = 16,
-    parameter  int PEERS = 3,
     localparam int OUT_W = IN_W + 1,
     localparam int DEPTH = 1 << (12 - SLOT)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         in_valid,
-    input  logic                         in_start,
-    input  logic                         in_poison,
-    input  logic        [      1:0]      in_size,
-    input  logic signed [ IN_W-1:0]      in_i,
-    input  logic signed [ IN_W-1:0]      in_q,
-    output logic                         out_valid_q,
-    output logic                         out_start_q,
-    output logic                         out_poison_q,
-    output logic        [      1:0]      out_size_q,
-    output logic signed [OUT_W-1:0]      out_i_q,
-    output logic signed [OUT_W-1:0]      out_q_q,
-    output logic                         ecc_corr,
-    output logic                         ecc_uncorr_sample,
-    output logic                         ecc_uncorr_idle,
-    output logic        [     15:0]      ecc_addr,
-    // head control of this line and of the same line in the other pipelines, next one first
-    output logic                         own_failed,
-    output logic                         own_valid,
-    output logic                         own_start,
-    output logic        [      1:0]      own_size,
-    input  logic        [PEERS-1:0]      peer_failed,
-    input  logic        [PEERS-1:0]      peer_valid,
-    input  logic        [PEERS-1:0]      peer_start,
-    input  logic        [PEERS-1:0][1:0] peer_size,
-    input  logic                         inj_arm,
-    input  logic                         inj_double,
-    output logic                         inj_done
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    in_valid,
+    input  logic                    in_start,
+    input  logic                    in_poison,
+    input  logic        [      1:0] in_size,
+    input  logic signed [ IN_W-1:0] in_i,
+    input  logic signed [ IN_W-1:0] in_q,
+    output logic                    out_valid_q,
+    output logic                    out_start_q,
+    output logic                    out_poison_q,
+    output logic        [      1:0] out_size_q,
+    output logic signed [OUT_W-1:0] out_i_q,
+    output logic signed [OUT_W-1:0] out_q_q,
+    output logic                    ecc_corr,
+    output logic                    ecc_uncorr_sample,
+    output logic                    ecc_uncorr_idle,
+    output logic        [     15:0] ecc_addr,
+    input  logic                    inj_arm,
+    input  logic                    inj_double,
+    output logic                    inj_done
 );
 
   localparam int POS_W = 13;
   localparam int HALF_BIT = 12 - SLOT;
-  localparam int ENTRY_W = 5 + 2 * OUT_W;
+  localparam int ENTRY_W = 1 + 2 * OUT_W;
   localparam int ADDR_W = $clog2(DEPTH);
   localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int INDEX_W = ADDR_W + 1;
+  localparam int SEGMENTS = 2 * ((DEPTH - 1) / 512) + 3;
+  localparam int SEGMENT_W = $clog2(SEGMENTS);
+  localparam int SEGMENT_COUNT_W = $clog2(SEGMENTS + 1);
 
-  // valid sits in bit 0 beside the data, so an injected double-bit error (code bits 0 and 1) upsets
-  // a control bit and a data bit
   typedef struct packed {
-    logic                    start;
     logic                    poison;
-    logic [1:0]              size;
     logic signed [OUT_W-1:0] q;
     logic signed [OUT_W-1:0] i;
-    logic                    valid;
   } entry_t;
 
-  logic        [  POS_W-1:0] pos_q;
-  logic        [  POS_W-1:0] pos;
-  logic        [        3:0] log2_size;
-  logic                      used;
-  logic                      second_of_pair;
-  logic                      second_half;
-  logic                      rotate;
-  logic                      combine;
-  entry_t                    head;
-  entry_t                    head_raw;
-  logic                      head_ready;
-  logic                      push_waiting;
-  logic                      push_ready;
-  logic                      cut;
-  logic                      pop_free;
-  logic                      pop;
-  logic        [COUNT_W-1:0] total_q;
-  logic        [COUNT_W-1:0] ahead_q;
-  logic        [COUNT_W-1:0] waiting_q;
-  logic                      waiting_done;
-  logic                      head_failed;
-  logic                      head_poison;
-  logic                      head_sample;
-  entry_t                    write_entry;
-  logic        [ENTRY_W-1:0] head_bits;
-  logic signed [  OUT_W-1:0] operand_i;
-  logic signed [  OUT_W-1:0] operand_q;
-  logic signed [  OUT_W-1:0] sum_i;
-  logic signed [  OUT_W-1:0] sum_q;
-  logic signed [  OUT_W-1:0] diff_i;
-  logic signed [  OUT_W-1:0] diff_q;
-  logic        [ ADDR_W-1:0] line_ecc_addr;
+  // a run of entries from one chirp, or the rest of a chirp cut short
+  typedef struct packed {
+    logic [INDEX_W-1:0] first;
+    logic               cut;
+    logic [1:0]         size;
+  } segment_t;
+
+  logic        [          POS_W-1:0] pos_q;
+  logic        [          POS_W-1:0] pos;
+  logic        [                3:0] log2_size;
+  logic                              used;
+  logic                              second_of_pair;
+  logic                              second_half;
+  logic                              rotate;
+  logic                              combine;
+  entry_t                            head;
+  logic                              head_ready;
+  logic                              push_waiting;
+  logic                              push_ready;
+  logic                              cut;
+  logic                              pop_free;
+  logic                              pop;
+  logic        [        COUNT_W-1:0] total_q;
+  logic        [        COUNT_W-1:0] ahead_q;
+  logic        [        COUNT_W-1:0] waiting_q;
+  logic                              waiting_done;
+  logic                              head_failed;
+  logic                              head_poison;
+  logic                              head_sample;
+  entry_t                            write_entry;
+  logic        [        ENTRY_W-1:0] head_bits;
+  logic signed [          OUT_W-1:0] operand_i;
+  logic signed [          OUT_W-1:0] operand_q;
+  logic signed [          OUT_W-1:0] sum_i;
+  logic signed [          OUT_W-1:0] sum_q;
+  logic signed [          OUT_W-1:0] diff_i;
+  logic signed [          OUT_W-1:0] diff_q;
+  logic        [         ADDR_W-1:0] line_ecc_addr;
+  logic        [        INDEX_W-1:0] push_index_q;
+  logic        [        INDEX_W-1:0] pop_index_q;
+  logic        [                1:0] chirp_size_q;
+  segment_t                          segments_q          [SEGMENTS];
+  logic        [      SEGMENT_W-1:0] segment_read_q;
+  logic        [      SEGMENT_W-1:0] segment_write_q;
+  logic        [SEGMENT_COUNT_W-1:0] segment_count_q;
+  logic        [      SEGMENT_W-1:0] segment_next;
+  logic        [      SEGMENT_W-1:0] segment_last;
+  logic        [      SEGMENT_W-1:0] segment_before_last;
+  segment_t                          segment_new;
+  segment_t                          segment_head;
+  logic                              segment_reached;
+  logic                              segment_advance;
+  logic                              chirp_cut;
+  logic                              segment_merge;
+  logic                              segment_push;
+  logic        [        INDEX_W-1:0] offset;
+  logic                              head_used;
+  logic                              head_valid;
+  logic                              head_start;
+  logic        [                1:0] head_size;
 
   // position of the incoming sample in its block, channels interleaved
   assign pos = in_start ? '0 : pos_q;
@@ -117,42 +134,108 @@ module prs_rfft_stage #(
   assign operand_i = rotate ? OUT_W'(in_q) : OUT_W'(in_i);
   assign operand_q = rotate ? -OUT_W'(in_i) : OUT_W'(in_q);
 
-  // The pipelines move in step and store the same control bits, so a word that failed its
-  // check takes valid, start and size from the first other pipeline whose word passed, and the
-  // chirp keeps its shape.
-  always_comb begin
-    head = head_raw;
-    if (head_failed) begin
-      for (int peer = PEERS - 1; peer >= 0; peer--) begin
-        if (!peer_failed[peer]) begin
-          head.valid = peer_valid[peer];
-          head.start = peer_start[peer];
-          head.size  = peer_size[peer];
-        end
+  // The control bits of a line entry are not stored. They follow from the chirp segment that the
+  // entry belongs to and its offset in it, so a word that fails in every pipeline at once cannot
+  // change the shape of a chirp. A few segment registers cost less than a copy of the bits in
+  // another word, and every word is four bits narrower.
+  function automatic logic [SEGMENT_W-1:0] segment_step(input logic [SEGMENT_W-1:0] index,
+                                                        input int step);
+    return SEGMENT_W'((int'(index) + step) % SEGMENTS);
+  endfunction
+
+  function automatic logic slot_used(input logic [1:0] size);
+    return SLOT + int'(size) > 3;
+  endfunction
+
+  assign segment_next = segment_step(segment_read_q, 1);
+  assign segment_last = segment_step(segment_write_q, SEGMENTS - 1);
+  assign segment_before_last = segment_step(segment_write_q, SEGMENTS - 2);
+
+  // the segment of the head entry, the next one once the head has reached it
+  assign segment_reached = segment_count_q >= SEGMENT_COUNT_W'(2) &&
+      segments_q[segment_next].first == pop_index_q;
+  assign segment_head = segment_reached ? segments_q[segment_next] : segments_q[segment_read_q];
+  assign offset = pop_index_q - segment_head.first;
+  assign head_used = slot_used(segment_head.size);
+  assign head_valid = !segment_head.cut && (!head_used || offset[ADDR_W]);
+  assign head_start = !segment_head.cut && !head_used && offset == '0;
+  assign head_size = segment_head.size;
+
+  // A chirp that starts before the previous one is complete cuts it, and the entries of the cut
+  // chirp that have not left become one cut segment. Cut segments in a row are merged, which
+  // bounds the segments to the complete chirps that fit in the line.
+  assign chirp_cut = in_valid && in_start && segment_count_q != '0 &&
+      pos_q != (POS_W'(512) << chirp_size_q);
+  assign segment_merge = chirp_cut && segment_count_q >= SEGMENT_COUNT_W'(2) &&
+      segments_q[segment_before_last].cut;
+  assign segment_push = in_valid && in_start && !segment_merge;
+  assign segment_advance = segment_reached &&
+      !(segment_merge && segment_count_q == SEGMENT_COUNT_W'(2));
+  assign segment_new = '{first: push_index_q, cut: 1'b0, size: in_size};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < SEGMENTS; index++) begin
+        segments_q[index] <= '0;
+      end
+    end else if (segment_merge) begin
+      segments_q[segment_last] <= segment_new;
+    end else begin
+      if (chirp_cut) begin
+        segments_q[segment_last].cut <= 1'b1;
+      end
+      if (segment_push) begin
+        segments_q[segment_write_q] <= segment_new;
       end
     end
   end
 
-  assign own_failed = head_failed;
-  assign own_valid = head_raw.valid;
-  assign own_start = head_raw.start;
-  assign own_size = head_raw.size;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      segment_read_q  <= '0;
+      segment_write_q <= '0;
+      segment_count_q <= '0;
+    end else begin
+      if (segment_advance) begin
+        segment_read_q <= segment_next;
+      end
+      if (segment_push) begin
+        segment_write_q <= segment_step(segment_write_q, 1);
+      end
+      if (segment_push != segment_advance) begin
+        segment_count_q <= segment_push ? segment_count_q + 1'b1 : segment_count_q - 1'b1;
+      end
+    end
+  end
 
-  assign sum_i = head.i + operand_i;
-  assign sum_q = head.q + operand_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      push_index_q <= '0;
+      pop_index_q  <= '0;
+      chirp_size_q <= '0;
+    end else begin
+      if (in_valid) begin
+        push_index_q <= push_index_q + 1'b1;
+      end
+      if (pop) begin
+        pop_index_q <= pop_index_q + 1'b1;
+      end
+      if (in_valid && in_start) begin
+        chirp_size_q <= in_size;
+      end
+    end
+  end
+
+  assign sum_i  = head.i + operand_i;
+  assign sum_q  = head.q + operand_q;
   assign diff_i = head.i - operand_i;
   assign diff_q = head.q - operand_q;
 
   always_comb begin
-    write_entry.valid  = in_valid && !(used && !second_half);
-    write_entry.start  = in_valid && !used && in_start;
     write_entry.poison = in_valid && in_poison;
-    write_entry.size   = in_size;
     write_entry.i      = OUT_W'(in_i);
     write_entry.q      = OUT_W'(in_q);
     if (combine) begin
-      write_entry.valid  = 1'b1;
-      write_entry.start  = 1'b0;
       write_entry.poison = head_poison || in_poison;
       write_entry.i      = diff_i;
       write_entry.q      = diff_q;
@@ -228,13 +311,13 @@ module prs_rfft_stage #(
       .inj_done   (inj_done)
   );
 
-  assign head_raw          = entry_t'(head_bits);
+  assign head              = entry_t'(head_bits);
   assign ecc_addr          = 16'(line_ecc_addr);
 
   // an uncorrectable word poisons the samples it feeds, and a word that feeds no sample is reported
   // on its own
   assign head_poison       = head.poison || head_failed;
-  assign head_sample       = combine || head.valid;
+  assign head_sample       = combine || head_valid;
   assign ecc_uncorr_sample = pop && head_failed && head_sample;
   assign ecc_uncorr_idle   = pop && head_failed && !head_sample;
 
@@ -251,10 +334,10 @@ module prs_rfft_stage #(
       out_poison_q <= head_poison || in_poison;
       out_size_q   <= in_size;
     end else if (pop_free) begin
-      out_valid_q  <= head.valid;
-      out_start_q  <= head.start && head.valid;
-      out_poison_q <= head_poison && head.valid;
-      out_size_q   <= head.size;
+      out_valid_q  <= head_valid;
+      out_start_q  <= head_start;
+      out_poison_q <= head_poison && head_valid;
+      out_size_q   <= head_size;
     end else begin
       out_valid_q  <= 1'b0;
       out_start_q  <= 1'b0;
