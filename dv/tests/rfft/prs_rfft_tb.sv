@@ -29,12 +29,13 @@ module prs_rfft_tb
     output logic [127:0] out_smp,
     input  logic         inj_arm,
     input  logic [  5:0] inj_inst,
-    input  logic         inj_pair,
+    input  logic [  1:0] inj_width,
     input  logic         hold_test,
     input  logic [ 22:0] hold_corr,
     input  logic [ 22:0] hold_uncorr,
     input  logic [ 15:0] hold_frame,
     output logic         inj_done,
+    output logic [219:0] inj_addr,
     output logic         ecc_corr,
     output logic         ecc_uncorr,
     output logic [  4:0] ecc_ram,
@@ -115,20 +116,41 @@ module prs_rfft_tb
   assign ecc_corr_count   = ecc.corr_count;
   assign ecc_addr         = ecc.addr;
 
-  // With inj_pair set, the same line of the next pipeline is armed as well, so that both words of one
-  // address fail together. The register path arms one instance only.
-  logic [NUM_LANES-1:0][4:0] pair_arm;
+  // The same line of the next inj_width pipelines is armed as well, so that the same word fails in
+  // up to four pipelines at once. The register path arms one instance only.
+  logic [NUM_LANES-1:0][4:0] wide_arm;
 
   always_comb begin
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < 5; line++) begin
-        pair_arm[lane][line] = inj_arm && (inj_inst == 6'(lane * 5 + line)
-            || (inj_pair && inj_inst == 6'(((lane + NUM_LANES - 1) % NUM_LANES) * 5 + line)));
+        wide_arm[lane][line] = 1'b0;
+        for (int step = 0; step < NUM_LANES; step++) begin
+          if (step <= int'(inj_width) &&
+              inj_inst == 6'(((lane + NUM_LANES - step) % NUM_LANES) * 5 + line)) begin
+            wide_arm[lane][line] = inj_arm;
+          end
+        end
       end
     end
   end
 
-  initial force u_dut.delay_inj_arm = pair_arm;
+  initial force u_dut.delay_inj_arm = wide_arm;
+
+  // address written by each instance's injected write, as seen at its ram port
+  logic [19:0][10:0] inj_addr_q;
+
+  for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_inj_lane
+    for (genvar line = 0; line < 5; line++) begin : g_inj_line
+      always_ff @(posedge clk) begin
+        if (u_dut.g_lane[lane].u_sdf.g_slot[line+1].u_stage.u_line.g_ram.u_ram.inject) begin
+          inj_addr_q[lane*5+line] <=
+              11'(u_dut.g_lane[lane].u_sdf.g_slot[line+1].u_stage.u_line.g_ram.u_ram.waddr);
+        end
+      end
+    end
+  end
+
+  assign inj_addr = inj_addr_q;
 
   // With hold_test set, the registered reports ahead of the hold are replaced by the testbench's, so
   // that reports of several rams meet in one cycle. Each carries hold_frame as its address and the tag

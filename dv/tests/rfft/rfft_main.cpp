@@ -54,6 +54,7 @@ struct EccReport {
   bool tagged = false;
   unsigned frame = 0;
   unsigned count = 0;
+  unsigned addr = 0;
 };
 
 struct ToneRecord {
@@ -83,6 +84,7 @@ uint64_t inj_taken_cycle = 0;
 unsigned inj_taken_frame = 0;
 unsigned input_frame = 0;
 unsigned exponent_histogram[16] = {};
+bool fixed_gaps = false;
 
 void check(bool ok, const std::string &what) {
   ++checks;
@@ -128,6 +130,7 @@ void tick() {
     r.tagged = dut->ecc_tag_valid;
     r.frame = dut->ecc_frame;
     r.count = dut->ecc_uncorr_count ? dut->ecc_uncorr_count : 1;
+    r.addr = dut->ecc_addr;
     uncorr_reports.push_back(r);
   }
   if (hold_watch && (dut->ecc_corr || dut->ecc_uncorr)) {
@@ -259,7 +262,7 @@ void add_frame(unsigned slot, unsigned frame, const std::vector<Shape> &shapes, 
       if (k == 0) {
         gap = gap_between;
       } else if (gap_in_chirp) {
-        gap = rng() % (gap_in_chirp + 1);
+        gap = fixed_gaps ? gap_in_chirp : rng() % (gap_in_chirp + 1);
       }
       inputs.push_back({gap, v});
     }
@@ -333,8 +336,8 @@ bool run_queue(uint64_t *last_input_cycle) {
   while (seen.size() < expected.size()) {
     tick();
     if (cycle - start > kWatchdogCycles) {
-      std::printf("FAIL: watchdog, %zu of %zu output vectors after %llu idle cycles\n", seen.size(),
-                  expected.size(), (unsigned long long)(cycle - start));
+      check(false, "watchdog, " + std::to_string(seen.size()) + " of " + std::to_string(expected.size()) +
+                       " output vectors after " + std::to_string(cycle - start) + " idle cycles");
       return false;
     }
   }
@@ -403,35 +406,63 @@ void reset_lists() {
   uncorr_reports.clear();
 }
 
-// A double-bit error written into one delay line. The chirps whose output differs from the model
-// show which samples the word held, and the one uncorrectable report must name that chirp's frame,
-// or carry no frame when no output differs. A negative vector arms the injection ahead of the frame
-// start, and cut_after shortens the last chirp of the first frame.
+// A double-bit error written into one delay line, or into the same line of the next width
+// pipelines as well. The chirps whose output differs from the model show which samples the word
+// held, and the one uncorrectable report must name that chirp's frame, or carry no frame when no
+// output differs. A negative vector arms the injection ahead of the frame start, and cut_after
+// shortens the last chirp of the first frame.
 enum class Hit { kSample, kNoSample };
 
+bool same_shape(const Vector &a, const Vector &b) {
+  if (a.kind != b.kind || a.slot != b.slot || a.frame != b.frame) return false;
+  if (a.kind != kKindData) return a.status == b.status;
+  return a.first == b.first && a.last == b.last && a.chan == b.chan;
+}
+
+uint32_t injected_address(unsigned inst) {
+  uint32_t value = 0;
+  for (unsigned bit = 0; bit < 11; ++bit) {
+    const unsigned index = inst * 11 + bit;
+    value |= ((dut->inj_addr[index / 32] >> (index % 32)) & 1u) << bit;
+  }
+  return value;
+}
+
 void injection_case(const std::string &name, unsigned &frame, unsigned inst, bool in_second_frame,
-                    unsigned chirp, int vector, Hit hit, int cut_after = -1, bool pair = false) {
+                    unsigned chirp, int vector, Hit hit, int cut_after = -1, unsigned width = 0,
+                    unsigned slot = 1, size_t chirps = 9) {
   reset_lists();
   injecting = true;
   inj_taken_cycle = 0;
-  dut->inj_pair = pair;
-  const unsigned slot = 1;
-  const std::vector<Shape> shapes(9, Shape::kSmall);
+  dut->inj_width = width;
+  const std::vector<Shape> shapes(chirps, Shape::kSmall);
   const size_t first_input = inputs.size();
   const unsigned first_frame = frame;
-  add_frame(slot, frame++, shapes, 0, 0, 0, cut_after);
+
+  // 1,024-point chirps come at every other cycle, as they would at the full input rate, so that
+  // the reorder buffer keeps up
+  const unsigned gap = profiles[slot].R == 1024 ? 1 : 0;
+  fixed_gaps = true;
+  add_frame(slot, frame++, shapes, gap, 0, 0, cut_after);
   const size_t second_input = inputs.size();
-  add_frame(slot, frame++, shapes, 0, vector < 0 ? 100 : 0, 0);
+  add_frame(slot, frame++, shapes, gap, vector < 0 ? 100 : 0, 0);
+  fixed_gaps = false;
   const size_t frame_start = in_second_frame ? second_input : first_input;
   const size_t index =
       vector < 0 ? frame_start : frame_start + 1 + 4 * size_t(profiles[slot].R) * chirp + unsigned(vector);
   check(index < inputs.size(), name + ": arming point inside the frames");
   inputs[index].arm_inst = int(inst);
   uint64_t last_input = 0;
-  if (!run_queue(&last_input)) return;
-  for (int i = 0; i < 200; ++i) tick();
+  const bool finished = run_queue(&last_input);
+  if (finished) {
+    for (int i = 0; i < 200; ++i) tick();
+  }
   injecting = false;
-  dut->inj_pair = 0;
+  dut->inj_width = 0;
+  if (!finished) {
+    check(false, name + ": output incomplete");
+    return;
+  }
 
   std::vector<unsigned> differing;
   for (const ChirpSpan &span : spans) {
@@ -441,21 +472,31 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
     }
     if (differs) differing.push_back(span.frame);
   }
-  bool others_exact = seen.size() == expected.size();
+  size_t misshaped = seen.size() > expected.size() ? seen.size() - expected.size() : expected.size() - seen.size();
   for (size_t k = 0; k < std::min(seen.size(), expected.size()); ++k) {
-    if (expected[k].kind != kKindData) others_exact = others_exact && same(seen[k], expected[k]);
+    if (!same_shape(seen[k], expected[k])) ++misshaped;
   }
   unsigned total = 0;
   for (const EccReport &r : uncorr_reports) total += r.count;
   const EccReport named = uncorr_reports.empty() ? EccReport() : uncorr_reports.front();
 
+  // the lowest armed instance is the first failing read, and a word without samples is one read
+  // per pipeline
+  unsigned first_inst = inst;
+  for (unsigned step = 1; step <= width; ++step) first_inst = std::min(first_inst, (inst + 5 * step) % 20);
+  const unsigned reads = hit == Hit::kSample ? 1 : width + 1;
   check(inj_taken_cycle != 0, name + ": injection taken by a write");
-  check(others_exact, name + ": markers and output count unchanged");
-  check(total == 1 && uncorr_reports.size() == 1, name + ": one uncorrectable report, seen " + std::to_string(total));
-  // with a pair, the lower of the two instances is the first failing read
-  const unsigned first_inst = pair ? std::min(inst, (inst + 5) % 20) : inst;
+  check(misshaped == 0, name + ": chirp shape, markers and output count unchanged, " + std::to_string(misshaped) +
+                            " vectors out of shape, " + std::to_string(seen.size()) + " of " +
+                            std::to_string(expected.size()) + " out");
+  check(total == reads && uncorr_reports.size() == 1,
+        name + ": one uncorrectable report of " + std::to_string(reads) + " read(s), seen " + std::to_string(total) +
+            " in " + std::to_string(uncorr_reports.size()));
   check(named.ram == 6 && named.inst == first_inst,
-        name + ": report names RFFT_DLY instance " + std::to_string(first_inst));
+        name + ": report names RFFT_DLY instance " + std::to_string(first_inst) + ", seen " + std::to_string(named.inst));
+  check(named.addr == injected_address(first_inst),
+        name + ": report names address " + std::to_string(injected_address(first_inst)) + ", seen " +
+            std::to_string(named.addr));
   if (hit == Hit::kSample) {
     check(differing.size() == 1, name + ": exactly one chirp differs from the model, seen " + std::to_string(differing.size()));
     if (!differing.empty()) {
@@ -466,11 +507,11 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
     check(differing.empty(), name + ": no chirp differs from the model");
     check(!named.tagged, name + ": report of a word without samples carries no frame");
   }
-  std::printf("check %-40s injection at cycle %llu with frame %u entering, %zu chirp(s) differ, report at cycle %llu"
-              " %s frame %u (frames %u and %u)\n",
+  std::printf("check %-58s injection at cycle %llu with frame %u entering, %zu chirp(s) differ, report at cycle %llu"
+              " %s frame %u instance %u address %u (frames %u and %u)\n",
               name.c_str(), (unsigned long long)inj_taken_cycle, inj_taken_frame, differing.size(),
-              (unsigned long long)named.cycle, named.tagged ? "names" : "without", named.frame, first_frame,
-              first_frame + 1);
+              (unsigned long long)named.cycle, named.tagged ? "names" : "without", named.frame, named.inst, named.addr,
+              first_frame, first_frame + 1);
 }
 
 // Reports of the window (source 0), the reorder buffer (1) and the poisoned chirps (2) meet each
@@ -569,6 +610,76 @@ void hold_case(const std::string &name, bool forced) {
               name.c_str(), raised.size(), hold_reports.size(), seen_corr, seen_uncorr);
 }
 
+// Two held reports presented in one cycle, because both rams fail again while held. Each step
+// raises reports carrying the step's frame as their address. Within a cycle the unit names an
+// uncorrectable read ahead of a corrected one, then range window, reorder buffer, poisoned chirp
+// and delay lines in that order, and it counts every read.
+struct HeldStep {
+  uint32_t corr;
+  uint32_t uncorr;
+};
+
+struct HeldReport {
+  unsigned ram;
+  bool uncorr;
+  bool tagged;
+  unsigned frame;
+  unsigned count;
+  bool operator==(const HeldReport &o) const {
+    return ram == o.ram && uncorr == o.uncorr && tagged == o.tagged && frame == o.frame && count == o.count;
+  }
+};
+
+void held_pair_case(const std::string &name) {
+  // window corrected and reorder uncorrectable while a delay line reports, both again, then quiet;
+  // window and poisoned chirp uncorrectable while a delay line reports, both again, then quiet
+  static const HeldStep steps[] = {{0x1, 0x2 | 0x8}, {0x2, 0x1}, {0, 0}, {0, 0},
+                                   {0, 0x1 | 0x4 | 0x20}, {0, 0x1 | 0x4}, {0, 0}, {0, 0}};
+  const std::vector<HeldReport> want = {
+      {6, true, false, 1, 1000}, {7, true, true, 1, 1001}, {1, true, true, 2, 1000}, {7, false, true, 2, 1},
+      {6, true, false, 5, 1000}, {1, true, true, 5, 2000}, {1, true, true, 6, 1000}, {6, true, true, 6, 1000}};
+  hold_reports.clear();
+  injecting = true;
+  hold_watch = true;
+  dut->hold_test = 1;
+  unsigned raised_corr = 0, raised_uncorr = 0;
+  const int count = int(sizeof(steps) / sizeof(steps[0]));
+  for (int step = 0; step < count + 40; ++step) {
+    const HeldStep now = step < count ? steps[step] : HeldStep{0, 0};
+    raised_corr += __builtin_popcount(now.corr);
+    raised_uncorr += __builtin_popcount(now.uncorr);
+    dut->hold_corr = now.corr;
+    dut->hold_uncorr = now.uncorr;
+    dut->hold_frame = step + 1;
+    tick();
+  }
+  dut->hold_corr = 0;
+  dut->hold_uncorr = 0;
+  dut->hold_test = 0;
+  for (int i = 0; i < 10; ++i) tick();
+  hold_watch = false;
+  injecting = false;
+
+  std::vector<HeldReport> got;
+  unsigned seen_corr = 0, seen_uncorr = 0;
+  for (const EccReport &r : hold_reports) {
+    got.push_back({r.ram, r.inst == 1, r.tagged, r.frame, r.count});
+    seen_uncorr += r.count / 1000;
+    seen_corr += r.count % 1000;
+  }
+  check(seen_corr == raised_corr && seen_uncorr == raised_uncorr,
+        name + ": counts " + std::to_string(seen_corr) + " corrected and " + std::to_string(seen_uncorr) +
+            " uncorrectable, raised " + std::to_string(raised_corr) + " and " + std::to_string(raised_uncorr));
+  check(got == want, name + ": reports named in the specified order, " + std::to_string(got.size()) + " seen");
+  if (!(got == want)) {
+    for (const HeldReport &r : got) {
+      std::printf("  %s: ram %u %s %s address %u count %u\n", name.c_str(), r.ram, r.uncorr ? "uncorrectable" : "corrected",
+                  r.tagged ? "tagged" : "untagged", r.frame, r.count);
+    }
+  }
+  std::printf("check %-40s %zu reports, %u and %u reads counted\n", name.c_str(), got.size(), seen_corr, seen_uncorr);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -579,7 +690,7 @@ int main(int argc, char **argv) {
   dut->rst_n = 0;
   dut->inj_arm = 0;
   dut->inj_inst = 0;
-  dut->inj_pair = 0;
+  dut->inj_width = 0;
   dut->hold_test = 0;
   dut->hold_corr = 0;
   dut->hold_uncorr = 0;
@@ -648,11 +759,29 @@ int main(int argc, char **argv) {
   injection_case("double-bit pair, pipelines 0 and 1", frame, 0, true, 1, 200, Hit::kSample, -1, true);
   injection_case("double-bit pair, pipelines 3 and 0", frame, 17, false, 8, 500, Hit::kSample, -1, true);
   injection_case("double-bit pair at the next frame start", frame, 9, true, 0, 0, Hit::kSample, -1, true);
+
+  // The same word in three or four pipelines at once, so no pipeline holds a good copy. The stage 1
+  // word of an input vector is written six cycles after the vector, which places the kinds of word
+  // below (three vectors at 1,024 points, which have a gap after every vector).
+  injection_case("4 pipelines, first half waiting, stage 1, R 1024", frame, 0, true, 0, 103, Hit::kSample, -1, 3, 0, 3);
+  injection_case("4 pipelines, last word of a chirp, stage 1, R 1024", frame, 5, true, 1, 2, Hit::kSample, -1, 3, 0, 3);
+  injection_case("3 pipelines, pass-through entry, stage 1, R 512", frame, 10, true, 1, 700, Hit::kSample, -1, 2, 2, 3);
+  injection_case("4 pipelines, pass-through entry, stage 1, R 512", frame, 15, false, 2, 1000, Hit::kSample, -1, 3, 2, 3);
+  injection_case("4 pipelines, chirp start word, stage 1, R 128", frame, 0, true, 3, 6, Hit::kSample, -1, 3);
+  injection_case("3 pipelines, chirp start word, stage 1, R 256", frame, 5, true, 2, 6, Hit::kSample, -1, 2, 3, 4);
+  injection_case("4 pipelines, frame start word, stage 2, R 256", frame, 1, true, 0, -1, Hit::kSample, -1, 3, 3, 4);
+  injection_case("4 pipelines, last word of a frame, stage 1, R 128", frame, 0, true, 0, 3, Hit::kSample, -1, 3);
+  injection_case("4 pipelines, pass-through entry, stage 2, R 128", frame, 6, true, 4, 300, Hit::kSample, -1, 3);
+  injection_case("4 pipelines, mid-chirp, stage 3, R 512", frame, 2, true, 1, 300, Hit::kSample, -1, 3, 2, 3);
+  injection_case("4 pipelines, mid-chirp, stage 4, R 128", frame, 3, true, 2, 200, Hit::kSample, -1, 3);
+  injection_case("3 pipelines, last chirp read in the next frame, stage 5", frame, 9, false, 8, 500, Hit::kSample, -1, 2);
+  injection_case("4 pipelines, chirp cut short, stage 4", frame, 3, false, 8, 60, Hit::kNoSample, 100, 3);
   reset_lists();
 
   // reports of different rams in one cycle
   hold_case("reports meeting in one cycle", false);
   hold_case("report raised again while held", true);
+  held_pair_case("two held reports presented in one cycle");
   reset_lists();
 
   // drain: one chirp, then no input
