@@ -363,9 +363,11 @@ built. Each was fixed and has its test.
        had also failed, so the chirps could leave out of shape and the frames
        behind the corrupted one could be wrong.
      - serious
-     - A failing word takes these bits from the first other pipeline whose
-       word passed. A word failing in all four pipelines is listed.
-     - ``test-rfft`` (double-bit pairs)
+     - The delay lines no longer store these bits. Each stage derives them
+       from a short queue of the chirp segments in its line, so a word may
+       fail in any number of pipelines.
+     - ``test-rfft`` (double-bit errors in two, three and four pipelines),
+       and the assertion ``pair_in_chirp`` of the delay-line checker
    * - 40
      - ``prs_rfft`` reports one frame per cycle. A range window or
        reorder-buffer error in the cycle of a poisoned chirp's report hid

@@ -1951,24 +1951,24 @@ chirp that holds a poisoned sample is read out of the reorder buffer,
 ``prs_rfft`` reports one uncorrectable ``RFFT_DLY`` read with that chirp's
 frame, which aborts the frame with ``ECC_DATA``. The report is presented in
 the cycle in which the chirp's first vector leaves ``prs_rfft``, or later if
-it is held (see below). The four pipelines hold the same sample-valid,
-chirp-start and size bits in their delay lines, so a failing word takes
-these bits from the same line of the first other pipeline whose word passed
-its check, in the order *p* + 1, *p* + 2, *p* + 3 (mod 4). The chirps keep
-their shape and the frames behind the corrupted one stay exact when the
-same word fails in up to three pipelines at once. A word that fails in all
-four pipelines at once keeps its own control bits, and the shape of its
-chirp is then not defined.
+it is held (see below). A delay-line word holds sample data and the poison
+mark only. Whether an entry is a sample, whether it starts a chirp and the
+size of its chirp follow from the order of the entries in the line. The
+chirps therefore keep their shape, and the frames behind the corrupted one
+stay exact, when the same word fails in any number of pipelines at once.
 
 All failing delay-line reads that reach one chirp are reported together and
 count as one read in ECC_UNCORR_COUNT. The report names the instance and
-address of the first failing read not named by an earlier report. The delay
-lines store samples only, and every line holds the samples of every chirp,
-whatever its size, so a failing word belongs to a chirp. The one exception is
-a word that holds the first half of a butterfly pair whose chirp was cut
-short by an abort. It feeds no sample and is reported when it is read,
-without a frame, and aborts no frame. The other samples of a chirp cut short
-are discarded, so a failing read that reaches only them can go unreported.
+address of the first failing read not named by an earlier report, the lowest
+instance among reads in one cycle. The delay lines store samples only, and
+every line holds the samples of every chirp, whatever its size, so a failing
+word belongs to a chirp. The exception is a word of a chirp cut short by an
+abort that is still in its line when the next chirp starts. Such words are
+dropped. A failing one feeds no sample and is reported when it is read,
+without a frame, as one read of each instance that fails, and it aborts no
+frame. Samples of a chirp cut short that have already left a line are
+discarded later, so a failing read that reaches only them can go
+unreported.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window
@@ -1990,7 +1990,10 @@ the new report takes its place in the hold. Every failing read is therefore
 counted once in ECC_CORR_COUNT or ECC_UNCORR_COUNT. Every read of these RAMs
 is named by a report of its own, except a held report presented at once
 beside another held one, or a held corrected report presented at once beside
-an uncorrectable read.
+an uncorrectable read. In such a cycle ``prs_rfft`` names an uncorrectable
+read ahead of a corrected one, and among reads of one kind the first in the
+order range window, reorder buffer, poisoned chirp, delay-line instances 0
+to 19.
 
 Because a report names only the first failing read of its cycle, a repair
 rewrites every word that the unit can read in that cycle. That is one word of

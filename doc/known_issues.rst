@@ -91,6 +91,9 @@ Runs outside CI
        Its worst path is logic depth in the ECC report of a delay-line RAM,
        and the 8,573.6 ps it failed by with no net buffered was the missing
        buffer tree of one reorder-buffer read-address bit with 257 loads.
+       These figures are from the tree before the delay lines dropped their
+       stored valid, start and size bits, and the unit has not been
+       synthesized since.
        ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
        buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
        SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
@@ -258,19 +261,19 @@ Weaknesses
        chirp end drains the look-ahead ring that way), so sharing one product
        among more pairs would need an elastic buffer ahead of the filters.
    * - Range FFT delay-line errors
-     - A failing delay-line word takes its valid, start and size bits from
-       the first other pipeline whose word passed. A word that fails in all
-       four pipelines at once has no good copy of them and can put the
-       chirps out of shape. A failing read that reaches only samples of a
-       chirp cut short by an abort can go unreported.
+     - A failing read that reaches only samples of a chirp cut short by an
+       abort, after they have left their line, can go unreported. The frame
+       of such a chirp is aborted already.
    * - Held ECC reports
      - A window, reorder-buffer or poisoned-chirp report of ``prs_rfft``, or
        a Doppler window report of ``prs_dfft``, that is held and whose RAM
        fails again is presented at once. It is counted but not named when
        another held report is presented in the same cycle, or when it is a
-       corrected read and an uncorrectable read falls in that cycle. In
-       ``prs_dfft`` the hold sits between the RAM decoders and the first
-       stage of the ECC merge, and that path has not been timed.
+       corrected read and an uncorrectable read falls in that cycle.
+       ``test-rfft`` checks the counts and the named report of two held
+       ``prs_rfft`` reports presented in one cycle. In ``prs_dfft`` the hold
+       sits between the RAM decoders and the first stage of the ECC merge,
+       and that path has not been timed.
    * - Sequencer ECC report
      - ``test-seq`` places a corrected ``STEER_REO`` read in a cycle in which
        two other units report, but no test places reads of a slot RAM and of
@@ -424,9 +427,10 @@ Weaknesses
        Two conditions cannot be built from the ports, because ECC_INJECT
        arms one instance at a time and every pass of a delay line rewrites
        its words. The same range FFT delay-line word cannot fail in two
-       neighbouring pipelines at once, so ``test-top-safety_rfft_pair``
-       corrupts words a few addresses apart in one chirp, which does not
-       reach the shared valid, start and size bits. A window error cannot
+       pipelines at once, so ``test-top-safety_rfft_pair`` corrupts words a
+       few addresses apart in one chirp, and ``test-rfft`` arms the same word
+       of two, three and four pipelines through the unit's injection inputs.
+       A window error cannot
        be placed in the exact cycle of a corner-turn error or of a poisoned
        chirp's report, so ``test-top-safety_dwin_ct`` and
        ``test-top-safety_rwin_dly`` put both errors in one frame or at a
@@ -441,8 +445,7 @@ Weaknesses
 
        The report hold is tested in ``test-rfft`` with reports forced at its
        input, but no test makes a Doppler window read and a corner-turn read
-       fail in one cycle, and no test injects the same delay-line word into
-       all four range FFT pipelines.
+       fail in one cycle.
 
        The table repair bound, the watermark's promptness and the
        four-cycle limit for a unit to stop offering bursts after an abort

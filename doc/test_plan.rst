@@ -27,7 +27,8 @@ Tests
        blanking, DC notch, I/Q correction
    * - ``test-rfft``
      - ``prs_rfft_tb``
-     - ``prs_rfft`` at every size, block floating point, drain
+     - ``prs_rfft`` at every size, block floating point, drain, delay-line
+       errors in one to four pipelines, ECC report hold
    * - ``test-dfft``, ``test-dfft-abort_next``
      - ``prs_dfft_tb``
      - ``prs_dfft`` and ``prs_cfar``: corner turn, Doppler FFT, write-back,
@@ -120,6 +121,61 @@ the outputs and places the sweep from there.
        or later, RING is never cleared by the write, and ``irq_ring`` is
        low only while the new tail is ahead of the new head, from the fourth
        cycle after the tail register shows the write
+
+Range FFT delay-line errors
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``test-rfft`` arms a double-bit injection into one delay-line instance, or
+into the same line of two, three or all four pipelines at once, which the
+unit's injection inputs allow and ECC_INJECT does not. The stage 1 word of an
+input vector is written six cycles after the vector, so the arming point
+picks the kind of word in stage 1. In later stages the cases name only the
+stage and size. Every case runs two frames and compares them with the model:
+the vector count, chirp starts and ends and markers must be unchanged,
+exactly one chirp may differ, and one uncorrectable report must name that
+chirp's frame. The report must name the lowest armed instance and the
+address that the instance's RAM port wrote the injected word to. A word of a
+chirp cut short carries no frame and counts one read per pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Pipelines
+     - Stage and size
+   * - first half waiting for its pair
+     - 4
+     - 1, 1,024 points
+   * - last word of a chirp (a difference)
+     - 4
+     - 1, 1,024 points
+   * - pass-through entry
+     - 3 and 4
+     - 1 at 512 points, 2 at 128 points
+   * - chirp start word
+     - 3 and 4
+     - 1 at 128 and 256 points, 2 at 256 points after a gap
+   * - last word of the last chirp of a frame
+     - 4
+     - 1, 128 points
+   * - mid-chirp
+     - 4
+     - 3 at 512 points, 4 at 128 points
+   * - last chirp read while the next frame enters
+     - 1, 2 and 3
+     - 1, 3 and 5, 128 points
+   * - word of a chirp cut short
+     - 1 and 4
+     - 4, 128 points
+
+The hold cases force reports at the input of the report hold. One raises
+reports of the range window, the reorder buffer and the poisoned chirps at
+random beside delay-line reports, one raises a report again while it is
+held, and one makes two held reports fail again in one cycle, once a
+corrected window report with an uncorrectable reorder report and once two
+uncorrectable ones. Every read must be counted, and the report of each cycle
+must name the read that the Purlin-RSP interface specification gives under
+ECC and error injection.
 
 CI and long versions
 --------------------
