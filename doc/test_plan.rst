@@ -135,7 +135,10 @@ the vector count, chirp starts and ends and markers must be unchanged,
 exactly one chirp may differ, and one uncorrectable report must name that
 chirp's frame. The report must name the lowest armed instance and the
 address that the instance's RAM port wrote the injected word to. A word of a
-chirp cut short carries no frame and counts one read per pipeline.
+chirp cut short carries no frame and counts one read per pipeline. Ahead of
+these cases, short aborted frames and whole chirps pass through stage 1
+behind the last differences of a 1,024-point frame, so that cut and complete
+chirps share the lines, and the output must equal the model's.
 
 .. list-table::
    :header-rows: 1

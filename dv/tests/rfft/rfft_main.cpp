@@ -745,6 +745,21 @@ int main(int argc, char **argv) {
   if (!run_queue(nullptr)) return 1;
   compare("partial chirps of aborted frames");
 
+  // short aborted frames and whole chirps pass through stage 1 behind the last differences of a
+  // 1,024-point frame, so cut and complete chirps share the lines
+  add_frame(0, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0);
+  add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 7);
+  add_frame(2, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 300);
+  add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 3);
+  add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 1);
+  add_frame(3, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0);
+  add_frame(1, frame++, {Shape::kRandom}, 0, 0, 0, 1);
+  add_frame(2, frame++, {Shape::kTone}, 0, 0, 0);
+  add_frame(1, frame++, {Shape::kRandom, Shape::kRandom}, 0, 0, 0, 400);
+  add_frame(1, frame++, {Shape::kRandom, Shape::kTone}, 0, 0, 0);
+  if (!run_queue(nullptr)) return 1;
+  compare("aborted frames behind a 1,024-point frame");
+
   dump_tones(tone_path);
 
   // double-bit errors in the delay lines: in mid-frame, in the last chirp of a frame read while the
