@@ -92,8 +92,11 @@ Runs outside CI
        and the 8,573.6 ps it failed by with no net buffered was the missing
        buffer tree of one reorder-buffer read-address bit with 257 loads.
        These figures are from the tree before the delay lines dropped their
-       stored valid, start and size bits, and the unit has not been
-       synthesized since.
+       stored valid, start and size bits. On the current tree ``make
+       synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft
+       SYNTH_MEMORY=9`` stopped after 5.5 minutes in the Yosys technology
+       mapping at the 9 GB address-space cap (8.9 GB peak) on a shared
+       machine, so its cell count and slack are missing.
        ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
        buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
        SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
