@@ -426,6 +426,30 @@ module prs_angle
     };
   end
 
+  // Reports are registered ahead of the merge, because the decoders of the lane RAMs leave no room
+  // for the merge's count in the read cycle.
+  logic          [ECC_SOURCES-1:0] src_corr_q;
+  logic          [ECC_SOURCES-1:0] src_uncorr_q;
+  prs_ecc_info_t [ECC_SOURCES-1:0] src_info_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      src_corr_q   <= '0;
+      src_uncorr_q <= '0;
+    end else begin
+      src_corr_q   <= src_corr;
+      src_uncorr_q <= src_uncorr;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    for (int source = 0; source < ECC_SOURCES; source++) begin
+      if (src_corr[source] || src_uncorr[source]) begin
+        src_info_q[source] <= src_info[source];
+      end
+    end
+  end
+
   prs_ecc_merge #(
       .RAMS   (ECC_SOURCES),
       .INFO_W ($bits(prs_ecc_info_t)),
@@ -433,9 +457,9 @@ module prs_angle
   ) u_ecc_merge (
       .clk             (core_clk),
       .rst_n           (core_rst_n),
-      .ram_corr        (src_corr),
-      .ram_uncorr      (src_uncorr),
-      .ram_info        (src_info),
+      .ram_corr        (src_corr_q),
+      .ram_uncorr      (src_uncorr_q),
+      .ram_info        (src_info_q),
       .evt_corr        (angle_regs_ecc_evt.corr),
       .evt_uncorr      (angle_regs_ecc_evt.uncorr),
       .evt_info        (evt_info),
