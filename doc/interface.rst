@@ -1286,19 +1286,21 @@ Cube half state
    ``seq_all_half`` shows the frame lost.
 
    The end marker carries the reason from the half state. ``prs_angle``
-   queues, for each half and in frame order, the frame and reason of every
-   owner that it sees marked aborted, up to four per half. A frame whose
-   half has already been released or taken over when ``prs_angle`` first
-   looks it up takes the reason of the oldest entry of that half when the
-   entry names the frame. This happens to a frame aborted after its end
-   marker has left ``prs_cfar``, also when later owners of the half are
-   aborted before its start marker arrives, and the queue holds it because
-   a broadcast abort is shown for at least two cycles before its half
-   changes. An entry leaves the queue at the first start marker taken whose
-   frame is not older than the entry's. A fifth aborted owner of one half
-   that arrives while four entries wait is not queued, and that frame keeps
-   the reason of its end marker from ``prs_cfar`` if that is aborted, and
-   otherwise ends with reason 0.
+   records the frame and reason of every owner of either half that it sees
+   marked aborted while the owner's start marker has not yet been taken.
+   The record is kept in entry *f* mod 64 for frame *f* and is cleared when
+   that start marker is taken. A frame whose half has already been released
+   or taken over when ``prs_angle`` first looks it up takes the reason of
+   its record. This happens to a frame aborted after its end marker has left
+   ``prs_cfar``, also when later owners of the half are aborted before its
+   start marker arrives, and the record is made because a broadcast abort is
+   shown for at least two cycles before its half changes. Fewer than 64
+   numbered frames can lie between the input of ``prs_angle`` and the
+   newest frame start (the frame table of ``prs_seq``, one job in
+   ``prs_dfft`` and the markers in the detection FIFO of ``prs_cfar``), so a
+   record is never replaced before its start marker arrives. A frame aborted
+   after its start marker was taken is not recorded and follows the half
+   state.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame whose close has not been granted

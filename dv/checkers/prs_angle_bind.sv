@@ -30,7 +30,13 @@ bind prs_angle_batch prs_angle_batch_chk u_prs_angle_batch_chk (
     .in_idle   (in_state_q == IN_IDLE),
     .in_setup  (in_state_q == IN_SETUP),
     .token_push(batch_emit_token_push),
-    .token_full(emit_batch_token_full)
+    .token_full(emit_batch_token_full),
+    .record_we (record_we),
+    .record_0  (record_q[record_waddr[0]]),
+    .record_1  (record_q[record_waddr[1]]),
+    .half_state(angle_batch_half),
+    .sof_seen  (sof_seen_q),
+    .sof_frame (sof_frame_q)
 );
 
 bind prs_angle_emit prs_angle_emit_chk u_prs_angle_emit_chk (

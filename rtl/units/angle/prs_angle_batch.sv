@@ -41,50 +41,55 @@ module prs_angle_batch
     IN_FRAME
   } in_state_e;
 
-  localparam int ABORT_DEPTH = 4;
+  // Aborted frames are recorded by the low bits of their frame number. Fewer than 64 numbered frames
+  // can lie between this input and the newest frame start (16 in the frame table of prs_seq, one job
+  // offered and one taken by prs_dfft, at most 32 marker pairs in the detection FIFO of prs_cfar and
+  // one frame held there), so a record is never overwritten before its start marker arrives.
+  localparam int RECORD_W = 6;
+  localparam int RECORDS = 1 << RECORD_W;
 
-  in_state_e                                     in_state_q;
-  prs_tag_t                                      in_tag_q;
-  logic                                          in_half_q;
-  prs_prof_t                                     in_prof_q;
-  logic                                          in_aborted_q;
-  prs_reason_e                                   in_reason_q;
-  logic        [           1:0]                  setup_step_q;
-  logic        [          13:0]                  chirps_q;
-  logic        [          28:0]                  exp_off_q;
-  logic        [           1:0]                  exp_pages_q;
-  logic        [          16:0]                  cube_pages_q;
-  logic        [AXI_ADDR_W-1:0]                  cube_base_q;
-  logic                                          buf_q;
-  logic        [ANGLE_LANE_W:0]                  count_q;
-  logic                                          closed_q;
-  logic                                          offer_lost_q;
-  prs_reason_e                                   offer_reason_q;
-  prs_abort_t  [NUM_HALVES-1:0][ABORT_DEPTH-1:0] half_abort_q;
-  prs_abort_t  [NUM_HALVES-1:0][ABORT_DEPTH-1:0] half_abort_next;
-  logic        [NUM_HALVES-1:0]                  last_valid_q;
-  logic        [NUM_HALVES-1:0][    FRAME_W-1:0] last_frame_q;
-  logic        [NUM_HALVES-1:0]                  abort_push;
-  logic        [NUM_HALVES-1:0]                  abort_pop;
-  logic        [NUM_HALVES-1:0]                  abort_placed;
+  in_state_e                                  in_state_q;
+  prs_tag_t                                   in_tag_q;
+  logic                                       in_half_q;
+  prs_prof_t                                  in_prof_q;
+  logic                                       in_aborted_q;
+  prs_reason_e                                in_reason_q;
+  logic        [           1:0]               setup_step_q;
+  logic        [          13:0]               chirps_q;
+  logic        [          28:0]               exp_off_q;
+  logic        [           1:0]               exp_pages_q;
+  logic        [          16:0]               cube_pages_q;
+  logic        [AXI_ADDR_W-1:0]               cube_base_q;
+  logic                                       buf_q;
+  logic        [ANGLE_LANE_W:0]               count_q;
+  logic                                       closed_q;
+  logic                                       offer_lost_q;
+  prs_reason_e                                offer_reason_q;
+  prs_abort_t  [   RECORDS-1:0]               record_q;
+  logic        [NUM_HALVES-1:0]               record_we;
+  logic        [NUM_HALVES-1:0][RECORD_W-1:0] record_waddr;
+  logic        [  RECORD_W-1:0]               record_raddr;
+  prs_abort_t                                 record_rdata;
+  logic                                       sof_seen_q;
+  logic        [   FRAME_W-1:0]               sof_frame_q;
 
-  logic                                          in_fire;
-  logic                                          in_data;
-  logic                                          in_sof;
-  logic                                          in_eof;
-  logic                                          batch_empty;
-  logic                                          close_batch;
-  logic                                          handover;
-  logic                                          discard;
-  logic                                          accept_det;
-  logic                                          in_abort_now;
-  logic                                          batch_full;
-  logic                                          sof_watch;
-  logic                                          sof_owner;
-  logic                                          sof_hit;
-  logic                                          sof_lost;
-  logic                                          sof_recorded;
-  prs_reason_e                                   sof_reason;
+  logic                                       in_fire;
+  logic                                       in_data;
+  logic                                       in_sof;
+  logic                                       in_eof;
+  logic                                       batch_empty;
+  logic                                       close_batch;
+  logic                                       handover;
+  logic                                       discard;
+  logic                                       accept_det;
+  logic                                       in_abort_now;
+  logic                                       batch_full;
+  logic                                       sof_watch;
+  logic                                       sof_owner;
+  logic                                       sof_hit;
+  logic                                       sof_lost;
+  logic                                       sof_recorded;
+  prs_reason_e                                sof_reason;
 
   assign in_data = cfar_angle_data.kind == KIND_DATA;
   assign in_sof = cfar_angle_data.kind == KIND_SOF;
@@ -101,55 +106,44 @@ module prs_angle_batch
       angle_batch_half[cfar_angle_data.half], cfar_angle_data.tag.frame
   );
   assign sof_lost = offer_lost_q || sof_hit;
-  assign sof_recorded = half_abort_q[cfar_angle_data.half][0].valid
-                        && (half_abort_q[cfar_angle_data.half][0].frame == cfar_angle_data.tag.frame);
+  assign record_raddr = cfar_angle_data.tag.frame[RECORD_W-1:0];
+  assign record_rdata = record_q[record_raddr];
+  assign sof_recorded = record_rdata.valid && (record_rdata.frame == cfar_angle_data.tag.frame);
   assign sof_reason = offer_lost_q ? offer_reason_q
                     : sof_owner ? angle_batch_half[cfar_angle_data.half].reason
-                    : sof_recorded ? half_abort_q[cfar_angle_data.half][0].reason : RSN_NONE;
+                    : sof_recorded ? record_rdata.reason : RSN_NONE;
 
-  // Each half queues the frames and reasons of its aborted owners in frame order. A frame aborted
-  // after its end marker left prs_cfar can lose its half to later owners, which can be aborted too,
-  // before its start marker arrives here, and only this queue then holds its reason. An entry
-  // leaves at the first start marker taken that is not older than it, so the oldest entry is the
-  // only one a start marker is compared with.
+  // A frame aborted after its end marker left prs_cfar can lose its half to later owners, which can
+  // be aborted too, before its start marker arrives here, and only its record then holds its reason.
+  // Owners whose start marker has already been taken are not recorded, because the half state and
+  // the tokens follow them, and a record is cleared when its own start marker is taken.
   always_comb begin
-    half_abort_next = half_abort_q;
     for (int half = 0; half < NUM_HALVES; half++) begin
-      abort_push[half] = angle_batch_half[half].owned && angle_batch_half[half].aborted
-                         && !(last_valid_q[half] && (last_frame_q[half] == angle_batch_half[half].frame));
-      abort_pop[half] = in_fire && in_sof && half_abort_q[half][0].valid &&
-          !frame_after(half_abort_q[half][0].frame, cfar_angle_data.tag.frame);
-      if (abort_pop[half]) begin
-        for (int entry = 0; entry < ABORT_DEPTH - 1; entry++) begin
-          half_abort_next[half][entry] = half_abort_q[half][entry+1];
-        end
-        half_abort_next[half][ABORT_DEPTH-1] = '0;
-      end
-      abort_placed[half] = !abort_push[half];
-      for (int entry = 0; entry < ABORT_DEPTH; entry++) begin
-        if (!abort_placed[half] && !half_abort_next[half][entry].valid) begin
-          half_abort_next[half][entry] = '{
-              valid: 1'b1,
-              frame: angle_batch_half[half].frame,
-              reason: angle_batch_half[half].reason
-          };
-          abort_placed[half] = 1'b1;
-        end
-      end
+      record_waddr[half] = angle_batch_half[half].frame[RECORD_W-1:0];
+      record_we[half] = angle_batch_half[half].owned && angle_batch_half[half].aborted
+                        && (!sof_seen_q || frame_after(angle_batch_half[half].frame, sof_frame_q))
+          && !(in_fire && in_sof && (angle_batch_half[half].frame == cfar_angle_data.tag.frame));
     end
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      half_abort_q <= '0;
-      last_valid_q <= '0;
-      last_frame_q <= '0;
+      record_q    <= '0;
+      sof_seen_q  <= 1'b0;
+      sof_frame_q <= '0;
     end else begin
-      half_abort_q <= half_abort_next;
+      if (in_fire && in_sof) begin
+        record_q[record_raddr].valid <= 1'b0;
+        sof_seen_q                   <= 1'b1;
+        sof_frame_q                  <= cfar_angle_data.tag.frame;
+      end
       for (int half = 0; half < NUM_HALVES; half++) begin
-        if (abort_push[half]) begin
-          last_valid_q[half] <= 1'b1;
-          last_frame_q[half] <= angle_batch_half[half].frame;
+        if (record_we[half]) begin
+          record_q[record_waddr[half]] <= '{
+              valid: 1'b1,
+              frame: angle_batch_half[half].frame,
+              reason: angle_batch_half[half].reason
+          };
         end
       end
     end
