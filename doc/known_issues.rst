@@ -37,10 +37,9 @@ Failing tests
        not aborted after its end marker had left ``prs_cfar`` and its half
        was still its own when ``prs_angle`` looked it up. A frame's markers
        apparently wait for its Doppler write-back responses, so a late
-       Doppler write error cannot build this condition. The queue of aborted
-       owners in ``prs_angle`` that fixes the condition is therefore not
-       exercised by any test, and ``test-angle`` covers only one aborted
-       owner per half.
+       Doppler write error cannot build this condition. The records of
+       aborted owners in ``prs_angle`` that fix the condition are exercised
+       only by ``test-angle``, which drives the half state itself.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -98,14 +97,14 @@ Runs outside CI
        (``group_corr_q``). The path starts at the read data of a lane's
        vector RAM macro (218 ps), crosses the SECDED decoder (about 900 ps)
        and the merge's group count (about 530 ps), with no net above a
-       fanout of 10, so buffering cannot close it. ``prs_angle`` feeds the
-       ECC reports of its RAMs to ``prs_ecc_merge`` without a register. The
-       fix is to register the corrected and uncorrectable flags and their
-       information ahead of the merge, as ``prs_rfft`` does, which delays
-       the ECC event by one cycle and leaves the decoder path alone in its
-       cycle. The 4,744.0 ps it failed by with no net buffered was the
-       missing buffer tree of one vector RAM read-address bit with 192
-       loads.
+       fanout of 10, so buffering cannot close it. The corrected and
+       uncorrectable flags and their information are now registered ahead
+       of the merge, as in ``prs_rfft``, which delays the ECC event by one
+       cycle and leaves the decoder path alone in its cycle. The unit has not
+       been synthesized or timed again since that change, so these figures
+       are from the tree before it. The 4,744.0 ps it failed by with no net
+       buffered was the missing buffer tree of one vector RAM read-address
+       bit with 192 loads.
        ``prs_dfft`` has not been synthesized on the current tree. Its run
        (``make synth-prs_dfft SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
        SYNTH_MEMORY=9``) was started after the other two and stopped for
@@ -206,7 +205,8 @@ Targets not met or not measured
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
        count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
-       fails by 30.4 ps in its ECC merge (see ``make synth`` above),
+       failed by 30.4 ps in its ECC merge and has not been timed since its
+       ECC reports were registered (see ``make synth`` above),
        ``prs_dfft`` is not timed on the current tree, and the whole block is
        not timed.
    * - CI time on a 2-core machine
@@ -291,12 +291,16 @@ Weaknesses
        case and guarded by overflow assertions in every test, but no test
        fills either queue to its limit.
    * - Abort reasons in ``prs_angle``
-     - Each half queues up to four aborted owners. A fifth that arrives
-       before the start marker of the first is not queued and its frame can
-       be closed with reason 0. An entry whose own start marker has passed
-       leaves at the next start marker taken, so two such stale entries in
-       one half can hide the entry of a later frame for one start marker.
-       Neither has been reached by a test.
+     - Fixed. The four-entry queue per half, which dropped a fifth aborted
+       owner and let entries of started frames hide a later frame's entry,
+       is replaced by one record per frame number modulo 64 for owners whose
+       start marker is still to come. ``test-angle`` covers 62 aborted
+       owners of one half at once and a frame aborted after the next start
+       marker was taken. The bound of fewer than 64 waiting frames is
+       reasoned from the depths of ``prs_seq``, ``prs_dfft`` and
+       ``prs_cfar`` and is not reached by any top-level test. The bound
+       checker asserts in every test that holds ``prs_angle`` that no record
+       waiting for its start marker is replaced.
    * - AXI request port rate
      - Each request port of ``prs_axi`` accepts at most one burst every two
        cycles, because its ready comes from a registered lookup. A single

@@ -35,7 +35,10 @@ Tests
    * - ``test-angle``
      - ``prs_angle_tb``
      - ``prs_angle`` and ``prs_post``: gather, TDM compensation,
-       beamformer, CORDIC, ring writer
+       beamformer, CORDIC, ring writer, aborted frames whose half passes
+       to later owners before their start markers arrive (62 aborted
+       owners of one half at once, then a good owner, and an owner aborted
+       after the next frame's start marker was taken)
    * - ``test-axi``
      - ``prs_axi_tb``
      - ``prs_axi``: arbitration, IDs, in-flight table, QoS, errors

@@ -30,6 +30,7 @@ constexpr unsigned kReasonEccData = 11;
 constexpr unsigned kReasonAxiResp = 13;
 constexpr unsigned kReasonChirpEnd = 3;
 constexpr unsigned kReasonSteerCrc = 14;
+constexpr unsigned kReasonWatchdog = 15;
 constexpr unsigned kReasonNoHalf = 9;
 constexpr unsigned kReasonRingFull = 27;
 constexpr unsigned kReasonNoRecord = 28;
@@ -233,6 +234,9 @@ struct Frame {
   bool offer_abort_done = false;
   int hold_link = -1;               // the link to prs_post is held this many cycles from the queueing
   int release_after = -1;           // its half is released this many cycles after its abort is broadcast
+  int take_after = -1;              // takes its half this many cycles after the first detection of the
+                                    // frame early_abort_of places earlier, before it is queued
+  int next_sof_abort = -1;          // seq abort this many cycles after the next frame's start marker is taken
   bool half_taken = false;
   // expectations
   std::vector<prs::BeamResult> beams;
@@ -284,6 +288,7 @@ uint64_t gather_max[2] = {0, 0};
 // scheduled seq aborts, and releases of the halves of aborted frames
 std::deque<std::pair<uint64_t, std::pair<unsigned, unsigned>>> aborts;
 std::deque<std::pair<uint64_t, unsigned>> releases;
+std::deque<std::pair<uint64_t, unsigned>> takes;
 
 // cube halves as the sequencer exports them: a frame takes its half when it is queued, or when its
 // abort before that is broadcast; the half is marked with the broadcast
@@ -652,6 +657,11 @@ void tick() {
       releases.push_back({cycle + unsigned(aborted->release_after), aborted->frame});
     aborts.pop_front();
   }
+  if (!takes.empty() && takes.front().first <= cycle) {
+    Frame *taker = frame_by_number(takes.front().second);
+    if (taker != nullptr && !taker->started) take_half(*taker);
+    takes.pop_front();
+  }
   if (!releases.empty() && releases.front().first <= cycle) {
     for (Half &h : halves)
       if (h.owned && h.frame == releases.front().second) h.owned = false;
@@ -693,6 +703,13 @@ void tick() {
       check(h.owned && h.frame != f.frame,
             "start marker of frame " + std::to_string(f.frame) + " taken only after its half passed on");
     }
+    if (it.kind == kKindSof && it.frame_index > 0 && frames[it.frame_index - 1].next_sof_abort >= 0) {
+      Frame &previous = frames[it.frame_index - 1];
+      aborts.push_back({cycle + unsigned(previous.next_sof_abort), {previous.frame, previous.early_reason}});
+      previous.aborted = true;
+      previous.late_abort = true;
+      previous.abort_reason = previous.early_reason;
+    }
     if (it.kind == kKindEof && f.abort_before_post) {
       aborts.push_back({cycle + 5, {f.frame, kReasonEccData}});
       link_hold_until = cycle + 100;
@@ -705,6 +722,10 @@ void tick() {
       f.first_det_cycle = cycle;
       // later frames aborted while this one runs, before their start markers are offered
       for (Frame &later : frames) {
+        if (later.take_after >= 0 && later.frame == f.frame + later.early_abort_of) {
+          check(!later.started, "frame " + std::to_string(later.frame) + " takes its half before it is queued");
+          takes.push_back({cycle + unsigned(later.take_after), later.frame});
+        }
         if (later.early_abort_after < 0 || later.frame != f.frame + later.early_abort_of) continue;
         check(!later.started, "frame " + std::to_string(later.frame) + " aborted before it is queued");
         aborts.push_back({cycle + unsigned(later.early_abort_after), {later.frame, later.early_reason}});
@@ -1024,6 +1045,36 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 0); f.half = int(frames[frames.size() - 2].frame & 1); f.early_abort_after = 120;
     f.early_abort_of = 0; f.early_reason = kReasonChirpEnd; f.eof_status = prs::kAborted;
     f.eof_reason = kReasonChirpEnd; }
+  add(0, 4);
+  // a frame whose start marker has passed is aborted after the next frame's start marker is taken, and its
+  // half is released; the frame after them takes the half and is aborted and released before its start
+  // marker arrives, and must close with its own reason
+  { Frame &f = add(0, 3); f.hold_link = 3000; f.next_sof_abort = 2; f.early_reason = kReasonEccData;
+    f.release_after = 10; }
+  { Frame &f = add(0, 4); f.wait_before = false; }
+  { Frame &f = add(0, 0); f.early_abort_after = 60; f.early_abort_of = 1; f.early_reason = kReasonAxiResp;
+    f.release_after = 10; }
+  add(0, 4);
+
+  // while a frame of 256 beams runs, the 62 frames after it take the other half one after another and are
+  // aborted and released before their start markers arrive, and then the frame after them takes the half
+  // and stays good; prs_angle holds the reasons of all 62 at once, and each closes with its own
+  {
+    const unsigned reasons[4] = {kReasonAxiResp, kReasonChirpEnd, kReasonEccData, kReasonWatchdog};
+    const size_t busy = frames.size();
+    add(1, 40);
+    for (unsigned k = 1; k <= 62; ++k) {
+      Frame &f = add(0, 0);
+      f.half = int((frames[busy].frame + 1) & 1);
+      f.early_abort_after = int(200 + 30 * k);
+      f.early_abort_of = k;
+      f.early_reason = reasons[k % 4];
+      f.release_after = 12;
+    }
+    Frame &f = add(0, 3);
+    f.take_after = 200 + 30 * 62 + 6;
+    f.early_abort_of = 63;
+  }
   add(0, 4);
 
   run_frames(0);
