@@ -1,0 +1,157 @@
+/* verilator lint_off BLKSEQ */
+module prs_close_chk
+  import prs_pkg::*;
+(
+    input logic                           core_clk,
+    input logic                           core_rst_n,
+    // requests and their responses at the requester side of prs_axi
+    input logic        [RD_PORTS-1:0]     req_axi_rd_valid,
+    input logic        [RD_PORTS-1:0]     axi_req_rd_ready,
+    // only the tags of requests and responses are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    input prs_rd_req_t [RD_PORTS-1:0]     req_axi_rd,
+    input logic        [RD_PORTS-1:0]     axi_req_rdat_valid,
+    input prs_rd_dat_t [RD_PORTS-1:0]     axi_req_rdat,
+    input logic        [WR_PORTS-1:0]     req_axi_wr_valid,
+    input logic        [WR_PORTS-1:0]     axi_req_wr_ready,
+    input prs_wr_req_t [WR_PORTS-1:0]     req_axi_wr,
+    input logic        [WR_PORTS-1:0]     axi_req_wrsp_valid,
+    input prs_wr_rsp_t [WR_PORTS-1:0]     axi_req_wrsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // close answers of prs_seq, the one prs_post takes, and frame starts
+    input prs_abort_t                     seq_post_answer,
+    input logic                           post_answer_taken,
+    input logic                           start_fire,
+    input logic        [     FRAME_W-1:0] start_frame
+);
+
+  localparam int unsigned FRAMES = 1 << FRAME_W;
+
+  // The commit check reads of prs_seq carry a frame number half the number space away from the next
+  // frame, which belongs to no frame, so that port is left out.
+  function automatic logic rd_port_of_frame(input int port);
+    return port != RD_PORT_SEQ;
+  endfunction
+
+  // bursts of every frame accepted and not yet answered, frames granted their close, last offers
+  logic [7:0] burst_count_q[FRAMES];
+  logic       granted_q    [FRAMES];
+  logic [RD_PORTS-1:0] rd_offer_q;
+  logic [RD_PORTS-1:0][FRAME_W-1:0] rd_frame_q;
+  logic [WR_PORTS-1:0] wr_offer_q;
+  logic [WR_PORTS-1:0][FRAME_W-1:0] wr_frame_q;
+
+  logic grant;
+  logic [FRAME_W-1:0] grant_frame;
+  logic offered_now;
+  logic offered_before;
+
+  // A grant is an answer without a reason that prs_post takes while it waits for it. prs_seq also
+  // answers a repeated ask of a frame that no longer holds a half, after an abort released it, and
+  // prs_post ignores that answer because it is rewriting the record by then.
+  assign grant = post_answer_taken && seq_post_answer.valid && seq_post_answer.reason == RSN_NONE;
+  assign grant_frame = seq_post_answer.frame;
+
+  always_comb begin
+    offered_now    = 1'b0;
+    offered_before = 1'b0;
+    for (int port = 0; port < RD_PORTS; port++) begin
+      if (rd_port_of_frame(port)) begin
+        offered_now    |= req_axi_rd_valid[port] && req_axi_rd[port].tag.frame == grant_frame;
+        offered_before |= rd_offer_q[port] && rd_frame_q[port] == grant_frame;
+      end
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      offered_now    |= req_axi_wr_valid[port] && req_axi_wr[port].tag.frame == grant_frame;
+      offered_before |= wr_offer_q[port] && wr_frame_q[port] == grant_frame;
+    end
+  end
+
+  // One block checks and then counts, so every check sees the counts of earlier cycles only. The
+  // answer is registered in prs_seq, so the grant was decided one cycle before it is seen. A burst
+  // offered in that cycle, offered now, or accepted earlier and still unanswered fails.
+  always @(posedge core_clk) begin
+    if (!core_rst_n) begin
+      for (int frame = 0; frame < FRAMES; frame++) begin
+        burst_count_q[frame] = '0;
+        granted_q[frame]     = 1'b0;
+      end
+      rd_offer_q = '0;
+      wr_offer_q = '0;
+      rd_frame_q = '0;
+      wr_frame_q = '0;
+    end else begin
+      if (grant) begin
+        a_grant_no_burst_in_flight :
+        assert (burst_count_q[grant_frame] == '0)
+        else $error("close of frame %0d granted with %0d of its bursts in flight", grant_frame,
+                    burst_count_q[grant_frame]);
+        a_grant_no_burst_offered :
+        assert (!offered_now && !offered_before)
+        else
+          $error(
+              "close of frame %0d granted while a burst of it is offered (ports offering any frame: read %b, write %b)",
+              grant_frame, req_axi_rd_valid | rd_offer_q, req_axi_wr_valid | wr_offer_q
+          );
+      end
+
+      // no request of a frame after its close
+      for (int port = 0; port < RD_PORTS; port++) begin
+        if (rd_port_of_frame(port) && req_axi_rd_valid[port]) begin
+          a_no_read_after_close :
+          assert (!granted_q[req_axi_rd[port].tag.frame])
+          else $error("read port %0d offers a burst of frame %0d after its close", port,
+                      req_axi_rd[port].tag.frame);
+        end
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (req_axi_wr_valid[port]) begin
+          a_no_write_after_close :
+          assert (!granted_q[req_axi_wr[port].tag.frame])
+          else $error("write port %0d offers a burst of frame %0d after its close", port,
+                      req_axi_wr[port].tag.frame);
+        end
+      end
+
+      // accepted bursts, then answered ones
+      for (int port = 0; port < RD_PORTS; port++) begin
+        if (rd_port_of_frame(port) && req_axi_rd_valid[port] && axi_req_rd_ready[port]) begin
+          burst_count_q[req_axi_rd[port].tag.frame] = burst_count_q[req_axi_rd[port].tag.frame] + 1'b1;
+        end
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (req_axi_wr_valid[port] && axi_req_wr_ready[port]) begin
+          burst_count_q[req_axi_wr[port].tag.frame] = burst_count_q[req_axi_wr[port].tag.frame] + 1'b1;
+        end
+      end
+      for (int port = 0; port < RD_PORTS; port++) begin
+        if (rd_port_of_frame(port) && axi_req_rdat_valid[port] && axi_req_rdat[port].last
+            && burst_count_q[axi_req_rdat[port].tag.frame] != '0) begin
+          burst_count_q[axi_req_rdat[port].tag.frame] = burst_count_q[axi_req_rdat[port].tag.frame] - 1'b1;
+        end
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (axi_req_wrsp_valid[port] && burst_count_q[axi_req_wrsp[port].tag.frame] != '0) begin
+          burst_count_q[axi_req_wrsp[port].tag.frame] = burst_count_q[axi_req_wrsp[port].tag.frame] - 1'b1;
+        end
+      end
+
+      // a frame number used again by a new frame start loses its close
+      if (grant) begin
+        granted_q[grant_frame] = 1'b1;
+      end
+      if (start_fire) begin
+        granted_q[start_frame] = 1'b0;
+      end
+      for (int port = 0; port < RD_PORTS; port++) begin
+        rd_offer_q[port] = rd_port_of_frame(port) && req_axi_rd_valid[port];
+        rd_frame_q[port] = req_axi_rd[port].tag.frame;
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        wr_offer_q[port] = req_axi_wr_valid[port];
+        wr_frame_q[port] = req_axi_wr[port].tag.frame;
+      end
+    end
+  end
+
+endmodule
