@@ -102,6 +102,7 @@ std::vector<Beat> beats;
 std::vector<CfgWrite> cfg_log;
 std::vector<Job> jobs;
 std::vector<Abort> aborts;
+std::vector<Abort> answers;
 std::deque<StartRsp> start_rsps;
 std::vector<uint64_t> rd_addrs;
 unsigned read_error_beats = 0;
@@ -197,6 +198,7 @@ void sample_outputs() {
   if (top->cfg_valid)
     cfg_log.push_back({cycle, top->cfg_table, top->cfg_slot, top->cfg_addr, top->cfg_data});
   if (top->abort_valid) aborts.push_back({cycle, top->abort_frame, top->abort_reason});
+  if (top->answer_valid) answers.push_back({cycle, top->answer_frame, top->answer_reason});
   if (top->start_done)
     start_rsps.push_back({bool(top->rsp_accept), top->rsp_slot, top->rsp_half, top->rsp_reason});
 }
@@ -517,6 +519,11 @@ void init_inputs() {
   top->inflight_count = 0;
   top->axi_err_valid = 0;
   top->axi_err_frame = 0;
+  top->offer_rd_valid = 0;
+  top->offer_wr_valid = 0;
+  top->offer_frame = 0;
+  top->ask_valid = 0;
+  top->ask_frame = 0;
   top->ext_ecc_corr = 0;
   top->ext_ecc_uncorr = 0;
   top->ext_ecc_ram = 0;
@@ -2206,6 +2213,53 @@ int main(int argc, char **argv) {
 
   // a ring restart while the old head equals the tail: the tail and head both read 0 at once, and
   // the unread count never shows the old head against the new tail
+  // The close of a frame waits while a request of it is offered to prs_axi or a burst of it is in
+  // flight, and is granted two cycles after the last of these ends. Requests of another frame do not
+  // hold it.
+  printf("close grant held by offered requests\n");
+  {
+    unsigned fk = next_frame;
+    StartRsp r = start_frame();
+    check(r.accept, "frame %u accepted", fk);
+    evt(fk, false, false, true);
+    cube_done(fk);
+    steps(4);
+    answers.clear();
+    top->ask_valid = 1;
+    top->ask_frame = fk;
+    top->offer_frame = fk;
+    const char *holders[] = {"ring write", "Doppler write-back", "capture write", "gather", "Doppler read",
+                             "burst in flight"};
+    const unsigned wr_bits[] = {1u << PRS_WR_PORT_POST, 1u << PRS_WR_PORT_DFFT, 1u << PRS_WR_PORT_CUBE, 0, 0, 0};
+    const unsigned rd_bits[] = {0, 0, 0, 1u << PRS_RD_PORT_GATHER, 1u << PRS_RD_PORT_DFFT, 0};
+    for (int n = 0; n < 6; ++n) {
+      top->offer_wr_valid = wr_bits[n];
+      top->offer_rd_valid = rd_bits[n];
+      if (n == 5) set_inflight(0, true, fk, 1);
+      steps(20);
+      check(answers.empty(), "no answer for frame %u while a %s of it is held", fk, holders[n]);
+    }
+    top->offer_wr_valid = 0;
+    top->offer_rd_valid = 0;
+    set_inflight(0, false, 0, 0);
+    // requests of another frame stay offered on every port
+    top->offer_frame = fk ^ 0x5555;
+    top->offer_wr_valid = 7;
+    top->offer_rd_valid = 15;
+    uint64_t freed = cycle;
+    for (int n = 0; n < 20 && answers.empty(); ++n) step();
+    top->ask_valid = 0;
+    top->offer_wr_valid = 0;
+    top->offer_rd_valid = 0;
+    check(answers.size() == 1 && answers[0].frame == fk && answers[0].reason == PRS_RSN_NONE,
+          "close of frame %u granted once nothing of it is held", fk);
+    if (!answers.empty())
+      check(answers[0].cycle >= freed + 2 && answers[0].cycle <= freed + 6,
+            "grant %llu cycles after the last hold ended", (unsigned long long)(answers[0].cycle - freed));
+    close_frame(fk, r.slot);
+    steps(5);
+  }
+
   printf("ring settings and the head\n");
   {
     check((rd(PRS_STATUS) & (PRS_STATUS_ENABLED | PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0, "idle");

@@ -49,7 +49,7 @@ module seq_tb
     input  logic [ 3:0] done_max_exp,
     input  logic        cube_abort,
     input  logic [15:0] cube_abort_frame,
-    output logic [1:0]  cube_hold,
+    output logic [ 1:0] cube_hold,
     output logic        capture,
 
     // processing models
@@ -72,6 +72,11 @@ module seq_tb
     input  logic        close_recorded,
     input  logic [15:0] close_drop,
     input  logic [20:0] ring_head,
+    input  logic        ask_valid,
+    input  logic [15:0] ask_frame,
+    output logic        answer_valid,
+    output logic [15:0] answer_frame,
+    output logic [ 4:0] answer_reason,
 
     // memory port models
     output logic         rd_valid,
@@ -89,6 +94,9 @@ module seq_tb
     input  logic [ 23:0] inflight_count,
     input  logic         axi_err_valid,
     input  logic [ 15:0] axi_err_frame,
+    input  logic [  3:0] offer_rd_valid,
+    input  logic [  2:0] offer_wr_valid,
+    input  logic [ 15:0] offer_frame,
 
     // ecc event of another unit
     input logic        ext_ecc_corr,
@@ -241,6 +249,25 @@ module seq_tb
       };
   assign axi_seq_err_tag = '{slot: 2'd0, frame: axi_err_frame};
 
+  // requests of other units offered to prs_axi, all of one frame
+  prs_rd_req_t [RD_PORTS-1:0] offer_rd;
+  prs_wr_req_t [WR_PORTS-1:0] offer_wr;
+
+  always_comb begin
+    offer_rd = '0;
+    offer_wr = '0;
+    for (int port = 0; port < RD_PORTS; port++) begin
+      offer_rd[port].tag.frame = offer_frame;
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      offer_wr[port].tag.frame = offer_frame;
+    end
+  end
+
+  assign answer_valid  = seq_post_answer.valid;
+  assign answer_frame  = seq_post_answer.frame;
+  assign answer_reason = seq_post_answer.reason;
+
   always_comb begin
     // the memory port model drives the first four entries, the others stay empty
     axi_seq_inflight = '0;
@@ -298,20 +325,20 @@ module seq_tb
       .DEPTH (16),
       .DATA_W(16)
   ) u_probe_ram (
-      .clk       (core_clk),
-      .rst_n     (core_rst_sync_n),
-      .req       (probe_req),
-      .we        (probe_we),
-      .addr      (probe_addr),
-      .wdata     (probe_wdata),
-      .rdata     (),
-      .ecc_corr  (probe_corr),
+      .clk(core_clk),
+      .rst_n(core_rst_sync_n),
+      .req(probe_req),
+      .we(probe_we),
+      .addr(probe_addr),
+      .wdata(probe_wdata),
+      .rdata(),
+      .ecc_corr(probe_corr),
       .ecc_uncorr(probe_uncorr),
-      .ecc_addr  (),
+      .ecc_addr(),
       .inj_arm   (regs_all_ecc_inj.arm && regs_all_ecc_inj.ram == RAM_CUBE_BUF &&
                   regs_all_ecc_inj.inst == '0),
       .inj_double(regs_all_ecc_inj.double_bit),
-      .inj_done  (probe_inj_done)
+      .inj_done(probe_inj_done)
   );
 
   prs_err_evt_t seq_regs_err;
@@ -357,8 +384,8 @@ module seq_tb
       .angle_seq_abort_tag  (angle_seq_abort_tag),
       .post_seq_close_valid (close_valid),
       .post_seq_close       (post_seq_close),
-      .post_seq_ask_valid   (1'b0),
-      .post_seq_ask_frame   ('0),
+      .post_seq_ask_valid   (ask_valid),
+      .post_seq_ask_frame   (ask_frame),
       .seq_post_answer      (seq_post_answer),
       .seq_axi_rd_valid     (rd_valid),
       .axi_seq_rd_ready     (rd_ready),
@@ -369,6 +396,10 @@ module seq_tb
       .axi_seq_inflight     (axi_seq_inflight),
       .axi_seq_err_valid    (axi_err_valid),
       .axi_seq_err_tag      (axi_seq_err_tag),
+      .req_seq_rd_valid     (offer_rd_valid),
+      .req_seq_rd           (offer_rd),
+      .req_seq_wr_valid     (offer_wr_valid),
+      .req_seq_wr           (offer_wr),
       .all_seq_ecc_evt      (all_regs_ecc_evt),
       .seq_regs_err         (seq_regs_err),
       .regs_seq_ecc_inj     (regs_all_ecc_inj),

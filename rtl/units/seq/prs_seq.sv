@@ -65,6 +65,13 @@ module prs_seq
     input  prs_inflight_t [INFLIGHT_ENTRIES-1:0] axi_seq_inflight,
     input  logic                                 axi_seq_err_valid,
     input  prs_tag_t                             axi_seq_err_tag,
+    // requests offered to prs_axi, of which only the valid and the frame are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          [        RD_PORTS-1:0] req_seq_rd_valid,
+    input  prs_rd_req_t   [        RD_PORTS-1:0] req_seq_rd,
+    input  logic          [        WR_PORTS-1:0] req_seq_wr_valid,
+    input  prs_wr_req_t   [        WR_PORTS-1:0] req_seq_wr,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // errors and ecc
     input  prs_ecc_evt_t [ECC_SRCS-1:0] all_seq_ecc_evt,
@@ -206,6 +213,10 @@ module prs_seq
       .steer_ecc_info       (steer_ecc_info)
   );
 
+  // offers by frame
+  logic [RD_PORTS+WR_PORTS-1:0]              offer_valid_q;
+  logic [RD_PORTS+WR_PORTS-1:0][FRAME_W-1:0] offer_frame_q;
+
   prs_seq_frames u_frames (
       .core_clk            (core_clk),
       .core_rst_n          (core_rst_n),
@@ -247,6 +258,8 @@ module prs_seq
       .post_seq_ask_frame  (post_ask_frame_q),
       .seq_post_answer     (seq_post_answer),
       .axi_seq_inflight    (axi_seq_inflight),
+      .req_offer_valid     (offer_valid_q),
+      .req_offer_frame     (offer_frame_q),
       .axi_seq_err_valid   (axi_err_valid_q),
       .axi_seq_err_tag     (axi_err_tag_q),
       .all_seq_ecc_evt     (ecc_evt_q),
@@ -384,6 +397,22 @@ module prs_seq
       cube_abort_req_q   <= cube_seq_abort_req;
       post_close_valid_q <= post_seq_close_valid;
       post_ask_valid_q   <= post_seq_ask_valid;
+    end
+  end
+
+  // frames of the requests offered to prs_axi, readers first
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      offer_valid_q <= '0;
+      offer_frame_q <= '0;
+    end else begin
+      offer_valid_q <= {req_seq_wr_valid, req_seq_rd_valid};
+      for (int port = 0; port < RD_PORTS; port++) begin
+        offer_frame_q[port] <= req_seq_rd[port].tag.frame;
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        offer_frame_q[RD_PORTS+port] <= req_seq_wr[port].tag.frame;
+      end
     end
   end
 

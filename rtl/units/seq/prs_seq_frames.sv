@@ -1,6 +1,8 @@
 module prs_seq_frames
   import prs_pkg::*;
-(
+#(
+    localparam int unsigned OFFERS = RD_PORTS + WR_PORTS
+) (
     input logic core_clk,
     input logic core_rst_n,
 
@@ -61,6 +63,10 @@ module prs_seq_frames
     input  prs_ecc_evt_t  [        ECC_SRCS-1:0] all_seq_ecc_evt,
     output prs_abort_t                           seq_all_abort,
     output prs_half_t     [      NUM_HALVES-1:0] seq_all_half,
+
+    // requests offered to prs_axi
+    input logic [OFFERS-1:0]              req_offer_valid,
+    input logic [OFFERS-1:0][FRAME_W-1:0] req_offer_frame,
 
     // error reports and status
     output logic                                   drop_valid,
@@ -181,6 +187,7 @@ module prs_seq_frames
   logic           [     HALVES-1:0]                 grant;
   logic           [     HALVES-1:0]                 refuse;
   logic           [     HALVES-1:0]                 busy_q;
+  logic           [     HALVES-1:0]                 half_offered;
   prs_abort_t                                       answer_q;
   logic           [       REQS-1:0]                 req_valid;
   logic           [       REQS-1:0][   FRAME_W-1:0] req_frame;
@@ -199,6 +206,19 @@ module prs_seq_frames
       end
     end
     return busy;
+  endfunction
+
+  function automatic logic frame_offered(input logic [OFFERS-1:0] valid_in,
+                                         input logic [OFFERS-1:0][FRAME_W-1:0] frame_in,
+                                         input logic [FRAME_W-1:0] frame);
+    logic offered;
+    offered = 1'b0;
+    for (int source = 0; source < OFFERS; source++) begin
+      if (valid_in[source] && frame_in[source] == frame) begin
+        offered = 1'b1;
+      end
+    end
+    return offered;
   endfunction
 
   // frame start decision
@@ -413,6 +433,7 @@ module prs_seq_frames
       done_hit[half]  = cube_seq_done_valid & half_valid_q[half]
                       & (cube_seq_done.tag.frame == half_frame_q[half]);
       half_busy[half] = frame_in_flight(axi_seq_inflight, half_frame_q[half]);
+      half_offered[half] = frame_offered(req_offer_valid, req_offer_frame, half_frame_q[half]);
       release_half[half] = half_valid_q[half] & ~half_bcast_q[half] & ~half_busy[half]
                          & (half_closed_q[half] | (half_aborted_q[half] & half_cap_done_q[half]));
       wd_run[half]    = half_valid_q[half] & half_cap_done_q[half] & ~half_closed_q[half]
@@ -442,10 +463,13 @@ module prs_seq_frames
 
       // A close is granted only when the frame has had no burst in flight for two cycles, because
       // an error response reaches the abort requests one cycle after its burst leaves the count.
+      // A request of the frame offered to prs_axi and not yet taken holds it too. Offers come one
+      // cycle late like the ask, so an offer in the cycle of the ask is seen.
       ask_owner[half] = post_seq_ask_valid & half_valid_q[half] & (half_frame_q[half] == post_seq_ask_frame);
       ask_hit[half] = ask_owner[half] & ~half_closed_q[half];
       refuse[half] = ask_hit[half] & (half_aborted_q[half] | abort_set[half]);
-      grant[half] = ask_hit[half] & ~half_aborted_q[half] & ~abort_set[half] & ~half_busy[half] & ~busy_q[half];
+      grant[half] = ask_hit[half] & ~half_aborted_q[half] & ~abort_set[half] & ~half_busy[half] & ~busy_q[half]
+                  & ~half_offered[half];
     end
   end
 
