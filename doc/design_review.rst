@@ -411,11 +411,16 @@ built. Each was fixed and has its test.
      - An error response to a write of a frame that arrived after the close
        was logged, and the record stayed good.
      - serious
-     - The close is granted only when no burst of the frame has been in
-       flight for two cycles, so an error response reaches the record.
+     - The close is granted only when no request of the frame is offered
+       and no burst of it has been in flight for two cycles, so an error
+       response reaches the record. Every unit passes a frame on only after
+       its last burst of the frame has its response.
      - ``test-top-late_axi_error`` shows the outcome. It also passes without
        the grant, because the frame's detections wait for its Doppler
        write-back responses, so the fault has not been shown at the ports.
+       The close checker of every top-level case fails a grant with a burst
+       of the frame offered or in flight and a request offered after the
+       grant, and ``test-seq`` holds the grant with each port offering.
    * - 45
      - A RING_SIZE, RING_LO or RING_HI write that left the base and size
        unchanged reset the tail but not the head of ``prs_post``, so the

@@ -795,14 +795,47 @@ A frame record written as good is published only when ``prs_seq`` grants
 the close. Once the record write has its response, ``prs_post`` asks
 ``prs_seq`` to close the frame and holds the head until the answer. ``prs_seq``
 grants the close when the frame's half is not aborted, no abort of the frame
-is presented to its frame logic in that cycle, and no burst of the frame has
-been in flight for two cycles. From that cycle on, aborts of the frame are
-logged only. When the half is aborted, ``prs_seq`` refuses with the recorded
-reason, and ``prs_post`` writes the frame record again with status aborted
-as above. Because a burst of the frame in flight holds the grant, an error
-response to any write of the frame (a late Doppler write-back, for example)
-reaches the record. A frame without a record and a frame whose record is
-already written as aborted or dropped are closed without asking.
+is presented to its frame logic in that cycle, no burst of the frame has
+been in flight for two cycles, and no request of the frame was offered to
+``prs_axi`` in the cycle before. ``prs_seq`` registers the valid and frame of
+every read and write request port once on entry, as it does the ask, so a
+request offered in the cycle of the ask or earlier and not yet taken holds
+the grant. From the grant on, aborts of the frame are logged only. When the
+half is aborted, ``prs_seq`` refuses with the recorded reason, and
+``prs_post`` writes the frame record again with status aborted as above.
+Because a burst of the frame that is offered or in flight holds the grant,
+an error response to any burst of the frame (a late Doppler write-back, for
+example) reaches the record. A frame without a record and a frame whose
+record is already written as aborted or dropped are closed without asking.
+
+No unit offers a request of a frame after ``prs_post`` has asked for its
+close, because each unit passes a frame on only after every burst of it has
+its response:
+
+.. list-table:: Last bursts of a frame
+   :header-rows: 1
+
+   * - Unit
+     - Bursts
+     - Passed on after
+   * - ``prs_cube_wr``
+     - capture tiles, chirp exponents
+     - the capture done report waits for the end marker and for the
+       response to every burst queued for the frame, and ``prs_seq`` issues
+       the Doppler job of a good frame only after that report
+   * - ``prs_dfft``
+     - Doppler reads, write-backs
+     - the end marker leaves once the reader has no request offered or
+       outstanding and every write-back has been offered and answered
+   * - ``prs_angle``
+     - gathers, steering reads
+     - the end marker is taken only when no gather is offered or
+       outstanding, and leaves after every batch of the frame, whose
+       steering stream ends only once every beat it requested has landed
+   * - ``prs_post``
+     - ring writes
+     - the ask is made once the ring writer has nothing queued or
+       outstanding, and no ring write is queued while the answer is awaited
 
 .. list-table:: Frame record
    :header-rows: 1
@@ -2243,9 +2276,10 @@ Where requests meet
        cycle
      - the abort wins, the close is refused and the frame is recorded aborted
        with the abort's reason
-   * - close request of a frame with a burst in flight
-     - the close waits until no burst of the frame has been in flight for two
-       cycles, so an error response to the burst aborts the frame
+   * - close request of a frame with a burst offered or in flight
+     - the close waits until no request of the frame is offered and no burst
+       of it has been in flight for two cycles, so an error response to the
+       burst aborts the frame
    * - abort of a frame after ``prs_seq`` has granted its close
      - logged only, the ring and the half state do not change
    * - ECC repair and a table load to other slots

@@ -305,22 +305,36 @@ Weaknesses
        ring records with a ring burst length of one) has not been measured
        against this limit, and ``test-axi`` measures throughput with 16-beat
        bursts only.
-   * - Write errors after the close
-     - ``prs_seq`` grants the close of a frame only when no burst of the
-       frame has been in flight for two cycles, but the in-flight table
-       counts a burst only once ``prs_axi`` has accepted it. A burst of the
-       frame that a unit has not yet offered at the grant would not hold it.
-       ``test-top-late_axi_error`` answers the last Doppler write-back burst
-       of a frame 20,000 cycles late with SLVERR and passes on the tree
-       before the close grant as well, because the frame's first ring write
-       came 30 cycles after that response in both runs. No test has placed
-       an error response after the close on that tree, so the case shows
-       the outcome but not the fault.
+   * - Close grant and late offers
+     - ``prs_seq`` sees the request ports of ``prs_axi`` one cycle late, like
+       the ask of ``prs_post``. A request of a frame first offered in the
+       cycle after the ask, or later, would not hold the grant. No unit
+       offers a request of a frame that it has passed on (interface
+       specification, Detection ring), and the close checker of the
+       top-level model fails such a request. The hold on an offered request
+       is shown by ``test-seq`` only, because no top-level case makes a unit
+       offer a request of a frame at its ask. ``prs_seq`` answers an ask of
+       a frame that holds no half without a reason, and the asks still on
+       their way when an abort releases the half get that answer. By the
+       RTL, ``prs_post`` has left the wait one cycle earlier and ignores it,
+       so the margin is one cycle. The close checker counts only the answers
+       that ``prs_post`` takes (test plan, Close checker).
+   * - Half release counts accepted bursts only
+     - The release of a closed or aborted frame's half, and the hold of a
+       handed-over half, wait for the bursts that ``prs_axi`` has accepted,
+       not for requests offered or still to be offered. If a unit paused
+       between two bursts of an aborted frame with none in flight, the half
+       could be released and taken by a new frame before the last bursts
+       are offered. This was found by reading the RTL of the close grant.
+       Whether any unit can pause that way was not worked out, no test
+       places it, and the close checker does not cover half reuse.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a
-       grant, so an abort of it that meets the close is logged only, as
-       before. No record is published good in either case.
+       grant, so an abort of it that meets the close is logged only. No
+       record is published good in either case. Because such a frame gets
+       no grant, the close checker does not check its requests after the
+       close.
    * - Meetings without a test
      - No test places an abort other than the frame watchdog in the cycle
        of a close grant (``test-top-abort_at_close`` places the watchdog

@@ -42,7 +42,7 @@ Tests
    * - ``test-seq``
      - ``seq_tb``
      - ``prs_seq`` and ``prs_safe_regs``: commit protocol, checks, frame
-       timing, error log
+       timing, close grant, error log
    * - ``test-top-*``, ``test-e2e-*``, ``test-switch-short``
      - ``prs_top``
      - the whole block, one case per target
@@ -120,6 +120,58 @@ the outputs and places the sweep from there.
        or later, RING is never cleared by the write, and ``irq_ring`` is
        low only while the new tail is ahead of the new head, from the fourth
        cycle after the tail register shows the write
+
+Close checker
+~~~~~~~~~~~~~
+
+The checker ``prs_close_chk`` is bound into ``prs_top`` and so runs in every
+top-level and end-to-end case. It counts the bursts of every frame from the
+request ports of ``prs_axi``, from acceptance to the last read beat or the
+write response delivered to the requester. A grant is an answer of
+``prs_seq`` without a reason that ``prs_post`` takes while it waits for the
+answer of that frame. The checker fails when the close of a frame is
+granted while a burst of the frame is accepted and unanswered, or a request
+of it is offered in the cycle of the grant decision or of the answer, and
+when any request of a frame is offered after its close was granted. A new
+frame start with the same frame number clears the close. The commit-check
+reads of ``prs_seq`` carry no frame of their own and are left out.
+
+``prs_seq`` also answers without a reason an ask of a frame that holds no
+half. By the RTL, the asks still on their way when an abort releases the
+frame's half get that answer one cycle after ``prs_post`` has left the wait
+to rewrite the record, so ``prs_post`` ignores it. A first version of the
+checker, which took every answer without a reason as a grant, failed
+``test-top-abort_at_close`` seven cycles after the record answer of the
+case, with a request of the frame offered. That failure is read as such an
+answer, but no trace of it was taken.
+
+The checker was run on a copy of the RTL with two deliberate test faults,
+which are not part of the repository: ``prs_post`` asking for the close
+before the response to its frame record write (the outstanding count left
+out of the ring writer's idle), and the grant of ``prs_seq`` ignoring the
+in-flight table and the offered requests. A copy with the grant fault alone
+was not run at the top level, because every unit already holds its frame
+until its last burst is answered, so no burst would be left at the grant.
+
+.. list-table:: Close checker on the deliberate test faults
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``test-top-capture_128``
+     - fails at core cycle 43,818, close of frame 0 granted with 2 of its
+       bursts in flight
+   * - ``test-top-late_axi_error``
+     - fails at core cycle 80,913, close of frame 1 granted with 2 of its
+       bursts in flight
+
+``test-seq`` asks for the close of a captured frame while a request of the
+frame is offered on each request port in turn and while a burst of it is in
+flight, and expects no answer. It then offers requests of another frame on
+every port and expects the grant two to six cycles after the last hold
+ended. On a copy of the RTL whose grant ignores the offered requests (a
+deliberate test fault, not part of the repository), every hold check of the
+case fails.
 
 CI and long versions
 --------------------
