@@ -7,7 +7,7 @@ DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/checkers/prs_cfar_prop.sv \
   dv/checkers/prs_cfar_fifo_prop.sv dv/checkers/prs_prop_binds.sv dv/tests/dfft/prs_dfft_tb.sv
 
-.PHONY: test-dfft test-dfft-abort_next dfft-build dfft-full
+.PHONY: test-dfft test-dfft-abort_next dfft-build dfft-full dfft-same-cycle dfft-band-sweep
 
 $(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
 	mkdir -p $(DFFT_BUILD)
@@ -32,6 +32,15 @@ test-dfft-abort_next: dfft-build
 # the whole case list at its original sizes, outside make test
 dfft-full: dfft-build
 	timeout 3600 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) +full
+
+# the same-cycle report groups alone, and the double-bit band-line injection into all 16 banks
+dfft-same-cycle: dfft-build
+	timeout 1200 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
+	  +only=same_cycle
+
+dfft-band-sweep: dfft-build
+	timeout 1200 $(DFFT_BUILD)/Vprs_dfft_tb +verilator+rand+reset+2 +verilator+seed+$(DFFT_SEED) +seed=$(DFFT_SEED) \
+	  +only=band_sweep
 
 TEST_TARGETS += test-dfft test-dfft-abort_next
 LINT_FILELISTS += rtl/units/dfft/prs_dfft.f rtl/units/cfar/prs_cfar.f

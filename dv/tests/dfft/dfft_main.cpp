@@ -36,11 +36,26 @@ struct Case {
   unsigned ecc_after = 0;   // cycles after the job is taken
   int ecc_load_word = -1;   // Doppler window word that takes the injection while the table loads
   bool ecc_unknown = false; // the instance is not in the RAM table and must never take the injection
+  int ecc_word = -1;        // word address that every report of the injection must name
   unsigned mimo = 0;        // 1 for DDM
   unsigned bands_log2 = 0;  // K = 2^bands_log2 in DDM
   unsigned scene = 0;       // 0 noise, 1 DDM targets in noise, 2 noise on even chirps only, 3 flat map
   long abort_at = -1;       // cycle after the jobs are first offered at which the sequencer aborts the frame
   unsigned abort_reason = 13;
+  // reads made to fail in one cycle, each 0 none, 1 corrected or 2 uncorrectable: a Doppler window
+  // report already held when that cycle comes, then the window, a corner-turn bank and delay line 6
+  bool forced = false;
+  unsigned force_held = 0, force_win = 0, force_ct = 0, force_dly = 0;
+};
+
+// a failing read and the report that a cycle of failing reads gives
+struct Read {
+  unsigned kind, ram, inst, addr;
+};
+
+struct Report {
+  uint64_t cycle;
+  unsigned corr_count, uncorr_count, ram, inst, addr;
 };
 
 // cube half as the sequencer exports it
@@ -90,6 +105,12 @@ struct Job {
   uint64_t taken_cycle = 0, eof_cycle = 0, det_end_cycle = 0;
   unsigned corrected = 0, uncorrectable = 0;
   bool ecc_armed = false, ecc_injected = false, ecc_aborted = false;
+  unsigned force_phase = 0, force_restarts = 0, forced_corr = 0, forced_uncorr = 0;
+  bool force_lost = false, hold_valid = false;
+  Read hold{};
+  std::deque<Report> reports;
+  unsigned expected_reason = 0, observed_reason = 0;
+  long report_latency = -1;
   bool det_done() const { return !dets.empty() && dets.back().kind == 2; }
 };
 
@@ -140,6 +161,9 @@ class Bench {
     }
   }
 
+  std::mt19937 random_state() const { return rng_; }
+  void restore_random(const std::mt19937 &state) { rng_ = state; }
+
   bool chance(double p) { return std::uniform_real_distribution<double>(0, 1)(rng_) < p; }
   unsigned pick(unsigned lo, unsigned hi) { return std::uniform_int_distribution<unsigned>(lo, hi)(rng_); }
 
@@ -168,8 +192,13 @@ class Bench {
     top_->wrsp_valid = 0;
     top_->det_ready = 0;
     top_->inj_arm = 0;
+    top_->force_win = 0;
+    top_->force_ct_corr = 0;
+    top_->force_ct_uncorr = 0;
+    top_->force_dly = 0;
   }
   void prepare(Job &job);
+  void force_reads();
   void assign_halves(const std::vector<unsigned> &order, bool settle = true);
   void abort_frame(unsigned frame, unsigned reason);
   void drive_halves();
@@ -424,6 +453,94 @@ void Bench::prepare(Job &job) {
   job.bin_bytes = uint64_t(p.N_d) * p.C * 4;
 }
 
+// The reads fail in a cycle in which the window, a corner-turn bank and, where asked, delay line 6
+// are all read. With a held report asked for, a window read fails first beside a corner-turn read,
+// and corrected corner-turn or delay-line reads keep the hold busy until the window is read again.
+void Bench::force_reads() {
+  top_->force_win = 0;
+  top_->force_ct_corr = 0;
+  top_->force_ct_uncorr = 0;
+  top_->force_dly = 0;
+  for (auto &entry : jobs_) {
+    Job &job = entry.second;
+    const Case &c = job.c;
+    if (!c.forced || !job.taken) continue;
+    bool placing = !job.eof && job.force_phase != 2;
+    std::vector<unsigned> banks;
+    for (unsigned b = 0; b < 16; ++b)
+      if ((top_->probe_ct_read >> b) & 1) banks.push_back(b);
+    bool dly = top_->probe_dly_read;
+    bool coincide = top_->probe_win_read && !banks.empty() && (c.force_dly == 0 || dly);
+    unsigned bank = banks.empty() ? 0 : banks[pick(0, unsigned(banks.size()) - 1)];
+    unsigned win_kind = 0;
+    std::vector<Read> others;
+    if (!placing) {
+      // nothing more is forced, and the model lets the hold drain
+    } else if (coincide && (job.force_phase == 1 || !c.force_held)) {
+      win_kind = c.force_win;
+      if (c.force_ct) others.push_back({c.force_ct, 9, bank, top_->probe_ct_addr[bank]});
+      if (c.force_dly) others.push_back({c.force_dly, 10, 6, 0});
+      job.force_phase = 2;
+    } else if (coincide && !job.hold_valid) {
+      win_kind = c.force_held;
+      others.push_back({1, 9, bank, top_->probe_ct_addr[bank]});
+      job.force_phase = 1;
+    } else if (job.force_phase == 1 && !banks.empty()) {
+      others.push_back({1, 9, bank, top_->probe_ct_addr[bank]});
+    } else if (job.force_phase == 1 && dly) {
+      others.push_back({1, 10, 6, 0});
+    } else if (job.force_phase == 1) {
+      // the held report leaves in this quiet cycle, so start again unless it aborts the frame
+      ++job.force_restarts;
+      job.force_phase = c.force_held == 2 ? 2 : 0;
+      job.force_lost = c.force_held == 2;
+    }
+
+    top_->force_win = win_kind;
+    for (const Read &r : others) {
+      if (r.ram == 9 && r.kind == 1) top_->force_ct_corr |= 1u << r.inst;
+      if (r.ram == 9 && r.kind == 2) top_->force_ct_uncorr |= 1u << r.inst;
+      if (r.ram == 10) top_->force_dly = r.kind;
+      (r.kind == 2 ? job.forced_uncorr : job.forced_corr) += 1;
+    }
+
+    // the hold and the report as the error log section gives them
+    unsigned window_addr = top_->probe_win_addr;
+    Read window{win_kind, 2, 0, ((window_addr >> 8) << 9) | (window_addr & 255)};
+    if (win_kind) {
+      check(window_addr >> 8 == c.slot, "forced window read belongs to the slot of the job");
+      (win_kind == 2 ? job.forced_uncorr : job.forced_corr) += 1;
+    }
+    std::vector<Read> presented;
+    if (job.hold_valid && win_kind) {
+      presented.push_back(job.hold);
+      job.hold = window;
+    } else if (job.hold_valid && others.empty()) {
+      presented.push_back(job.hold);
+      job.hold_valid = false;
+    } else if (win_kind && others.empty()) {
+      presented.push_back(window);
+    } else if (win_kind) {
+      job.hold = window;
+      job.hold_valid = true;
+    }
+    presented.insert(presented.end(), others.begin(), others.end());
+    if (presented.empty()) continue;
+    Report report{cycle_, 0, 0, 0, 0, 0};
+    const Read *named = nullptr;
+    for (const Read &r : presented) {
+      (r.kind == 2 ? report.uncorr_count : report.corr_count) += 1;
+      if (r.kind == 2 && (!named || named->kind != 2)) named = &r;
+      if (!named) named = &r;
+    }
+    report.ram = named->ram;
+    report.inst = named->inst;
+    report.addr = named->addr;
+    job.reports.push_back(report);
+    if (report.uncorr_count && !job.expected_reason) job.expected_reason = report.ram == 2 ? 12 : 11;
+  }
+}
+
 void Bench::drive_memory() {
   // reordered, interleaved read data
   top_->rdat_valid = 0;
@@ -626,7 +743,28 @@ void Bench::sample_outputs() {
     if ((e.corr || e.uncorr) && e.tag_valid) {
       Job *job = job_of(e.frame);
       check(job != nullptr, "ecc event tag names a job");
-      if (job) {
+      if (job && job->c.forced) {
+        check(&e == &events[0], "forced reads reported by prs_dfft only");
+        bool ok = !job->reports.empty();
+        char text[160] = "no failing read left to report";
+        if (ok) {
+          const Report &x = job->reports.front();
+          long latency = long(cycle_ - x.cycle);
+          if (job->report_latency < 0) job->report_latency = latency;
+          ok = e.corr == (x.corr_count > 0) && e.uncorr == (x.uncorr_count > 0) && e.corr_count == x.corr_count &&
+               e.uncorr_count == x.uncorr_count && e.ram == x.ram && e.inst == x.inst && e.addr == x.addr &&
+               latency == job->report_latency;
+          std::snprintf(text, sizeof text,
+                        "got %u+%u named %u/%u/%u after %ld, expected %u+%u named %u/%u/%u after %ld", e.corr_count,
+                        e.uncorr_count, e.ram, e.inst, e.addr, latency, x.corr_count, x.uncorr_count, x.ram, x.inst,
+                        x.addr, job->report_latency);
+          job->reports.pop_front();
+        }
+        check(ok, "report of forced reads", text);
+        job->corrected += e.corr_count;
+        job->uncorrectable += e.uncorr_count;
+        if (e.uncorr && !job->observed_reason) job->observed_reason = e.ram == 2 ? 12 : 11;
+      } else if (job) {
         check(job->c.ecc != 0 && e.ram == job->c.ecc_ram && e.inst == job->c.ecc_inst,
               "ecc event only for the injected RAM instance");
         check(e.corr_count == e.corr && e.uncorr_count == e.uncorr, "ecc event counts one failing read");
@@ -636,6 +774,9 @@ void Bench::sample_outputs() {
         if (job->c.ecc_load_word >= 0)
           check(e.addr == ((job->c.slot << 9) | unsigned(job->c.ecc_load_word)),
                 "Doppler window event names the slot and word of the table");
+        if (job->c.ecc_word >= 0)
+          check(e.addr == unsigned(job->c.ecc_word), "ecc event names the injected word",
+                "address " + std::to_string(e.addr));
       }
     } else {
       check(!e.corr && !e.uncorr, "ecc event carries a tag");
@@ -677,7 +818,7 @@ void Bench::sample_outputs() {
   for (auto &entry : jobs_) {
     Job &job = entry.second;
     if (!job.taken || job.answered_bins == 0 || cycle_ < job.answered_cycle + kMarkLag) continue;
-    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2) continue;
+    if (job.eof || job.c.abort_after >= 0 || job.c.ecc == 2 || job.ecc_aborted) continue;
     bool reached = top_->mark_valid && top_->mark_frame == job.c.frame && top_->mark_bin + 1 >= job.answered_bins;
     char text[96];
     std::snprintf(text, sizeof text, "frame %u, bins 0 to %u answered %llu cycles ago", job.c.frame,
@@ -697,7 +838,9 @@ void Bench::finish(Job &job) {
   // detection stream: start marker, detections, end marker
   check(dets.size() >= 2 && dets.front().kind == 1 && dets.back().kind == 2, "detection stream markers");
   bool drop_policy = (c.cfar0 >> 31) & 1;
-  if (c.status == 0 && c.abort_after < 0 && c.abort_at < 0 && c.ecc != 2 && dets.size() >= 2) {
+  bool ecc_abort = c.ecc == 2 || (c.forced && job.forced_uncorr > 0);
+  unsigned ecc_reason = c.forced ? job.expected_reason : c.ecc_ram == 2 ? 12u : 11u;
+  if (c.status == 0 && c.abort_after < 0 && c.abort_at < 0 && !ecc_abort && dets.size() >= 2) {
     prs::CfarResult cfar = prs::cfar_frame(p, job.expected);
     size_t got = dets.size() - 2;
     const Det &end = dets.back();
@@ -761,8 +904,19 @@ void Bench::finish(Job &job) {
     if (memory_.det_ready >= 0.9) check(drain <= t_cfar, "CFAR drain within T_cfar");
   } else if (!dets.empty()) {
     check(dets.back().status == (c.status ? c.status : 1u), "detection end marker status");
-    check(c.status != 0 || dets.back().reason == (c.ecc == 2 ? (c.ecc_ram == 2 ? 12u : 11u) : c.abort_reason),
+    check(c.status != 0 || dets.back().reason == (ecc_abort ? ecc_reason : c.abort_reason),
           "detection end marker reason");
+  }
+
+  if (c.forced) {
+    std::printf("  forced reads: %u corrected, %u uncorrectable, reported %u and %u, %u restarts, latency %ld\n",
+                job.forced_corr, job.forced_uncorr, job.corrected, job.uncorrectable, job.force_restarts,
+                job.report_latency);
+    check(job.force_phase == 2 && !job.force_lost, "forced reads placed in one cycle");
+    check(job.reports.empty() && !job.hold_valid, "every report of the forced reads presented");
+    check(job.corrected == job.forced_corr && job.uncorrectable == job.forced_uncorr,
+          "every forced read counted once");
+    check(job.observed_reason == job.expected_reason, "abort reason of the named RAM");
   }
 
   if (c.ecc && c.ecc_unknown) {
@@ -777,9 +931,9 @@ void Bench::finish(Job &job) {
     if (c.ecc == 1) check(job.corrected >= 1 && job.uncorrectable == 0, "single-bit error corrected and counted");
     if (c.ecc == 2) check(job.uncorrectable >= 1 && job.corrected == 0, "double-bit error reported");
   }
-  if (c.ecc == 2) {
-    check(job.eof_status == 1 && job.eof_reason == (c.ecc_ram == 2 ? 12u : 11u),
-          "end marker of the frame with an uncorrectable error");
+  if (ecc_abort) {
+    check(job.eof_status == 1 && job.eof_reason == ecc_reason, "end marker of the frame with an uncorrectable error",
+          "status " + std::to_string(job.eof_status) + " reason " + std::to_string(job.eof_reason));
     check(job.outstanding_writes == 0, "aborted job drained its writes");
   } else if (c.status != 0) {
     check(job.eof_status == c.status, "end marker of a skipped job keeps its status");
@@ -889,10 +1043,11 @@ void Bench::run_group(const std::vector<Case> &cases, const Memory &memory, bool
         job.ecc_armed = true;
       }
       if (job.uncorrectable && !job.ecc_aborted && !job.eof) {
-        abort_frame(job.c.frame, job.c.ecc_ram == 2 ? 12 : 11);
+        abort_frame(job.c.frame, job.c.forced ? job.observed_reason : job.c.ecc_ram == 2 ? 12 : 11);
         job.ecc_aborted = true;
       }
     }
+    force_reads();
     drive_halves();
     top_->job_valid = 0;
     if (next < order.size() && (!reset_done || cycle_ >= reset_release + 4)) {
@@ -984,6 +1139,78 @@ int main(int argc, char **argv) {
     prs_tb::write_coverage(Verilated::threadContextp());
     return failures ? 1 : 0;
   }
+  // DDM: fold of K bands, CFAR on the folded line, band search on the unfolded cells
+  auto ddm = [](Case c, unsigned bands_log2, unsigned scene) {
+    c.mimo = 1;
+    c.bands_log2 = bands_log2;
+    c.scene = scene;
+    return c;
+  };
+
+  // failing reads of the Doppler window, a corner-turn bank and delay line 6 in one cycle, every mix of
+  // corrected and uncorrectable, with and without a window report already held, each followed by a
+  // frame in the other half that must be exact
+  auto same_cycle_groups = [&]() {
+    Memory dense = random_memory;
+    dense.data = 1.0;
+    dense.ready = 1.0;
+    const char *kinds = "-cu";
+    struct Mix {
+      unsigned held, win, ct, dly;
+    };
+    std::vector<Mix> mixes;
+    for (unsigned held = 0; held < 3; ++held)
+      for (unsigned win = 1; win < 3; ++win)
+        for (unsigned ct = 1; ct < 3; ++ct) mixes.push_back({held, win, ct, 0});
+    mixes.push_back({0, 1, 1, 2});
+    mixes.push_back({0, 2, 1, 1});
+    mixes.push_back({1, 1, 2, 1});
+    mixes.push_back({2, 2, 2, 2});
+    unsigned frame = 40;
+    for (const Mix &m : mixes) {
+      Case forced = {std::string("same_cycle_held_") + kinds[m.held] + "_win_" + kinds[m.win] + "_ct_" + kinds[m.ct] +
+                         "_dly_" + kinds[m.dly],
+                     frame % 4, frame, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+      forced.forced = true;
+      forced.force_held = m.held;
+      forced.force_win = m.win;
+      forced.force_ct = m.ct;
+      forced.force_dly = m.dly;
+      Case next = {"nd32_tx1_after_same_cycle", (frame + 1) % 4, frame + 1, 1, 7, 1, 17, 5, 2, 0, -1, 3000,
+                   cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+      bench.run_group({forced, next}, dense);
+      frame += 2;
+    }
+  };
+
+  // a double-bit error in every unfolded-line bank (RAM 24), armed as the job is taken. The first word
+  // written into bank 4 k + j holds cell j of band k in range bin 0, which is word 0, and every cell
+  // of the flat map is a detection, so the band search reads it.
+  auto band_groups = [&](bool every_bank) {
+    unsigned frame = 80;
+    for (unsigned bank = 0; bank < 16; ++bank) {
+      if (!every_bank && bank % 5 != 0) continue;
+      Case band = ddm({"ddm_tx3_k4_cfar_band" + std::to_string(bank) + "_double_bit", bank % 4, frame, 0, 7, 3, 64, 6,
+                       3, 0, -1, 4000, cfar0(0, 0, 1, 1, 1, 1), cfar1(200, 4, 1024)},
+                      2, 3);
+      band.ecc = 2;
+      band.ecc_ram = 24;
+      band.ecc_inst = bank;
+      band.ecc_word = 0;
+      Case next = {"nd32_tx1_after_band", (bank + 1) % 4, frame + 1, 1, 7, 1, 17, 5, 2, 0, -1, 3000,
+                   cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
+      bench.run_group({band, next}, random_memory);
+      frame += 2;
+    }
+  };
+  if (only == "same_cycle" || only == "band_sweep") {
+    if (only == "same_cycle") same_cycle_groups();
+    if (only == "band_sweep") band_groups(true);
+    std::printf("dfft %s: %u checks, %d failures\n", only.c_str(), checks, failures);
+    prs_tb::write_coverage(Verilated::threadContextp());
+    return failures ? 1 : 0;
+  }
+
   reference.min_latency = reference.max_latency = 173;
   reference.data = 0.8;
 
@@ -1139,13 +1366,6 @@ int main(int argc, char **argv) {
                     cfar1(400, 4, 1024)}},
                   held_bin);
 
-  // DDM: fold of K bands, CFAR on the folded line, band search on the unfolded cells
-  auto ddm = [](Case c, unsigned bands_log2, unsigned scene) {
-    c.mimo = 1;
-    c.bands_log2 = bands_log2;
-    c.scene = scene;
-    return c;
-  };
   bench.run_group({ddm({"ddm_tx12_k16_ca", 0, 20, 0, 7, 12, 128, 7, 3, 0, -1, 1000, cfar0(0, 0, 2, 2, 1, 1),
                         cfar1(600, 4, 1024)},
                        4, 1),
@@ -1229,6 +1449,12 @@ int main(int argc, char **argv) {
   bench.run_group({fold_sum}, random_memory);
   bench.run_group({band_bank}, random_memory);
   bench.run_group({band_outside}, random_memory);
+
+  // the last case draws the same stimulus with or without these groups
+  std::mt19937 saved = bench.random_state();
+  same_cycle_groups();
+  band_groups(full);
+  bench.restore_random(saved);
 
   // an abort while candidates wait in the band search; it runs last because a job that follows an
   // abort at this point stops in prs_dfft (see the known issues)

@@ -130,7 +130,18 @@ module prs_dfft_tb
     output logic [       15:0] cfar_ecc_addr,
     output logic [FRAME_W-1:0] cfar_ecc_frame,
     output logic               ecc_corr,
-    output logic               ecc_uncorr
+    output logic               ecc_uncorr,
+
+    // report flags forced at the ram wrappers, bit 0 corrected and bit 1 uncorrectable
+    input  logic [        1:0] force_win,
+    input  logic [       15:0] force_ct_corr,
+    input  logic [       15:0] force_ct_uncorr,
+    input  logic [        1:0] force_dly,
+    output logic               probe_win_read,
+    output logic [        9:0] probe_win_addr,
+    output logic [       15:0] probe_ct_read,
+    output logic [       11:0] probe_ct_addr [16],
+    output logic               probe_dly_read
 );
 
   prs_job_t job;
@@ -346,5 +357,52 @@ module prs_dfft_tb
   assign cfar_ecc_frame = cfar_ecc_evt.tag.frame;
   assign ecc_corr = ecc_evt.corr || cfar_ecc_evt.corr;
   assign ecc_uncorr = ecc_evt.uncorr || cfar_ecc_evt.uncorr;
+
+  // Reads are made to fail in chosen cycles by forcing the report flags of the ram wrappers, because
+  // ECC_INJECT arms one instance at a time and cannot place two failing reads in one cycle. A forced
+  // flag is gated by the read of its own ram, and injected errors still pass through.
+  initial begin
+    force u_dfft.u_reader.u_window.ecc_corr = u_dfft.u_reader.u_window.read_valid_q &&
+        (force_win[0] || u_dfft.u_reader.u_window.corrected && !force_win[1]);
+    force u_dfft.u_reader.u_window.ecc_uncorr = u_dfft.u_reader.u_window.read_valid_q &&
+        (force_win[1] || u_dfft.u_reader.u_window.uncorrectable);
+  end
+
+  assign probe_win_read = u_dfft.u_reader.u_window.read_valid_q;
+  assign probe_win_addr = u_dfft.u_reader.u_window.read_addr_q;
+
+  for (genvar side = 0; side < 2; side++) begin : g_force_side
+    for (genvar bank = 0; bank < 8; bank++) begin : g_force_bank
+      initial begin
+        force u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.ecc_corr =
+            u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_valid_q &&
+            (force_ct_corr[side*8+bank] || u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.corrected &&
+             !force_ct_uncorr[side*8+bank]);
+        force u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.ecc_uncorr =
+            u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_valid_q &&
+            (force_ct_uncorr[side*8+bank] || u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.uncorrectable);
+      end
+
+      assign probe_ct_read[side*8+bank] = u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_valid_q;
+      assign probe_ct_addr[side*8+bank] = u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_addr_q;
+    end
+  end
+
+  // delay line instance 6, pipeline 0, stage 3, the first stage of a 64-point FFT
+  initial begin
+    force u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.ecc_corr =
+        u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.read_valid_q &&
+        (force_dly[0] ||
+         u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.corrected &&
+         !force_dly[1]);
+    force u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.ecc_uncorr =
+        u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.read_valid_q &&
+        (force_dly[1] ||
+         u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.uncorrectable);
+  end
+
+  assign probe_dly_read =
+      u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.read_valid_q &&
+      u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.read_filled_q;
 
 endmodule
