@@ -1875,6 +1875,8 @@ failing read (RAM, instance, address and frame), an uncorrectable read ahead
 of a corrected one and otherwise the lowest instance. The log registers
 every report once and then counts all of them in the same cycle, so no error
 is lost when several units, or several RAMs of one unit, report together.
+Among reads of one kind ``prs_dfft`` names ``DWIN`` first, then
+``DFFT_CT``, ``DFFT_DLY``, ``DFFT_TR`` and ``DFFT_WBUF``, each by instance.
 
 ``prs_seq`` has six sources of its own (commit rejections at the request and
 after the check, dropped frames, chirp timeouts and the watchdogs of both

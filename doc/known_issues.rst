@@ -268,9 +268,12 @@ Weaknesses
        a Doppler window report of ``prs_dfft``, that is held and whose RAM
        fails again is presented at once. It is counted but not named when
        another held report is presented in the same cycle, or when it is a
-       corrected read and an uncorrectable read falls in that cycle. In
-       ``prs_dfft`` the hold sits between the RAM decoders and the first
-       stage of the ECC merge, and that path has not been timed.
+       corrected read and an uncorrectable read falls in that cycle, as the
+       specification allows. ``test-dfft`` builds both for ``prs_dfft`` with
+       forced report flags (the ``same_cycle_held_*`` cases) and found every
+       report as specified. In ``prs_dfft`` the hold sits between the RAM
+       decoders and the first stage of the ECC merge, and that path has not
+       been timed.
    * - Sequencer ECC report
      - ``test-seq`` places a corrected ``STEER_REO`` read in a cycle in which
        two other units report, but no test places reads of a slot RAM and of
@@ -440,9 +443,26 @@ Weaknesses
        shows the range FFT delay-line or Doppler window weaknesses above.
 
        The report hold is tested in ``test-rfft`` with reports forced at its
-       input, but no test makes a Doppler window read and a corner-turn read
-       fail in one cycle, and no test injects the same delay-line word into
-       all four range FFT pipelines.
+       input. ``test-dfft`` makes a Doppler window read and a corner-turn
+       read fail in one cycle, in every mix of corrected and uncorrectable,
+       with the window hold empty or already holding a report, and with a
+       ``DFFT_DLY`` read failing in that cycle too. It forces the report
+       flags of the RAM wrappers, because only a unit testbench can arm
+       several instances at once, and the data read stays good, so these
+       cases show the reports, counts, abort reasons and the exact frame
+       behind each victim but not the handling of a failing word. No test
+       injects the same delay-line word into all four range FFT pipelines.
+
+       ``test-dfft`` also injects a double-bit error into every
+       ``CFAR_BAND`` instance in DDM frames with K = 4 on a flat map, where
+       every cell is a detection (banks 0, 5, 10 and 15 in CI, all 16 in
+       ``make dfft-band-sweep`` and ``make dfft-full``). Each injection is
+       armed as the job is taken, so it lands in word 0 (range bin 0), and
+       each report must name its bank and word 0, abort the frame with
+       ``ECC_DATA`` and leave the next frame exact. All 16 passed. Unlike
+       ``test-top-ecc_cfar_band_double`` this reaches every instance without
+       a top-level build, but because the flat map reads every word it
+       cannot show a band search that misses its word either.
 
        The table repair bound, the watermark's promptness and the
        four-cycle limit for a unit to stop offering bursts after an abort

@@ -121,6 +121,29 @@ the outputs and places the sweep from there.
        low only while the new tail is ahead of the new head, from the fourth
        cycle after the tail register shows the write
 
+ECC_INJECT arms one instance at a time, so reads of several RAMs of one unit
+cannot be made to fail in one cycle from the ports. ``test-dfft`` builds
+this in ``prs_dfft`` by forcing the report flags of the RAM wrappers in a
+cycle in which the Doppler window, a corner-turn bank and, where asked,
+delay line 6 are all read. The data read stays good, so these cases check
+the reports, counts and aborts and not the handling of a failing word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Meeting
+     - Checked
+   * - ``same_cycle_held_*``
+     - window and corner-turn reads failing together in every mix of
+       corrected and uncorrectable, with the window hold empty, holding a
+       corrected report and holding an uncorrectable one, and four mixes
+       with a failing delay-line read in the same cycle
+     - every report against the error log rules (counts, named RAM,
+       instance and address, constant latency), every failing read counted
+       once, the frame aborted with the reason of the named RAM when a read
+       is uncorrectable and exact otherwise, and the frame behind it exact
+
 CI and long versions
 --------------------
 
@@ -174,8 +197,10 @@ cycles more than the drain bound.
        with one transmitter, the ``max_dets`` frame at 128 range bins and
        64 Doppler points (40 loops), the DDM STALL and DROP frames at 128
        Doppler points, the K = 2 tie at 64 Doppler points, and the
-       192-channel full-scale frame on the reference memory
-     - ``dfft-full``: the busy and greatest-of frames with three
+       192-channel full-scale frame on the reference memory, and double-bit
+       injections into band-line banks 0, 5, 10 and 15
+     - ``dfft-full`` and ``dfft-band-sweep``: double-bit injections into
+       all 16 band-line banks. ``dfft-full`` also runs the busy and greatest-of frames with three
        transmitters, ``max_dets`` at 256 range bins and 128 Doppler points
        (100 loops), STALL and DROP at 256 Doppler points, the K = 2 tie at
        512 Doppler points, a separate 192-channel frame on the reference
