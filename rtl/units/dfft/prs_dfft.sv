@@ -347,6 +347,7 @@ module prs_dfft
   prs_cplx_t [1:0][1:0] fft_smp;
   logic [35:0] fft_ecc_corr;
   logic [35:0] fft_ecc_uncorr;
+  logic [35:0][7:0] fft_ecc_addr;
   logic fft_inj_done;
   logic [1:0] tr_side_free;
   logic [1:0] tr_side_filled;
@@ -423,6 +424,7 @@ module prs_dfft
       .out_k     (unused_fft_k),
       .ecc_corr  (fft_ecc_corr),
       .ecc_uncorr(fft_ecc_uncorr),
+      .ecc_addr  (fft_ecc_addr),
       .inj_arm   (fft_inj_arm),
       .inj_double(regs_dfft_ecc_inj.double_bit),
       .inj_done  (fft_inj_done)
@@ -518,7 +520,7 @@ module prs_dfft
       source_uncorr[17+i] = fft_ecc_uncorr[i];
       source_ram[17+i]    = RAM_DFFT_DLY;
       source_inst[17+i]   = ECC_INST_W'((i / 18) * 8 + i % 18);
-      source_addr[17+i]   = '0;
+      source_addr[17+i]   = 16'(fft_ecc_addr[i]);
     end
     for (int i = 0; i < 8; i++) begin
       source_corr[53+i]   = tr_ecc_corr[i];

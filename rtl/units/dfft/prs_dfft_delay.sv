@@ -9,6 +9,7 @@ module prs_dfft_delay #(
     output logic [WIDTH-1:0] dout,
     output logic             ecc_corr,
     output logic             ecc_uncorr,
+    output logic [      7:0] ecc_addr,
     input  logic             inj_arm,
     input  logic             inj_double,
     output logic             inj_done
@@ -32,9 +33,8 @@ module prs_dfft_delay #(
     end
 
     assign dout       = line_q[DELAY];
-    assign ecc_corr   = 1'b0;
-    assign ecc_uncorr = 1'b0;
-    assign inj_done   = 1'b0;
+    assign {ecc_corr, ecc_uncorr, ecc_addr} = '0;
+    assign inj_done = 1'b0;
 
     // flops carry no check bits to inject into
     logic unused_inj;
@@ -54,7 +54,7 @@ module prs_dfft_delay #(
     logic              ram_corr;
     logic              ram_uncorr;
     logic              pointer_wrap;
-    logic [ADDR_W-1:0] unused_ecc_addr;
+    logic [ADDR_W-1:0] ram_addr;
 
     assign pointer_wrap = (pointer_q == ADDR_W'(DEPTH - 1));
 
@@ -110,7 +110,7 @@ module prs_dfft_delay #(
         .rdata     (rdata),
         .ecc_corr  (ram_corr),
         .ecc_uncorr(ram_uncorr),
-        .ecc_addr  (unused_ecc_addr),
+        .ecc_addr  (ram_addr),
         .inj_arm   (inj_arm),
         .inj_double(inj_double),
         .inj_done  (inj_done)
@@ -118,6 +118,7 @@ module prs_dfft_delay #(
 
     assign ecc_corr   = ram_corr & read_filled_q;
     assign ecc_uncorr = ram_uncorr & read_filled_q;
+    assign ecc_addr   = 8'(ram_addr);
   end
 
 endmodule

@@ -12,6 +12,7 @@ module prs_dfft_fft
     output logic      [      7:0]      out_k,
     output logic      [2*9*2-1:0]      ecc_corr,
     output logic      [2*9*2-1:0]      ecc_uncorr,
+    output logic      [2*9*2-1:0][7:0] ecc_addr,
     input  logic      [2*9*2-1:0]      inj_arm,
     input  logic                       inj_double,
     output logic                       inj_done
@@ -89,6 +90,7 @@ module prs_dfft_fft
           .k_out     (k[s+1]),
           .ecc_corr  (ecc_corr[(p*STAGES+s)*2+:2]),
           .ecc_uncorr(ecc_uncorr[(p*STAGES+s)*2+:2]),
+          .ecc_addr  (ecc_addr[(p*STAGES+s)*2+:2]),
           .inj_arm   (inj_arm[(p*STAGES+s)*2+:2]),
           .inj_double(inj_double),
           .inj_done  (inj_stage_done[s][p])

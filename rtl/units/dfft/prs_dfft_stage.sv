@@ -18,6 +18,7 @@ module prs_dfft_stage #(
     output logic        [      7:0] k_out,
     output logic        [      1:0] ecc_corr,
     output logic        [      1:0] ecc_uncorr,
+    output logic        [1:0][ 7:0] ecc_addr,
     input  logic        [      1:0] inj_arm,
     input  logic                    inj_double,
     output logic                    inj_done
@@ -207,6 +208,7 @@ module prs_dfft_stage #(
     assign k_out      = k_switch;
     assign ecc_corr   = '0;
     assign ecc_uncorr = '0;
+    assign ecc_addr   = '0;
     assign inj_done   = 1'b0;
 
     // the last stage has no delay line to inject into
@@ -237,6 +239,7 @@ module prs_dfft_stage #(
         .dout      (v_delayed),
         .ecc_corr  (ecc_corr[0]),
         .ecc_uncorr(ecc_uncorr[0]),
+        .ecc_addr  (ecc_addr[0]),
         .inj_arm   (inj_arm[0]),
         .inj_double(inj_double),
         .inj_done  (inj_line_done[0])
@@ -253,6 +256,7 @@ module prs_dfft_stage #(
         .dout      (top_delayed),
         .ecc_corr  (ecc_corr[1]),
         .ecc_uncorr(ecc_uncorr[1]),
+        .ecc_addr  (ecc_addr[1]),
         .inj_arm   (inj_arm[1]),
         .inj_double(inj_double),
         .inj_done  (inj_line_done[1])
