@@ -479,7 +479,7 @@ void Bench::force_reads() {
     } else if (coincide && (job.force_phase == 1 || !c.force_held)) {
       win_kind = c.force_win;
       if (c.force_ct) others.push_back({c.force_ct, 9, bank, top_->probe_ct_addr[bank]});
-      if (c.force_dly) others.push_back({c.force_dly, 10, 6, 0});
+      if (c.force_dly) others.push_back({c.force_dly, 10, 6, top_->probe_dly_addr});
       job.force_phase = 2;
     } else if (coincide && !job.hold_valid) {
       win_kind = c.force_held;
@@ -488,7 +488,7 @@ void Bench::force_reads() {
     } else if (job.force_phase == 1 && !banks.empty()) {
       others.push_back({1, 9, bank, top_->probe_ct_addr[bank]});
     } else if (job.force_phase == 1 && dly) {
-      others.push_back({1, 10, 6, 0});
+      others.push_back({1, 10, 6, top_->probe_dly_addr});
     } else if (job.force_phase == 1) {
       // the held report leaves in this quiet cycle, so start again unless it aborts the frame
       ++job.force_restarts;
@@ -1163,6 +1163,7 @@ int main(int argc, char **argv) {
       for (unsigned win = 1; win < 3; ++win)
         for (unsigned ct = 1; ct < 3; ++ct) mixes.push_back({held, win, ct, 0});
     mixes.push_back({0, 1, 1, 2});
+    mixes.push_back({0, 2, 0, 1});
     mixes.push_back({0, 2, 1, 1});
     mixes.push_back({1, 1, 2, 1});
     mixes.push_back({2, 2, 2, 2});

@@ -141,7 +141,8 @@ module prs_dfft_tb
     output logic [        9:0] probe_win_addr,
     output logic [       15:0] probe_ct_read,
     output logic [       11:0] probe_ct_addr [16],
-    output logic               probe_dly_read
+    output logic               probe_dly_read,
+    output logic [        7:0] probe_dly_addr
 );
 
   prs_job_t job;
@@ -368,8 +369,14 @@ module prs_dfft_tb
         (force_win[1] || u_dfft.u_reader.u_window.uncorrectable);
   end
 
+  // read addresses are taken at the ram inputs, one cycle ahead of the reports
   assign probe_win_read = u_dfft.u_reader.u_window.read_valid_q;
-  assign probe_win_addr = u_dfft.u_reader.u_window.read_addr_q;
+
+  always_ff @(posedge core_clk) begin
+    if (u_dfft.u_reader.u_window.re) begin
+      probe_win_addr <= u_dfft.u_reader.u_window.raddr;
+    end
+  end
 
   for (genvar side = 0; side < 2; side++) begin : g_force_side
     for (genvar bank = 0; bank < 8; bank++) begin : g_force_bank
@@ -383,8 +390,16 @@ module prs_dfft_tb
             (force_ct_uncorr[side*8+bank] || u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.uncorrectable);
       end
 
+      logic [11:0] read_addr_q;
+
+      always_ff @(posedge core_clk) begin
+        if (u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_en) begin
+          read_addr_q <= u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.addr;
+        end
+      end
+
       assign probe_ct_read[side*8+bank] = u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_valid_q;
-      assign probe_ct_addr[side*8+bank] = u_dfft.u_ct.g_side[side].g_bank[bank].u_ram.read_addr_q;
+      assign probe_ct_addr[side*8+bank] = read_addr_q;
     end
   end
 
@@ -404,5 +419,11 @@ module prs_dfft_tb
   assign probe_dly_read =
       u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.read_valid_q &&
       u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.read_filled_q;
+
+  always_ff @(posedge core_clk) begin
+    if (u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.re) begin
+      probe_dly_addr <= 8'(u_dfft.u_fft.g_pipe[0].g_stage[3].u_stage.g_commutator.u_delay_v.g_ram.u_ram.raddr);
+    end
+  end
 
 endmodule
