@@ -235,7 +235,10 @@ Targets not met or not measured
        their checks or sizes need, such as the 512-point Doppler frames of
        ``ecc_dfft_delay_long``, and a unit test spends most of its time on
        its own build. Faster simulation of the top-level model, rather than
-       shorter cases, is what the budget needs.
+       shorter cases, is what the budget needs. The same-cycle report and
+       band-line groups added to ``test-dfft`` after that run raise its run
+       from 170.5 CPU seconds to 202.9 and 215.8 in two later runs, all
+       with coverage on the shared machine, and leave its build as it was.
 
 Weaknesses
 ----------
@@ -450,8 +453,12 @@ Weaknesses
        flags of the RAM wrappers, because only a unit testbench can arm
        several instances at once, and the data read stays good, so these
        cases show the reports, counts, abort reasons and the exact frame
-       behind each victim but not the handling of a failing word. No test
-       injects the same delay-line word into all four range FFT pipelines.
+       behind each victim but not the handling of a failing word. A
+       ``DFFT_DLY`` report named address 0 instead of the word address of
+       the delay line that the error log section requires, and the two
+       cases that name a delay line failed on it. The delay lines now pass
+       their read address to the report. No test injects the same
+       delay-line word into all four range FFT pipelines.
 
        ``test-dfft`` also injects a double-bit error into every
        ``CFAR_BAND`` instance in DDM frames with K = 4 on a flat map, where

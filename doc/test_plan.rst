@@ -137,7 +137,7 @@ the reports, counts and aborts and not the handling of a failing word.
    * - ``same_cycle_held_*``
      - window and corner-turn reads failing together in every mix of
        corrected and uncorrectable, with the window hold empty, holding a
-       corrected report and holding an uncorrectable one, and four mixes
+       corrected report and holding an uncorrectable one, and five mixes
        with a failing delay-line read in the same cycle
      - every report against the error log rules (counts, named RAM,
        instance and address, constant latency), every failing read counted

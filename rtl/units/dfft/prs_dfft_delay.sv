@@ -32,9 +32,9 @@ module prs_dfft_delay #(
       end
     end
 
-    assign dout       = line_q[DELAY];
+    assign dout                             = line_q[DELAY];
     assign {ecc_corr, ecc_uncorr, ecc_addr} = '0;
-    assign inj_done = 1'b0;
+    assign inj_done                         = 1'b0;
 
     // flops carry no check bits to inject into
     logic unused_inj;
