@@ -2,25 +2,26 @@ module prs_dfft_stage #(
     parameter int D_LOG = 8,
     parameter int WIDTH = 27
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    input  logic                    step,
-    input  logic        [      1:0] kind,
-    input  logic signed [WIDTH-1:0] a_i,
-    input  logic signed [WIDTH-1:0] a_q,
-    input  logic signed [WIDTH-1:0] b_i,
-    input  logic signed [WIDTH-1:0] b_q,
-    input  logic        [      7:0] k_in,
-    output logic signed [WIDTH-1:0] y_i,
-    output logic signed [WIDTH-1:0] y_q,
-    output logic signed [WIDTH-1:0] z_i,
-    output logic signed [WIDTH-1:0] z_q,
-    output logic        [      7:0] k_out,
-    output logic        [      1:0] ecc_corr,
-    output logic        [      1:0] ecc_uncorr,
-    input  logic        [      1:0] inj_arm,
-    input  logic                    inj_double,
-    output logic                    inj_done
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         step,
+    input  logic        [      1:0]      kind,
+    input  logic signed [WIDTH-1:0]      a_i,
+    input  logic signed [WIDTH-1:0]      a_q,
+    input  logic signed [WIDTH-1:0]      b_i,
+    input  logic signed [WIDTH-1:0]      b_q,
+    input  logic        [      7:0]      k_in,
+    output logic signed [WIDTH-1:0]      y_i,
+    output logic signed [WIDTH-1:0]      y_q,
+    output logic signed [WIDTH-1:0]      z_i,
+    output logic signed [WIDTH-1:0]      z_q,
+    output logic        [      7:0]      k_out,
+    output logic        [      1:0]      ecc_corr,
+    output logic        [      1:0]      ecc_uncorr,
+    output logic        [      1:0][7:0] ecc_addr,
+    input  logic        [      1:0]      inj_arm,
+    input  logic                         inj_double,
+    output logic                         inj_done
 );
 
   // post-butterfly operation of the stage
@@ -207,6 +208,7 @@ module prs_dfft_stage #(
     assign k_out      = k_switch;
     assign ecc_corr   = '0;
     assign ecc_uncorr = '0;
+    assign ecc_addr   = '0;
     assign inj_done   = 1'b0;
 
     // the last stage has no delay line to inject into
@@ -237,6 +239,7 @@ module prs_dfft_stage #(
         .dout      (v_delayed),
         .ecc_corr  (ecc_corr[0]),
         .ecc_uncorr(ecc_uncorr[0]),
+        .ecc_addr  (ecc_addr[0]),
         .inj_arm   (inj_arm[0]),
         .inj_double(inj_double),
         .inj_done  (inj_line_done[0])
@@ -253,6 +256,7 @@ module prs_dfft_stage #(
         .dout      (top_delayed),
         .ecc_corr  (ecc_corr[1]),
         .ecc_uncorr(ecc_uncorr[1]),
+        .ecc_addr  (ecc_addr[1]),
         .inj_arm   (inj_arm[1]),
         .inj_double(inj_double),
         .inj_done  (inj_line_done[1])
