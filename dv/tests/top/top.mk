@@ -21,6 +21,7 @@ TOP_CASES += meet_regs meet_commit_abort meet_axi_errors meet_no_half meet_enabl
   meet_abort_order
 TOP_CASES += late_axi_error abort_at_close ring_same_settings abort_reason_late
 TOP_CASES += meet_axi_frame_errors meet_no_half_at_frame meet_irq_clears
+TOP_CASES += late_close_doppler late_close_gather late_close_ring close_stray_beat
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -95,7 +96,8 @@ abort-sweep:
 # the other cases whose CI runs take a sample of a sweep or leave out a leading frame, each run whole, and
 # capture_1024, whose frame CI runs inside sizes
 TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
-  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo
+  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo late_close_doppler late_close_gather \
+  late_close_ring close_stray_beat
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top
