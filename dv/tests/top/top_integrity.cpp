@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cstdio>
 
 #include "top_bench.h"
@@ -208,67 +209,124 @@ void ring_same_settings_case(Bench &b) {
 }
 
 
-// a frame cut in chirp 1 by a chirp-start beat
-std::vector<Beat> cut_in_chirp_one(const SlotSetup &setup, const Scene &scene) {
+// a frame cut in the given chirp by a chirp-start beat
+std::vector<Beat> cut_in_chirp(const SlotSetup &setup, const Scene &scene, unsigned chirp) {
   const FrameSamples frame = make_frame(setup.profile, scene);
   std::vector<Beat> beats = frame_beats(frame);
-  beats.resize(size_t(frame.instants) * 2 + 41);
+  beats.resize(size_t(frame.instants) * 2 * chirp + 41);
   beats.back().user |= TUSER_CHIRP_START;
   return beats;
 }
 
-// Frame 0 keeps the beamformer busy with many detections and 256 beams. Frame 1 is aborted by a
-// late Doppler write error once its markers wait behind frame 0, its half goes to frame 2, and
-// frame 2 is aborted by a framing error before the start marker of frame 1 reaches prs_angle.
-// Frame 1 must still be recorded with its own reason.
+// Frame N has many detections and 256 beams on a slot without a frame watchdog, and the responses to
+// its ring writes are held, so prs_post and then prs_angle stay busy with it. Frame N + 1 runs on a
+// slot with a short watchdog, which fires once its Doppler and CFAR work is done and its markers wait
+// behind frame N. Frame N + 2 takes the half of N + 1 and is cut in chirp 8, late enough for its cube
+// writes to show the half, and only then are the ring writes of N answered. N + 1 must still be
+// recorded with WATCHDOG.
 void abort_reason_late_case(Bench &b) {
   Env &env = b.env;
   prs::Profile p = small_profile(7);
-  p.alpha = 256;
+  p.alpha = 128;
   p.max_dets = case_option("max_dets", 320);
   p.n_az = 16;
   p.n_el = 16;
-  const SlotSetup setup = prepare_slot(p, b.host.layout.steer(0));
-  if (!b.bring_up(0, setup)) return;
-  const prs::Profile &derived = setup.profile;
+  const SlotSetup busy_setup = prepare_slot(p, b.host.layout.steer(0));
+  prs::Profile q = small_profile(7);
+  q.alpha = 256;
+  q.frame_watchdog = case_option("watchdog", 30000);
+  const SlotSetup victim_setup = prepare_slot(q, b.host.layout.steer(1));
+  if (!b.bring_up(0, busy_setup)) return;
 
-  const uint16_t busy = b.push_good(0, setup, simple_scene(431, 24), "frame with many detections and 256 beams");
-  const uint16_t victim = b.next_frame++;
-  push_frame(env.src, make_frame(derived, simple_scene(432, 1)));
-  b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_AXI_RESP, "frame aborted late behind the busy frame");
+  const uint16_t busy = b.next_frame;
+  const uint16_t victim = uint16_t(busy + 1);
 
-  const uint64_t delay = case_option("delay", 3000);
-  uint64_t error_cycle = 0, victim_ring_cycle = 0, busy_ring_last = 0;
-  LastDopplerWrite last(b, derived, victim);
-  env.axi.write_error = [&](uint64_t addr, unsigned beats, uint32_t user) -> uint8_t {
-    return last.take(addr, beats, user) ? 2 : 0;
+  const Layout &layout = b.host.layout;
+  auto half_of = [&](uint64_t addr) {
+    for (int half = 0; half < 2; ++half)
+      if (addr >= layout.half[half] && addr < layout.half[half] + layout.half_size) return half;
+    return -1;
   };
-  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t due) -> uint64_t {
-    return last.is(addr, user) ? due + delay : 0;
-  };
+  const uint64_t rd_bytes = uint64_t(victim_setup.profile.R) * victim_setup.profile.N_d * victim_setup.profile.C * 4;
+  uint16_t cut = 0;
+  bool cut_sent = false;
+  int victim_half = -1, cut_half = -1;
+  uint64_t doppler_bytes = 0, doppler_done = 0, victim_ring_cycle = 0, busy_ring_last = 0;
   env.axi.on_write_addr = [&](uint64_t addr, unsigned, uint32_t user) {
-    if (!in_ring(b, addr)) return;
-    if (uint16_t(user) == victim && !victim_ring_cycle) victim_ring_cycle = env.core_cycle;
-    if (uint16_t(user) == busy) busy_ring_last = env.core_cycle;
+    const uint16_t frame = uint16_t(user);
+    if (in_ring(b, addr)) {
+      if (frame == victim && !victim_ring_cycle) victim_ring_cycle = env.core_cycle;
+      if (frame == busy) busy_ring_last = env.core_cycle;
+      return;
+    }
+    const int half = half_of(addr);
+    if (frame == victim && victim_half < 0) victim_half = half;
+    if (cut_sent && frame == cut && cut_half < 0) cut_half = half;
   };
-  env.axi.on_write_resp = [&](uint64_t, unsigned, uint32_t user, uint8_t resp) {
-    if (uint16_t(user) == victim && resp && !error_cycle) error_cycle = env.core_cycle;
+  uint64_t capture_done = 0;
+  bool holding = true;
+  std::vector<uint64_t> held;
+  env.axi.write_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t) -> uint64_t {
+    if (!holding || uint16_t(user) != busy || !in_ring(b, addr)) return 0;
+    held.push_back(addr);
+    return env.core_cycle + 10000000;
+  };
+  env.axi.on_write_resp = [&](uint64_t addr, unsigned beats, uint32_t user, uint8_t) {
+    const int half = half_of(addr);
+    if (uint16_t(user) != victim || half < 0) return;
+    if (addr < layout.half[half] + victim_setup.profile.rd_base) {
+      capture_done = env.core_cycle;
+      return;
+    }
+    doppler_bytes += 32ull * beats;
+    if (doppler_bytes >= rd_bytes && !doppler_done) doppler_done = env.core_cycle;
   };
 
-  // the next frame is sent once the error has aborted the victim, and is cut in its second chirp
-  env.check(env.run_until([&] { return error_cycle != 0; }, 200000), "late error response to the victim");
-  push_beats(env.src, cut_in_chirp_one(setup, simple_scene(433, 1)));
-  const uint16_t cut = b.next_frame++;
-  b.expect_closed(cut, 0, prs::kAborted, PRS_RSN_CHIRP_START, "frame in the victim's half, cut in chirp 1");
-  uint64_t cut_abort_cycle = 0;
+  b.push_good(0, busy_setup, simple_scene(431, 24), "frame with many detections and 256 beams");
+
+  // slot 1 is committed once the busy frame has taken slot 0, and takes effect at the victim frame
+  env.check(env.run_until([&] { return (b.reg(PRS_STATUS) >> 16) == victim; }, 20000), "busy frame started");
+  const uint32_t armed = b.host.load_slot(1, victim_setup, true, victim);
+  env.check((armed & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed for frame " + std::to_string(victim) +
+                                                              ", COMMIT_STATUS " + hex(armed));
+  b.next_frame++;
+  push_frame(env.src, make_frame(victim_setup.profile, simple_scene(432, 1)));
+  b.expect_closed(victim, 1, prs::kAborted, PRS_RSN_WATCHDOG, "frame aborted by its watchdog behind the busy frame");
+
+  // the next frame is sent once the watchdog has aborted the victim
+  env.check(env.run_until([&] { return env.top->err_major != 0; }, 300000), "watchdog abort of the victim logged");
+  const uint64_t watchdog_cycle = env.core_cycle;
+  const uint32_t major = b.reg(PRS_ERR_LAST_MAJOR);
+  env.check((major & PRS_ERR_REASON_MASK) == PRS_RSN_WATCHDOG && (major >> PRS_ERR_FRAME_SHIFT) == victim,
+            "ERR_LAST_MAJOR WATCHDOG of frame " + std::to_string(victim) + " (" + hex(major) + ")");
+  cut = b.next_frame++;
+  cut_sent = true;
+  push_beats(env.src, cut_in_chirp(victim_setup, simple_scene(433, 1), 8));
+  b.expect_closed(cut, 1, prs::kAborted, PRS_RSN_CHIRP_START, "frame in the victim's half, cut in chirp 8");
   env.check(env.run_until([&] { return env.top->err_minor != 0; }, 40000), "framing error of the cut frame logged");
-  cut_abort_cycle = env.core_cycle;
-  b.wait_frames(200000);
+  const uint64_t cut_abort_cycle = env.core_cycle;
+  holding = false;
+  for (uint64_t addr : held) env.check(env.axi.repin_write(addr, env.core_cycle + 1), "held ring write answered");
+  b.wait_frames(300000);
   clear_hooks(env);
 
-  std::printf("  error response %llu, cut frame logged %llu, victim record %llu, last busy ring write %llu\n",
-              (unsigned long long)error_cycle, (unsigned long long)cut_abort_cycle,
-              (unsigned long long)victim_ring_cycle, (unsigned long long)busy_ring_last);
+  std::printf("  victim capture answered %llu\n", (unsigned long long)capture_done);
+  std::printf("  victim Doppler write-back answered %llu, watchdog logged %llu, cut frame logged %llu, victim "
+              "record %llu, last busy ring write %llu, halves %d and %d\n",
+              (unsigned long long)doppler_done, (unsigned long long)watchdog_cycle,
+              (unsigned long long)cut_abort_cycle, (unsigned long long)victim_ring_cycle,
+              (unsigned long long)busy_ring_last, victim_half, cut_half);
+
+  // set-up of the case as the ports show it
+  const uint64_t cfar_bound = uint64_t(victim_setup.profile.rg_guard + victim_setup.profile.t_r + 2) * victim_setup.profile.N_d *
+                              std::max(4u, victim_setup.profile.C / 4);
+  env.check(doppler_done && watchdog_cycle > doppler_done + cfar_bound,
+            "victim aborted more than the CFAR drain bound (" + std::to_string(cfar_bound) +
+                " cycles) after its last Doppler write-back response (set-up of the case)");
+  env.check(!held.empty() && busy_ring_last > cut_abort_cycle,
+            "busy frame still writing its ring records when the cut frame was aborted, " + std::to_string(held.size()) +
+                " ring writes held (set-up of the case)");
+  env.check(victim_half >= 0 && cut_half == victim_half, "cut frame captured into the victim's half (set-up of the case)");
   env.check(victim_ring_cycle > cut_abort_cycle,
             "victim reached prs_post after the cut frame was aborted (set-up of the case)");
   b.check_reg(PRS_FRAMES_ABORTED, 2, "FRAMES_ABORTED");
