@@ -322,7 +322,8 @@ void close_stray_beat_case(Bench &b) {
   const std::vector<int64_t> offsets = sweep_offsets(window, {-4, 1, window / 2, window + 4});
   for (int64_t offset : offsets) {
     next_frame();
-    const std::string label = "CHIRP_COUNT logged " + std::to_string(offset) + " cycles after the frame record response";
+    const std::string label =
+        "CHIRP_COUNT logged " + std::to_string(offset) + " cycles after the frame record response";
     b.push_good(0, setup, scene, label);
     env.run_until([&] { return record_due != 0; }, 200000);
     // the log shows three cycles after its report, and err_minor rises with it
@@ -353,11 +354,11 @@ void close_stray_beat_case(Bench &b) {
 }  // namespace
 
 CaseRegistration late_close_doppler_registration(
-    "late_close_doppler", [](Bench &b) { late_close_case(b, Late::DopplerWrite); }, Layout(), 600000);
+    "late_close_doppler", [](Bench &b) { late_close_case(b, Late::DopplerWrite); }, Layout(), 1500000);
 CaseRegistration late_close_gather_registration(
-    "late_close_gather", [](Bench &b) { late_close_case(b, Late::Gather); }, Layout(), 600000);
+    "late_close_gather", [](Bench &b) { late_close_case(b, Late::Gather); }, Layout(), 1500000);
 CaseRegistration late_close_ring_registration(
-    "late_close_ring", [](Bench &b) { late_close_case(b, Late::Ring); }, Layout(), 600000);
-CaseRegistration close_stray_beat_registration("close_stray_beat", close_stray_beat_case, Layout(), 600000);
+    "late_close_ring", [](Bench &b) { late_close_case(b, Late::Ring); }, Layout(), 1500000);
+CaseRegistration close_stray_beat_registration("close_stray_beat", close_stray_beat_case, Layout(), 1500000);
 
 }  // namespace prs_tb

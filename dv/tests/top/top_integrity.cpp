@@ -310,23 +310,23 @@ void abort_reason_late_case(Bench &b) {
   b.wait_frames(300000);
   clear_hooks(env);
 
-  std::printf("  victim capture answered %llu\n", (unsigned long long)capture_done);
-  std::printf("  victim Doppler write-back answered %llu, watchdog logged %llu, cut frame logged %llu, victim "
-              "record %llu, last busy ring write %llu, halves %d and %d\n",
-              (unsigned long long)doppler_done, (unsigned long long)watchdog_cycle,
+  std::printf("  victim capture answered %llu, Doppler write-back answered %llu, watchdog logged %llu, cut frame "
+              "logged %llu, victim record %llu, last busy ring write %llu, halves %d and %d\n",
+              (unsigned long long)capture_done, (unsigned long long)doppler_done, (unsigned long long)watchdog_cycle,
               (unsigned long long)cut_abort_cycle, (unsigned long long)victim_ring_cycle,
               (unsigned long long)busy_ring_last, victim_half, cut_half);
 
   // set-up of the case as the ports show it
-  const uint64_t cfar_bound = uint64_t(victim_setup.profile.rg_guard + victim_setup.profile.t_r + 2) * victim_setup.profile.N_d *
-                              std::max(4u, victim_setup.profile.C / 4);
+  const prs::Profile &v = victim_setup.profile;
+  const uint64_t cfar_bound = uint64_t(v.rg_guard + v.t_r + 2) * v.N_d * std::max(4u, v.C / 4);
   env.check(doppler_done && watchdog_cycle > doppler_done + cfar_bound,
             "victim aborted more than the CFAR drain bound (" + std::to_string(cfar_bound) +
                 " cycles) after its last Doppler write-back response (set-up of the case)");
   env.check(!held.empty() && busy_ring_last > cut_abort_cycle,
             "busy frame still writing its ring records when the cut frame was aborted, " + std::to_string(held.size()) +
                 " ring writes held (set-up of the case)");
-  env.check(victim_half >= 0 && cut_half == victim_half, "cut frame captured into the victim's half (set-up of the case)");
+  env.check(victim_half >= 0 && cut_half == victim_half,
+            "cut frame captured into the victim's half (set-up of the case)");
   env.check(victim_ring_cycle > cut_abort_cycle,
             "victim reached prs_post after the cut frame was aborted (set-up of the case)");
   b.check_reg(PRS_FRAMES_ABORTED, 2, "FRAMES_ABORTED");
