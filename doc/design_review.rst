@@ -416,6 +416,9 @@ built. Each was fixed and has its test.
      - ``test-top-late_axi_error`` shows the outcome. It also passes without
        the grant, because the frame's detections wait for its Doppler
        write-back responses, so the fault has not been shown at the ports.
+       ``test-top-late_close_ring`` answers a detection-record write with
+       SLVERR after the frame record response, so the burst holds only the
+       grant, and the frame is recorded aborted.
    * - 45
      - A RING_SIZE, RING_LO or RING_HI write that left the base and size
        unchanged reset the tail but not the head of ``prs_post``, so the
@@ -431,5 +434,7 @@ built. Each was fixed and has its test.
      - minor
      - ``prs_angle`` queues up to four aborted owners per half in frame
        order and looks a start marker up in the oldest entry.
-     - Not yet covered. ``test-top-abort_reason_late`` does not reach the
-       condition.
+     - ``test-top-abort_reason_late`` (victim aborted by its own frame
+       watchdog behind a busy frame whose ring writes are held, its half
+       then taken by a frame cut in chirp 8). The ports do not show which
+       lookup of ``prs_angle`` gave the reason.

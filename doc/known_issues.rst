@@ -27,20 +27,6 @@ Failing tests
        *N*, the ring write of *N* - 1 and a commit check) and passes. The
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
-   * - ``test-top-abort_reason_late``
-     - The case keeps the beamformer busy with one frame (256 beams), aborts
-       the next frame with a late error response to its last Doppler write,
-       lets a third frame take that half and cuts it in chirp 1, and
-       requires the second frame's own reason in its record. It fails its
-       set-up check: the second frame's record followed the error response by
-       29 cycles, before the third frame was aborted, so the second frame was
-       not aborted after its end marker had left ``prs_cfar`` and its half
-       was still its own when ``prs_angle`` looked it up. A frame's markers
-       apparently wait for its Doppler write-back responses, so a late
-       Doppler write error cannot build this condition. The queue of aborted
-       owners in ``prs_angle`` that fixes the condition is therefore not
-       exercised by any test, and ``test-angle`` covers only one aborted
-       owner per half.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -235,7 +221,13 @@ Targets not met or not measured
        their checks or sizes need, such as the 512-point Doppler frames of
        ``ecc_dfft_delay_long``, and a unit test spends most of its time on
        its own build. Faster simulation of the top-level model, rather than
-       shorter cases, is what the budget needs.
+       shorter cases, is what the budget needs. That measurement predates
+       ``test-top-late_close_doppler``, ``test-top-late_close_gather``,
+       ``test-top-late_close_ring`` and ``test-top-close_stray_beat``, which
+       add 735,843 core cycles to the suite (182,775 each for the first
+       three and 187,518 for the last, seed 1), and the present form of
+       ``test-top-abort_reason_late``, which takes 81,560. CI has not been
+       timed again.
 
 Weaknesses
 ----------
@@ -297,6 +289,15 @@ Weaknesses
        leaves at the next start marker taken, so two such stale entries in
        one half can hide the entry of a later frame for one start marker.
        Neither has been reached by a test.
+       ``test-top-abort_reason_late`` builds one queued owner behind a later
+       one: the victim frame is aborted by its own frame watchdog 11,467
+       cycles after its last Doppler write-back response, while the ring
+       writes of the busy frame ahead of it are held, and the next frame
+       takes its half and is cut. The victim is recorded with
+       ``WATCHDOG``. The ports do not show whether the victim's start marker
+       reached ``prs_angle`` before or after the takeover, so the case shows
+       the outcome but not which lookup gave the reason, and no cover point
+       names the queue.
    * - AXI request port rate
      - Each request port of ``prs_axi`` accepts at most one burst every two
        cycles, because its ready comes from a registered lookup. A single
@@ -313,18 +314,38 @@ Weaknesses
        ``test-top-late_axi_error`` answers the last Doppler write-back burst
        of a frame 20,000 cycles late with SLVERR and passes on the tree
        before the close grant as well, because the frame's first ring write
-       came 30 cycles after that response in both runs. No test has placed
-       an error response after the close on that tree, so the case shows
-       the outcome but not the fault.
+       came 30 cycles after that response in both runs.
+       ``test-top-late_close_doppler``, ``test-top-late_close_gather`` and
+       ``test-top-late_close_ring`` answer the last Doppler write-back burst,
+       the last gather read or the first ring write of a frame with SLVERR,
+       placed against the frame record response and ``irq_frame`` of a
+       reference frame. Every frame was recorded aborted with ``AXI_RESP``.
+       The frame record followed the error response by 61 cycles (Doppler
+       write-back) and 129 cycles (gather) at every offset, so those bursts
+       hold the record itself and cross the close only as the reference
+       frame places it. Only the ring write was answered after the frame
+       record response, by up to 14 cycles in CI, and there the grant waited
+       for it. No unit offered a burst of a frame after its frame record in
+       these runs, so the fault above is still not shown.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a
        grant, so an abort of it that meets the close is logged only, as
        before. No record is published good in either case.
    * - Meetings without a test
-     - No test places an abort other than the frame watchdog in the cycle
-       of a close grant (``test-top-abort_at_close`` places the watchdog
-       there). Error responses to a read and a write burst of the same frame
+     - ``test-top-abort_at_close`` places the frame watchdog in the cycle of
+       a close grant. An AXI error of a frame cannot meet its own grant,
+       because its burst stays in flight until the error is reported and
+       the grant waits until no burst has been in flight for two cycles.
+       ``test-top-late_close_ring`` therefore places the error response
+       around the frame record response instead, and the frame is recorded
+       aborted at every offset. An ingress abort cannot name a frame whose
+       close is being granted, because ``prs_ingress`` aborts only its open
+       frame and a frame asks for its close only after its capture is done.
+       The only ingress report that can name such a frame is
+       ``CHIRP_COUNT`` for a beat after it, which
+       ``test-top-close_stray_beat`` places around the close, and the frame
+       stays good as specified. Error responses to a read and a write burst of the same frame
        in one cycle are placed for a Doppler read and a Doppler write-back
        only (``test-top-meet_axi_frame_errors``). Gathers and ring writes of
        one frame are not met with each other or with the Doppler bursts. The

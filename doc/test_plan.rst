@@ -120,6 +120,21 @@ the outputs and places the sweep from there.
        or later, RING is never cleared by the write, and ``irq_ring`` is
        low only while the new tail is ahead of the new head, from the fourth
        cycle after the tail register shows the write
+   * - ``late_close_doppler``, ``late_close_gather``, ``late_close_ring``
+     - an SLVERR response to the last Doppler write-back burst, the last
+       gather read or the first ring write (detection records) of a frame,
+       placed from before the cycle of the frame record response to after
+       ``irq_frame``, as measured on a reference frame of the same scene
+     - every frame is recorded aborted with ``AXI_RESP``, AXI_ERRORS and
+       FRAMES_ABORTED count each frame once, ERR_LAST_MAJOR names the frame,
+       and the sweep crosses the close of the reference frame once
+   * - ``close_stray_beat``
+     - a beat without frame start after a good frame, its ``CHIRP_COUNT``
+       report placed from before the frame record response to after
+       ``irq_frame``
+     - every frame is recorded good and equal to the model's,
+       ERR_LAST_MINOR shows ``CHIRP_COUNT`` of that frame, and the sweep
+       crosses the close once
 
 CI and long versions
 --------------------
@@ -203,6 +218,16 @@ cycles more than the drain bound.
        one cycle after the cycle of the read's last beat
      - ``make top-long``: five victim frames, from two cycles before to
        two cycles after
+   * - ``late_close_doppler``, ``late_close_gather``, ``late_close_ring``,
+       ``close_stray_beat``
+     - a reference frame and four frames, the error response or report
+       2 (4 for the stray beat) cycles before, 1 cycle after, *W* / 2 and
+       *W* + 4 cycles after the reference frame record response, where *W*
+       is the time from that response to ``irq_frame`` (10 cycles on seed
+       1). The stray beat enters on the ingress clock, so its report lands
+       within three core cycles of the placed cycle and steps about every
+       fourth core cycle
+     - ``make top-long``: every offset from -8 to *W* + 8
    * - ``framing``
      - one framing error of each reason (six errors), each between two good frames
      - ``make top-long``: all eight errors
