@@ -321,12 +321,17 @@ Weaknesses
        placed against the frame record response and ``irq_frame`` of a
        reference frame. Every frame was recorded aborted with ``AXI_RESP``.
        The frame record followed the error response by 61 cycles (Doppler
-       write-back) and 129 cycles (gather) at every offset, so those bursts
-       hold the record itself and cross the close only as the reference
-       frame places it. Only the ring write was answered after the frame
-       record response, by up to 14 cycles in CI, and there the grant waited
-       for it. No unit offered a burst of a frame after its frame record in
-       these runs, so the fault above is still not shown.
+       write-back) and 129 cycles (gather) at every offset, in CI and in the
+       27 offsets of each with ``--opt all=1`` (980,599 core cycles each, seed
+       1), so those bursts hold the record itself and cross the close only as
+       the reference frame places it. Only the ring write was answered after
+       the frame record response, and there the grant waited for it. With
+       ``--opt all=1`` its error response was placed in every cycle from 8
+       before to 18 after the frame record response, the last 8 of them after
+       the reference frame's ``irq_frame``, and all 27 frames were recorded
+       aborted (980,599 core cycles, seed 1). These cases do not make a unit
+       offer a burst of a frame after its frame record, so the fault above is
+       still not shown.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a
@@ -341,12 +346,16 @@ Weaknesses
        around the frame record response instead, and the frame is recorded
        aborted at every offset. An ingress abort cannot name a frame whose
        close is being granted, because ``prs_ingress`` aborts only its open
-       frame and a frame asks for its close only after its capture is done.
-       The only ingress report that can name such a frame is
-       ``CHIRP_COUNT`` for a beat after it, which
-       ``test-top-close_stray_beat`` places around the close, and the frame
-       stays good as specified. Error responses to a read and a write burst of the same frame
-       in one cycle are placed for a Doppler read and a Doppler write-back
+       frame (framing errors and ``INGRESS_RESET`` alike) and a frame asks
+       for its close only after its capture is done. The only ingress report
+       that can name such a frame is ``CHIRP_COUNT`` for a beat after it,
+       which ``test-top-close_stray_beat`` places around the close. With
+       ``--opt all=1`` the report fell between 8 cycles before and 20 cycles
+       after the frame record response, in steps of about four cycles set by
+       the ingress clock, and all 27 frames stayed good as specified
+       (1,012,417 core cycles, seed 1). Error responses to a read and a
+       write burst of the same frame in one cycle are placed for a Doppler
+       read and a Doppler write-back
        only (``test-top-meet_axi_frame_errors``). Gathers and ring writes of
        one frame are not met with each other or with the Doppler bursts. The
        other meetings of the interface
@@ -519,7 +528,10 @@ Weaknesses
        ``safety_band`` and the ECC table, shadow and absent-RAM cases keep
        that frame. Each was run alone with ``--opt all=1`` on seed 1 after
        the cut and passed, but ``make top-long``, ``make ecc-sweep`` and
-       ``make switching`` were not run whole. The harness does not enforce
+       ``make switching`` were not run whole. Of the cases that ``make
+       top-long`` runs, ``late_close_doppler``, ``late_close_gather``,
+       ``late_close_ring`` and ``close_stray_beat`` were also each run alone
+       with ``--opt all=1`` on seed 1 and passed. The harness does not enforce
        the frame-timing rule, so a case that queues short frames back to
        back can see legal ``NO_HALF`` drops.
    * - Cover point of a commit in the frame-start cycle
