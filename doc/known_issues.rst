@@ -27,19 +27,6 @@ Failing tests
        *N*, the ring write of *N* - 1 and a commit check) and passes. The
        eight-entry table and its assertion are covered by ``test-axi`` (held
        frames).
-   * - ``test-top-abort_reason_late``
-     - The case keeps the beamformer busy with one frame (256 beams), aborts
-       the next frame with a late error response to its last Doppler write,
-       lets a third frame take that half and cuts it in chirp 1, and
-       requires the second frame's own reason in its record. It fails its
-       set-up check: the second frame's record followed the error response by
-       29 cycles, before the third frame was aborted, so the second frame was
-       not aborted after its end marker had left ``prs_cfar`` and its half
-       was still its own when ``prs_angle`` looked it up. A frame's markers
-       apparently wait for its Doppler write-back responses, so a late
-       Doppler write error cannot build this condition. The records of
-       aborted owners in ``prs_angle`` that fix the condition are exercised
-       only by ``test-angle``, which drives the half state itself.
    * - ``test-model-ddm_headroom``
      - A 12-transmitter DDM target at ``dop_shift`` = ``dop_log2`` reaches
        52.8 dB SQNR, below 60 dB, because each transmitter carries 1/12 of
@@ -245,6 +232,12 @@ Targets not met or not measured
        band-line groups added to ``test-dfft`` after that run raise its run
        from 170.5 CPU seconds to 202.9 and 215.8 in two later runs, all
        with coverage on the shared machine, and leave its build as it was.
+       That measurement also predates ``test-top-late_close_doppler``, ``test-top-late_close_gather``,
+       ``test-top-late_close_ring`` and ``test-top-close_stray_beat``, which
+       add 735,843 core cycles to the suite (182,775 each for the first
+       three and 187,518 for the last, seed 1), and the present form of
+       ``test-top-abort_reason_late``, which takes 81,560. CI has not been
+       timed again.
 
 Weaknesses
 ----------
@@ -312,6 +305,17 @@ Weaknesses
        ``prs_cfar`` and is not reached by any top-level test. The bound
        checker asserts in every test that holds ``prs_angle`` that no record
        waiting for its start marker is replaced.
+       ``test-top-abort_reason_late`` builds one aborted owner behind a later
+       one: the victim frame is aborted by its own frame watchdog 11,467
+       cycles after its last Doppler write-back response, while the ring
+       writes of the busy frame ahead of it are held, and the next frame
+       takes its half and is cut. The victim is recorded with
+       ``WATCHDOG``. The ports do not show whether the victim's start marker
+       reached ``prs_angle`` before or after the takeover, so the case shows
+       the outcome but not which lookup gave the reason, and no cover point
+       names the queue. The abort record that the case relies on is kept
+       as specified, and ``test-angle`` shows the record that gives the
+       reason.
    * - AXI request port rate
      - Each request port of ``prs_axi`` accepts at most one burst every two
        cycles, because its ready comes from a registered lookup. A single
@@ -343,6 +347,32 @@ Weaknesses
        are offered. This was found by reading the RTL of the close grant.
        Whether any unit can pause that way was not worked out, no test
        places it, and the close checker does not cover half reuse.
+   * - Write errors after the close
+     - ``prs_seq`` grants the close of a frame only when no burst of the
+       frame has been in flight for two cycles, but the in-flight table
+       counts a burst only once ``prs_axi`` has accepted it. A burst of the
+       frame that a unit has not yet offered at the grant would not hold it.
+       ``test-top-late_axi_error`` answers the last Doppler write-back burst
+       of a frame 20,000 cycles late with SLVERR and passes on the tree
+       before the close grant as well, because the frame's first ring write
+       came 30 cycles after that response in both runs.
+       ``test-top-late_close_doppler``, ``test-top-late_close_gather`` and
+       ``test-top-late_close_ring`` answer the last Doppler write-back burst,
+       the last gather read or the first ring write of a frame with SLVERR,
+       placed against the frame record response and ``irq_frame`` of a
+       reference frame. Every frame was recorded aborted with ``AXI_RESP``.
+       The frame record followed the error response by 61 cycles (Doppler
+       write-back) and 129 cycles (gather) at every offset, in CI and in the
+       27 offsets of each with ``--opt all=1`` (980,599 core cycles each, seed
+       1), so those bursts hold the record itself and cross the close only as
+       the reference frame places it. Only the ring write was answered after
+       the frame record response, and there the grant waited for it. With
+       ``--opt all=1`` its error response was placed in every cycle from 8
+       before to 18 after the frame record response, the last 8 of them after
+       the reference frame's ``irq_frame``, and all 27 frames were recorded
+       aborted (980,599 core cycles, seed 1). These cases do not make a unit
+       offer a burst of a frame after its frame record, so the fault above is
+       still not shown.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a
@@ -351,10 +381,24 @@ Weaknesses
        no grant, the close checker does not check its requests after the
        close.
    * - Meetings without a test
-     - No test places an abort other than the frame watchdog in the cycle
-       of a close grant (``test-top-abort_at_close`` places the watchdog
-       there). Error responses to a read and a write burst of the same frame
-       in one cycle are placed for a Doppler read and a Doppler write-back
+     - ``test-top-abort_at_close`` places the frame watchdog in the cycle of
+       a close grant. An AXI error of a frame cannot meet its own grant,
+       because its burst stays in flight until the error is reported and
+       the grant waits until no burst has been in flight for two cycles.
+       ``test-top-late_close_ring`` therefore places the error response
+       around the frame record response instead, and the frame is recorded
+       aborted at every offset. An ingress abort cannot name a frame whose
+       close is being granted, because ``prs_ingress`` aborts only its open
+       frame (framing errors and ``INGRESS_RESET`` alike) and a frame asks
+       for its close only after its capture is done. The only ingress report
+       that can name such a frame is ``CHIRP_COUNT`` for a beat after it,
+       which ``test-top-close_stray_beat`` places around the close. With
+       ``--opt all=1`` the report fell between 8 cycles before and 20 cycles
+       after the frame record response, in steps of about four cycles set by
+       the ingress clock, and all 27 frames stayed good as specified
+       (1,012,417 core cycles, seed 1). Error responses to a read and a
+       write burst of the same frame in one cycle are placed for a Doppler
+       read and a Doppler write-back
        only (``test-top-meet_axi_frame_errors``). Gathers and ring writes of
        one frame are not met with each other or with the Doppler bursts. The
        other meetings of the interface
@@ -571,7 +615,10 @@ Weaknesses
        ``safety_band`` and the ECC table, shadow and absent-RAM cases keep
        that frame. Each was run alone with ``--opt all=1`` on seed 1 after
        the cut and passed, but ``make top-long``, ``make ecc-sweep`` and
-       ``make switching`` were not run whole. The harness does not enforce
+       ``make switching`` were not run whole. Of the cases that ``make
+       top-long`` runs, ``late_close_doppler``, ``late_close_gather``,
+       ``late_close_ring`` and ``close_stray_beat`` were also each run alone
+       with ``--opt all=1`` on seed 1 and passed. The harness does not enforce
        the frame-timing rule, so a case that queues short frames back to
        back can see legal ``NO_HALF`` drops.
    * - Cover point of a commit in the frame-start cycle

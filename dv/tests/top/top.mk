@@ -22,6 +22,7 @@ TOP_CASES += meet_regs meet_commit_abort meet_axi_errors meet_no_half meet_enabl
 TOP_CASES += late_axi_error abort_at_close ring_same_settings abort_reason_late
 TOP_CASES += meet_axi_frame_errors meet_no_half_at_frame meet_irq_clears
 TOP_CASES += spec_log_frames spec_seq_bound spec_irq_head spec_commit_capture spec_table_iq_slots spec_table_cal_slots
+TOP_CASES += late_close_doppler late_close_gather late_close_ring close_stray_beat
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -96,7 +97,8 @@ abort-sweep:
 # the other cases whose CI runs take a sample of a sweep or leave out a leading frame, each run whole, and
 # capture_1024, whose frame CI runs inside sizes
 TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
-  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo spec_table_iq_slots spec_table_cal_slots
+  meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo spec_table_iq_slots spec_table_cal_slots \
+  late_close_doppler late_close_gather late_close_ring close_stray_beat
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top
