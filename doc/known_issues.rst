@@ -313,9 +313,8 @@ Weaknesses
        ``WATCHDOG``. The ports do not show whether the victim's start marker
        reached ``prs_angle`` before or after the takeover, so the case shows
        the outcome but not which lookup gave the reason, and no cover point
-       names the queue. The abort record that the case relies on is kept
-       as specified, and ``test-angle`` shows the record that gives the
-       reason.
+       names the records. ``test-angle`` drives the half state itself and
+       checks the records directly.
    * - AXI request port rate
      - Each request port of ``prs_axi`` accepts at most one burst every two
        cycles, because its ready comes from a registered lookup. A single
