@@ -22,23 +22,30 @@ LINT_FILELISTS :=
 
 all: lint test elab
 
-# lint first; elaboration and the mutants run beside the tests; the test summary closes the log
-# the suite runs once, built with coverage, and the coverage report reads its data; the mutants build without it
-# lint first; elaboration runs beside the tests, which run once with coverage; the formal proofs
-# and the mutants follow, so that no stage starves the time-limited tests of a small machine
+# The top-level model build starts at once, with lint and elaboration beside it. The mutants start as soon as
+# the suite leaves a core idle, and the formal proofs follow the coverage report, so that both cores stay busy.
+CI_TAIL := $(BUILD)/ci_tail
+
 ci:
-	$(MAKE) --no-print-directory lint
 	mkdir -p $(BUILD)
-	( $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
-	$(MAKE) --no-print-directory test COVERAGE=1 | tee $(BUILD)/ci_test.log; test_rc=$${PIPESTATUS[0]}; wait; \
+	rm -f $(CI_TAIL) $(BUILD)/ci_lint.rc $(BUILD)/ci_elab.rc $(BUILD)/ci_mutants.rc
+	( $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1; echo $$? > $(BUILD)/ci_lint.rc; \
+	  $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
+	( while [ ! -e $(CI_TAIL) ]; do sleep 5; done; \
+	  $(MAKE) --no-print-directory mutants COVERAGE=0 > $(BUILD)/ci_mutants.log 2>&1; \
+	  echo $$? > $(BUILD)/ci_mutants.rc ) & \
+	$(MAKE) --no-print-directory test COVERAGE=1 TEST_TAIL=$(CI_TAIL) | tee $(BUILD)/ci_test.log; \
+	test_rc=$${PIPESTATUS[0]}; touch $(CI_TAIL); \
 	$(MAKE) --no-print-directory coverage COVERAGE=1 > $(BUILD)/ci_coverage.log 2>&1; coverage_rc=$$?; \
 	$(MAKE) --no-print-directory formal > $(BUILD)/ci_formal.log 2>&1; formal_rc=$$?; \
-	$(MAKE) --no-print-directory mutants COVERAGE=0 > $(BUILD)/ci_mutants.log 2>&1; mutants_rc=$$?; \
-	echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; echo "---- coverage"; cat $(BUILD)/ci_coverage.log; \
+	wait; \
+	echo "---- lint"; cat $(BUILD)/ci_lint.log; echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; \
+	echo "---- coverage"; cat $(BUILD)/ci_coverage.log; \
 	echo "---- formal"; grep '^formal:' $(BUILD)/ci_formal.log; echo "---- mutants"; cat $(BUILD)/ci_mutants.log; \
 	echo "---- result"; tail -1 $(BUILD)/ci_test.log; \
-	[ $$test_rc -eq 0 ] && [ $$coverage_rc -eq 0 ] && [ $$formal_rc -eq 0 ] && [ $$mutants_rc -eq 0 ] \
-	  && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ]
+	[ $$test_rc -eq 0 ] && [ $$coverage_rc -eq 0 ] && [ $$formal_rc -eq 0 ] \
+	  && [ "$$(cat $(BUILD)/ci_lint.rc)" = 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] \
+	  && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
 
 # coverage switch
 COVERAGE_DIR := $(BUILD)/coverage
@@ -130,7 +137,8 @@ elab:
 	@echo "elab: passed"
 
 test:
-	$(PYTHON) dv/run_tests.py --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) $(TEST_TARGETS)
+	$(PYTHON) dv/run_tests.py --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) \
+	  $(if $(TEST_TAIL),--tail-file $(TEST_TAIL)) $(TEST_TARGETS)
 
 # unit builds follow the coverage setting
 $(DFE_SIM) $(RFFT_SIM) $(ANGLE_SIM) $(AXI_BUILD)/Vprs_axi_tb $(DFFT_BUILD)/Vprs_dfft_tb $(SEQ_BUILD)/Vseq_tb: \

@@ -70,6 +70,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=max(1, cores // 2))
     # folder for the coverage data of each simulation and the list of targets that ran
     parser.add_argument("--coverage")
+    # file created once the last target has started and a slot is free, so that a caller can start its next
+    # stage on the idle core; it is also created when the run ends
+    parser.add_argument("--tail-file")
     args = parser.parse_args()
 
     if not args.targets:
@@ -91,10 +94,16 @@ def main():
     shared = [t for t in by_cost if t.startswith(("test-top-", "test-e2e-", "test-switch-"))]
     order = shared[:1] + [t for t in by_cost if t not in shared] + shared[1:]
 
+    def mark_tail():
+        if args.tail_file and not os.path.exists(args.tail_file):
+            open(args.tail_file, "w").close()
+
     passed = failed = expected = 0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         futures = [pool.submit(run, t, args.build, jobs, coverage) for t in order]
-        for fut in concurrent.futures.as_completed(futures):
+        for done, fut in enumerate(concurrent.futures.as_completed(futures), 1):
+            if len(order) - done < args.parallel:
+                mark_tail()
             target, rc, secs, log = fut.result()
             if coverage:
                 ran.write("%s %d\n" % (target, rc))
@@ -112,6 +121,7 @@ def main():
                 sys.stdout.write(tail(log))
             sys.stdout.flush()
 
+    mark_tail()
     print("known issues failing: %d" % expected)
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
