@@ -85,7 +85,8 @@ VTOP_CHECKERS := $(filter-out %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv))
   $(filter %_bind.sv %_binds.sv,$(wildcard dv/checkers/*.sv))
 VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL_DIR)/*.sv) $(VTOP_CHECKERS) \
   $(COVERAGE_MODE) $(COVERAGE_CONFIG)
-# compile settings, lowered by the mutant builds
+# compile settings, lowered by the mutant builds. The model stays at -O1 because -O2 ran the commit and
+# capture_128 cases about a fifth slower with coverage, and its build took longer.
 TOP_CXX_OPT ?= -O2
 VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 VTOP_SPLIT ?= --output-split 4000 --output-split-cfuncs 4000
