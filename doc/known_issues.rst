@@ -187,8 +187,8 @@ Runs outside CI
        the README.
 
    * - ``make formal``
-     - Eleven SymbiYosys tasks under ``dv/formal`` pass. The target is not
-       part of ``make ci``. On the shared 8-core machine it took 6.3 minutes
+     - Eleven SymbiYosys tasks under ``dv/formal`` pass. ``make ci`` runs
+       the target beside the mutants. On the shared 8-core machine it took 6.3 minutes
        of wall time and 3.5 minutes of processor time, two tasks at a time.
        It was not run on a dedicated 2-core machine. An earlier run under
        heavier load timed out in the FIFO and ring tasks, whose limits were
@@ -210,32 +210,39 @@ Targets not met or not measured
        ``prs_dfft`` is not timed on the current tree, and the whole block is
        not timed.
    * - CI time on a 2-core machine
-     - Missed. ``.ci/run`` from a clean clone of the current tree, with an
-       empty HOME and limited to cores 0 and 1 of the shared 8-core machine
-       (``taskset -c 0,1``), passed in 70.5 minutes of wall time and 136 CPU
-       minutes, against the budget of 60 minutes and the limit of 120: lint,
+     - Met with little margin. ``.ci/run`` from a clean clone of the current
+       tree, with an empty HOME and limited to cores 0 and 1 of the shared
+       8-core machine (``taskset -c 0,1``), passed in 59.2 minutes of wall
+       time and 117 CPU minutes, against the budget of 60 minutes: lint,
        elaboration, the suite with coverage (123 passed, 3 known failures),
        coverage (98.3 % of lines, 97.6 % of branches, 89 of 89 cover
-       points), formal (11 of 11) and mutants (29 killed, M24 waived, 24.0
-       CPU minutes). The suite took about 61 minutes of it. An earlier
-       measurement on 2 cores, on the tree before the last fix to the angle
-       testbench and the ring proof, took 62.0 minutes and 121 CPU minutes
-       with ``test-angle``, the ring proof and the seven angle mutant rows
-       failing early. Its tests ran about a quarter faster than the same tests
-       in the passing run, so the machine's load accounts for much of the
-       difference. The top-level model runs at about 2,000 to 2,400 core
-       cycles per CPU second with coverage, and in a profile of
-       ``test-top-capture_128`` about a quarter of the time went to the 32
-       beamformer lanes, which are evaluated every cycle. The last cuts to
-       ``commit_frame_passed``, ``ecc_multi``, the ECC table, shadow and
-       absent-RAM cases, ``errpair_sources``, ``safety_dwin_ct``,
-       ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and
-       ``test-switch-short`` removed 587,250 core cycles, about 4 CPU
-       minutes. The longest cases left spend their cycles on frames that
-       their checks or sizes need, such as the 512-point Doppler frames of
-       ``ecc_dfft_delay_long``, and a unit test spends most of its time on
-       its own build. Faster simulation of the top-level model, rather than
-       shorter cases, is what the budget needs.
+       points), formal (11 of 11) and mutants (29 killed, M24 waived, 22.0
+       CPU minutes). The suite took about 46 minutes of it. The run before it,
+       with the same cases, missed at 70.5 minutes and 136 CPU minutes.
+       ``make ci`` now builds the top-level model with lint and elaboration
+       beside it, starts the mutants as soon as the suite leaves a core
+       idle and runs the proofs beside the mutants. That removes idle time
+       on the second core, but the work itself was not reduced, and most of
+       the 19 CPU minutes between the two runs comes from a lighter load on
+       the shared machine, because the same tests ran about a sixth faster.
+       A run under the heavier load would miss the budget again.
+       The aim of about 50 minutes was not reached. Two ideas were measured
+       and dropped. With coverage, the top-level model built with
+       ``OPT_FAST=-O2`` ran ``test-top-commit`` (628,124 core cycles) in
+       174.5 CPU seconds against 140.8 at ``-O1``, and
+       ``test-top-capture_128`` in 16.5 to 18.2 CPU seconds against 13.7 to
+       14.4 in two runs each, while a sample of 12 of its source files took
+       9 % longer to compile, so ``-O1`` stays. Coverage uses only line
+       (with branch) and user points, which ``make coverage`` reads, and
+       the cost of the counters was not measured. In a profile of
+       ``test-top-capture_128``, 19 % of the samples fell in the 32
+       beamformer lanes. Their products and sums are already registered
+       under their enables, and most of their per-cycle work is in the
+       bound RAM assertions and the SECDED encoder and decoder of the two
+       RAM wrappers of each lane, which ``prs_angle_lane`` and
+       ``prs_angle_engine`` do not contain, so those two files were not
+       changed. ``test-top-commit`` was not shortened, and the mutant
+       control runs and builds were not changed.
 
 Weaknesses
 ----------
