@@ -92,6 +92,12 @@ module prs_seq_frames
   localparam int unsigned REQ_CUBE = 4;
   localparam int unsigned REQ_ECC = 5;
   localparam int unsigned REQS = REQ_ECC + ECC_SRCS;
+  // A unit may offer a burst of a lost frame for four cycles after the half state shows it, and the
+  // offers reach the frame logic one cycle later, so the half of an aborted frame is released or
+  // written by a new owner only once the abort has been shown for five cycles.
+  localparam int unsigned UNIT_STOP = 4;
+  localparam int unsigned RELEASE_AGE = UNIT_STOP + 1;
+  localparam int unsigned AGE_W = $clog2(RELEASE_AGE + 1);
 
   typedef struct packed {
     logic [FRAME_W-1:0] frame;
@@ -122,6 +128,7 @@ module prs_seq_frames
   logic           [     HALVES-1:0]                 half_cap_done_q;
   logic           [     HALVES-1:0]                 half_closed_q;
   logic           [     HALVES-1:0]                 half_bcast_q;
+  logic           [     HALVES-1:0][     AGE_W-1:0] half_age_q;
   logic           [     HALVES-1:0]                 wd_fired_q;
   logic           [     HALVES-1:0][WATCHDOG_W-1:0] wd_limit_q;
   logic           [     HALVES-1:0][WATCHDOG_W-1:0] wd_count_q;
@@ -129,6 +136,7 @@ module prs_seq_frames
   logic                                             hold_half_q;
   logic           [    FRAME_W-1:0]                 hold_frame_q;
   logic                                             hold_cap_done_q;
+  logic           [      AGE_W-1:0]                 hold_age_q;
 
   // chirp timer of the open frame
   logic                                             open_valid_q;
@@ -176,6 +184,8 @@ module prs_seq_frames
   logic           [     HALVES-1:0]                 release_half;
   logic           [     HALVES-1:0]                 half_busy;
   logic                                             hold_busy;
+  logic                                             hold_offered;
+  logic           [     HALVES-1:0]                 half_stopped;
   logic                                             hold_release;
   logic           [     HALVES-1:0]                 wd_run;
   logic           [     HALVES-1:0]                 wd_fire;
@@ -434,7 +444,9 @@ module prs_seq_frames
                       & (cube_seq_done.tag.frame == half_frame_q[half]);
       half_busy[half] = frame_in_flight(axi_seq_inflight, half_frame_q[half]);
       half_offered[half] = frame_offered(req_offer_valid, req_offer_frame, half_frame_q[half]);
-      release_half[half] = half_valid_q[half] & ~half_bcast_q[half] & ~half_busy[half]
+      half_stopped[half] = ~half_aborted_q[half] | (half_age_q[half] == AGE_W'(RELEASE_AGE));
+      release_half[half] = half_valid_q[half] & ~half_bcast_q[half] & ~half_busy[half] & ~half_offered[half]
+                         & half_stopped[half]
                          & (half_closed_q[half] | (half_aborted_q[half] & half_cap_done_q[half]));
       wd_run[half]    = half_valid_q[half] & half_cap_done_q[half] & ~half_closed_q[half]
                       & ~half_aborted_q[half] & ~wd_fired_q[half] & (wd_limit_q[half] != '0);
@@ -482,6 +494,7 @@ module prs_seq_frames
       half_cap_done_q <= '0;
       half_closed_q   <= '0;
       half_bcast_q    <= '0;
+      half_age_q      <= '0;
       wd_fired_q      <= '0;
       wd_limit_q      <= '0;
       wd_count_q      <= '0;
@@ -495,6 +508,7 @@ module prs_seq_frames
           half_cap_done_q[half] <= 1'b0;
           half_closed_q[half]   <= 1'b0;
           half_bcast_q[half]    <= 1'b0;
+          half_age_q[half]      <= '0;
           wd_fired_q[half]      <= 1'b0;
           wd_limit_q[half]      <= prof[use_slot].frame_watchdog;
           wd_count_q[half]      <= '0;
@@ -516,6 +530,9 @@ module prs_seq_frames
             half_bcast_q[half] <= 1'b1;
           end else if (half == 0 || !half_bcast_q[0]) begin
             half_bcast_q[half] <= 1'b0;
+          end
+          if (half_aborted_q[half] && !half_stopped[half]) begin
+            half_age_q[half] <= half_age_q[half] + 1'b1;
           end
           if (wd_fire[half]) begin
             wd_fired_q[half] <= 1'b1;
@@ -549,8 +566,10 @@ module prs_seq_frames
   assign seq_post_answer = answer_q;
 
   // a new frame may take the half of an aborted frame; cube writes wait for its bursts
-  assign hold_busy    = frame_in_flight(axi_seq_inflight, hold_frame_q);
-  assign hold_release = hold_valid_q & hold_cap_done_q & ~hold_busy;
+  assign hold_busy = frame_in_flight(axi_seq_inflight, hold_frame_q);
+  assign hold_offered = frame_offered(req_offer_valid, req_offer_frame, hold_frame_q);
+  assign hold_release = hold_valid_q & hold_cap_done_q & ~hold_busy & ~hold_offered
+                      & (hold_age_q == AGE_W'(RELEASE_AGE));
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
@@ -558,14 +577,19 @@ module prs_seq_frames
       hold_half_q     <= 1'b0;
       hold_frame_q    <= '0;
       hold_cap_done_q <= 1'b0;
+      hold_age_q      <= '0;
     end else if (start_fire && accept && hand_over) begin
-      hold_valid_q    <= 1'b1;
-      hold_half_q     <= half_sel;
-      hold_frame_q    <= half_frame_q[half_sel];
+      hold_valid_q <= 1'b1;
+      hold_half_q <= half_sel;
+      hold_frame_q <= half_frame_q[half_sel];
       hold_cap_done_q <= half_cap_done_q[half_sel] | done_hit[half_sel];
+      hold_age_q <= half_stopped[half_sel] ? half_age_q[half_sel] : half_age_q[half_sel] + 1'b1;
     end else begin
       if (hold_release) begin
         hold_valid_q <= 1'b0;
+      end
+      if (hold_valid_q && hold_age_q != AGE_W'(RELEASE_AGE)) begin
+        hold_age_q <= hold_age_q + 1'b1;
       end
       if (cube_seq_done_valid && cube_seq_done.tag.frame == hold_frame_q) begin
         hold_cap_done_q <= 1'b1;
