@@ -2,7 +2,8 @@ module prs_seq_frames_fv
   import prs_pkg::*;
 #(
     parameter int TABLE_DEPTH = 16,
-    parameter int ENTRY_BITS  = 64
+    parameter int ENTRY_BITS  = 64,
+    parameter int OFFERS      = RD_PORTS + WR_PORTS
 ) (
     input logic                                        core_clk,
     input logic                                        core_rst_n,
@@ -14,6 +15,8 @@ module prs_seq_frames_fv
     input logic                                        post_seq_ask_valid,
     input logic            [                FRAME_W-1:0] post_seq_ask_frame,
     input prs_inflight_t   [       INFLIGHT_ENTRIES-1:0] axi_seq_inflight,
+    input logic            [                 OFFERS-1:0] req_offer_valid,
+    input logic            [   OFFERS-1:0][FRAME_W-1:0] req_offer_frame,
     input prs_half_t       [             NUM_HALVES-1:0] seq_all_half,
     input logic            [             NUM_HALVES-1:0] half_closed_q,
     input logic            [             NUM_HALVES-1:0] half_cap_done_q,
@@ -98,6 +101,15 @@ module prs_seq_frames_fv
     return found;
   endfunction
 
+  function automatic logic offered(input logic [FRAME_W-1:0] frame);
+    logic found;
+    found = 1'b0;
+    for (int source = 0; source < OFFERS; source++) begin
+      found |= req_offer_valid[source] && req_offer_frame[source] == frame;
+    end
+    return found;
+  endfunction
+
   // last cycle's view of each half and of the hold
   logic [NUM_HALVES-1:0] owned_last_q;
   logic [NUM_HALVES-1:0] busy_last_q;
@@ -132,6 +144,48 @@ module prs_seq_frames_fv
       hold_last_q      <= hold_valid_q;
       hold_busy_last_q <= busy(hold_frame_q);
       hold_done_last_q <= hold_cap_done_q;
+    end
+  end
+
+  // cycles in a row that a half has shown its frame aborted, and the same count carried into a hold
+  localparam int unsigned SHOWN_MIN = 6;
+  logic [NUM_HALVES-1:0][2:0] shown_q;
+  logic [2:0] hold_shown_q;
+  logic [NUM_HALVES-1:0] offered_last_q;
+  logic [NUM_HALVES-1:0] aborted_last_q;
+  logic hold_offered_last_q;
+
+  function automatic logic [2:0] count_up(input logic [2:0] count);
+    return count == 3'd7 ? count : count + 1'b1;
+  endfunction
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      shown_q             <= '0;
+      hold_shown_q        <= '0;
+      offered_last_q      <= '0;
+      aborted_last_q      <= '0;
+      hold_offered_last_q <= 1'b0;
+    end else begin
+      for (int half = 0; half < NUM_HALVES; half++) begin
+        if (!(seq_all_half[half].owned && seq_all_half[half].aborted)) begin
+          shown_q[half] <= '0;
+        end else if (owned_last_q[half] && frame_last_q[half] == seq_all_half[half].frame && !alloc_last_q[half]) begin
+          shown_q[half] <= count_up(shown_q[half]);
+        end else begin
+          shown_q[half] <= 3'd1;
+        end
+        offered_last_q[half] <= offered(seq_all_half[half].frame);
+        aborted_last_q[half] <= seq_all_half[half].owned && seq_all_half[half].aborted;
+      end
+      if (alloc[0] && seq_all_half[0].owned) begin
+        hold_shown_q <= count_up(count_up(shown_q[0]));
+      end else if (alloc[1] && seq_all_half[1].owned) begin
+        hold_shown_q <= count_up(count_up(shown_q[1]));
+      end else if (hold_valid_q) begin
+        hold_shown_q <= count_up(hold_shown_q);
+      end
+      hold_offered_last_q <= offered(hold_frame_q);
     end
   end
 
@@ -171,6 +225,12 @@ module prs_seq_frames_fv
       a_takeover_half1_held : assert (takeover_held[1]);
       a_hold_release_idle : assert (!(hold_last_q && !hold_valid_q) || (!hold_busy_last_q && hold_done_last_q));
       a_hold_blocks_writes : assert (!hold_valid_q || seq_cube_hold == (2'b01 << hold_half_q));
+      a_release_half0_not_offered : assert (!released[0] || !offered_last_q[0]);
+      a_release_half1_not_offered : assert (!released[1] || !offered_last_q[1]);
+      a_release_half0_stopped : assert (!released[0] || !aborted_last_q[0] || shown_q[0] >= 3'(SHOWN_MIN));
+      a_release_half1_stopped : assert (!released[1] || !aborted_last_q[1] || shown_q[1] >= 3'(SHOWN_MIN));
+      a_hold_release_not_offered : assert (!(hold_last_q && !hold_valid_q) || !hold_offered_last_q);
+      a_hold_release_stopped : assert (!(hold_last_q && !hold_valid_q) || hold_shown_q >= 3'(SHOWN_MIN));
     end
   end
 `endif
@@ -191,6 +251,8 @@ bind prs_seq_frames prs_seq_frames_fv #(
     .post_seq_ask_valid  (post_seq_ask_valid),
     .post_seq_ask_frame  (post_seq_ask_frame),
     .axi_seq_inflight    (axi_seq_inflight),
+    .req_offer_valid     (req_offer_valid),
+    .req_offer_frame     (req_offer_frame),
     .seq_all_half        (seq_all_half),
     .half_closed_q       (half_closed_q),
     .half_cap_done_q     (half_cap_done_q),
