@@ -2260,6 +2260,138 @@ int main(int argc, char **argv) {
     steps(5);
   }
 
+  // With nothing else holding it, an aborted frame's half is released in the sixth cycle after the half
+  // state first shows the abort, or in the third cycle after the last cycle in which a request of the
+  // frame is offered. The hold on a new owner's cube writes ends the same way.
+  printf("aborted half released after the units stop\n");
+  {
+    auto owned = [](unsigned h) { return ((top->half_owned >> h) & 1) != 0; };
+    auto shown_at = [&](unsigned h, unsigned frame) {
+      for (int n = 0; n < 10; ++n) {
+        if (half_is(h, true, frame, true, PRS_RSN_AXI_RESP)) return cycle;
+        step();
+      }
+      return uint64_t(0);
+    };
+    auto axi_abort = [](unsigned frame) {
+      top->axi_err_valid = 1;
+      top->axi_err_frame = frame;
+      step();
+    };
+
+    unsigned fk = next_frame;
+    StartRsp rk = start_frame();
+    check(rk.accept, "frame %u accepted", fk);
+    evt(fk, false, false, true);
+    cube_done(fk);
+    steps(4);
+    axi_abort(fk);
+    uint64_t shown = shown_at(rk.half, fk);
+    check(shown != 0, "frame %u shown aborted", fk);
+    uint64_t freed = 0;
+    for (int n = 0; n < 20 && freed == 0; ++n) {
+      step();
+      if (!owned(rk.half)) freed = cycle;
+    }
+    check(freed == shown + 6, "half %u released %llu cycles after frame %u is shown aborted (6)", rk.half,
+          (unsigned long long)(freed - shown), fk);
+
+    // an offer of the aborted frame held past the margin
+    unsigned fm = next_frame;
+    StartRsp rm = start_frame();
+    check(rm.accept, "frame %u accepted", fm);
+    evt(fm, false, false, true);
+    cube_done(fm);
+    steps(4);
+    top->offer_frame = fm;
+    top->offer_rd_valid = 1u << PRS_RD_PORT_DFFT;
+    axi_abort(fm);
+    shown = shown_at(rm.half, fm);
+    check(shown != 0, "frame %u shown aborted", fm);
+    steps(20);
+    check(owned(rm.half), "half %u kept while a Doppler read of frame %u is offered", rm.half, fm);
+    top->offer_rd_valid = 0;
+    top->offer_wr_valid = 1u << PRS_WR_PORT_DFFT;
+    steps(3);
+    check(owned(rm.half), "half %u kept while a Doppler write of frame %u is offered", rm.half, fm);
+    top->offer_wr_valid = 0;
+    uint64_t last_offer = cycle - 1;
+    uint64_t seen = 0;
+    for (int n = 0; n < 20 && seen == 0; ++n) {
+      step();
+      if (!owned(rm.half)) seen = cycle;
+    }
+    check(seen == last_offer + 3, "half %u released %llu cycles after the last offer of frame %u (3)", rm.half,
+          (unsigned long long)(seen - last_offer), fm);
+
+    // a hand-over: both halves owned, the aborted one taken at once, its writes held past the margin
+    unsigned fa = next_frame;
+    StartRsp ra = start_frame();
+    unsigned fb = next_frame;
+    StartRsp rb = start_frame();
+    check(ra.accept && rb.accept && ra.half != rb.half, "frames %u and %u hold both halves", fa, fb);
+    evt(fb, false, false, true);
+    cube_done(fb);
+    steps(2);
+    top->offer_frame = fb;
+    top->offer_wr_valid = 1u << PRS_WR_PORT_CUBE;
+    axi_abort(fb);
+    shown = shown_at(rb.half, fb);
+    check(shown != 0, "frame %u shown aborted", fb);
+    unsigned fc = next_frame;
+    StartRsp rc = start_frame();
+    check(rc.accept && rc.half == rb.half, "frame %u takes the half of aborted frame %u", fc, fb);
+    steps(10);
+    check(top->cube_hold == (1u << rb.half), "writes into half %u held while a write of frame %u is offered", rb.half,
+          fb);
+    top->offer_wr_valid = 0;
+    last_offer = cycle - 1;
+    seen = 0;
+    for (int n = 0; n < 20 && seen == 0; ++n) {
+      step();
+      if (top->cube_hold == 0) seen = cycle;
+    }
+    check(seen == last_offer + 3, "hold released %llu cycles after the last offer of frame %u (3)",
+          (unsigned long long)(seen - last_offer), fb);
+
+    // a hand-over with nothing offered waits for the margin alone
+    unsigned fd = next_frame;
+    evt(fc, false, false, true);
+    cube_done(fc);
+    steps(2);
+    axi_abort(fc);
+    shown = shown_at(rc.half, fc);
+    check(shown != 0, "frame %u shown aborted", fc);
+    steps(1);
+    top->start_req = 1;
+    top->start_frame = fd;
+    start_rsps.clear();
+    uint64_t held_until = 0;
+    for (int n = 0; n < 20 && held_until == 0; ++n) {
+      step();
+      if (!start_rsps.empty() && top->cube_hold == 0) held_until = cycle;
+      if (start_rsps.empty() && !owned(rc.half)) break;
+    }
+    bool taken = !start_rsps.empty() && start_rsps.front().accept && start_rsps.front().half == rc.half;
+    check(taken, "frame %u takes the half of aborted frame %u", fd, fc);
+    check(taken && held_until == shown + 6, "hold released %llu cycles after frame %u is shown aborted (6)",
+          (unsigned long long)(held_until - shown), fc);
+    steps(2);
+    ++next_frame;
+
+    close_frame(fk, rk.slot, 1);
+    close_frame(fm, rm.slot, 1);
+    close_frame(fb, rb.slot, 1);
+    close_frame(fc, rc.slot, 1);
+    evt(fa, false, false, true);
+    cube_done(fa);
+    cube_done(fd);
+    close_frame(fa, ra.slot);
+    close_frame(fd, rc.slot);
+    steps(10);
+    check(top->capture == 0, "capture idle");
+  }
+
   printf("ring settings and the head\n");
   {
     check((rd(PRS_STATUS) & (PRS_STATUS_ENABLED | PRS_STATUS_CAPTURE | PRS_STATUS_PROCESS)) == 0, "idle");
