@@ -22,7 +22,12 @@ module prs_close_chk
     input prs_abort_t                     seq_post_answer,
     input logic                           post_answer_taken,
     input logic                           start_fire,
-    input logic        [     FRAME_W-1:0] start_frame
+    input logic        [     FRAME_W-1:0] start_frame,
+    // half releases and the end of a hold, as decided in prs_seq
+    input logic        [  NUM_HALVES-1:0] release_half,
+    input logic        [  NUM_HALVES-1:0][FRAME_W-1:0] half_frame,
+    input logic                           hold_release,
+    input logic        [     FRAME_W-1:0] hold_frame
 );
 
   localparam int unsigned FRAMES = 1 << FRAME_W;
@@ -33,9 +38,20 @@ module prs_close_chk
     return port != RD_PORT_SEQ;
   endfunction
 
+  // Ring writes and steering-matrix reads do not touch the cube, so an aborted frame's record may
+  // still be written after its half was released.
+  function automatic logic rd_port_of_cube(input int port);
+    return port == RD_PORT_DFFT || port == RD_PORT_GATHER;
+  endfunction
+
+  function automatic logic wr_port_of_cube(input int port);
+    return port == WR_PORT_CUBE || port == WR_PORT_DFFT;
+  endfunction
+
   // bursts of every frame accepted and not yet answered, frames granted their close, last offers
   logic [7:0] burst_count_q[FRAMES];
   logic       granted_q    [FRAMES];
+  logic       released_q   [FRAMES];
   logic [RD_PORTS-1:0] rd_offer_q;
   logic [RD_PORTS-1:0][FRAME_W-1:0] rd_frame_q;
   logic [WR_PORTS-1:0] wr_offer_q;
@@ -45,6 +61,15 @@ module prs_close_chk
   logic [FRAME_W-1:0] grant_frame;
   logic offered_now;
   logic offered_before;
+
+  function automatic logic gone(input logic [FRAME_W-1:0] frame);
+    logic now;
+    now = hold_release && hold_frame == frame;
+    for (int half = 0; half < NUM_HALVES; half++) begin
+      now |= release_half[half] && half_frame[half] == frame;
+    end
+    return now || released_q[frame];
+  endfunction
 
   // A grant is an answer without a reason that prs_post takes while it waits for it. prs_seq also
   // answers a repeated ask of a frame that no longer holds a half, after an abort released it, and
@@ -75,6 +100,7 @@ module prs_close_chk
       for (int frame = 0; frame < FRAMES; frame++) begin
         burst_count_q[frame] = '0;
         granted_q[frame]     = 1'b0;
+        released_q[frame]    = 1'b0;
       end
       rd_offer_q = '0;
       wr_offer_q = '0;
@@ -113,6 +139,25 @@ module prs_close_chk
         end
       end
 
+      // A release is decided from the offers of the cycle before, so a request of the frame offered in
+      // the cycle of the decision would also reach prs_axi after its half changed.
+      for (int port = 0; port < RD_PORTS; port++) begin
+        if (rd_port_of_cube(port) && req_axi_rd_valid[port]) begin
+          a_no_read_after_release :
+          assert (!gone(req_axi_rd[port].tag.frame))
+          else $error("read port %0d offers a burst of frame %0d after its half was released or handed over",
+                      port, req_axi_rd[port].tag.frame);
+        end
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (wr_port_of_cube(port) && req_axi_wr_valid[port]) begin
+          a_no_write_after_release :
+          assert (!gone(req_axi_wr[port].tag.frame))
+          else $error("write port %0d offers a burst of frame %0d after its half was released or handed over",
+                      port, req_axi_wr[port].tag.frame);
+        end
+      end
+
       // accepted bursts, then answered ones
       for (int port = 0; port < RD_PORTS; port++) begin
         if (rd_port_of_frame(port) && req_axi_rd_valid[port] && axi_req_rd_ready[port]) begin
@@ -140,8 +185,17 @@ module prs_close_chk
       if (grant) begin
         granted_q[grant_frame] = 1'b1;
       end
+      if (hold_release) begin
+        released_q[hold_frame] = 1'b1;
+      end
+      for (int half = 0; half < NUM_HALVES; half++) begin
+        if (release_half[half]) begin
+          released_q[half_frame[half]] = 1'b1;
+        end
+      end
       if (start_fire) begin
-        granted_q[start_frame] = 1'b0;
+        granted_q[start_frame]  = 1'b0;
+        released_q[start_frame] = 1'b0;
       end
       for (int port = 0; port < RD_PORTS; port++) begin
         rd_offer_q[port] = rd_port_of_frame(port) && req_axi_rd_valid[port];

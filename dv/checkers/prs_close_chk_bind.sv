@@ -14,5 +14,9 @@ bind prs_top prs_close_chk u_prs_close_chk (
     .seq_post_answer   (seq_post_answer),
     .post_answer_taken (u_post.answer_hit && !u_post.answer_refused && !u_post.frame_aborted),
     .start_fire        (u_seq.u_frames.start_fire),
-    .start_frame       (u_seq.u_frames.start_frame)
+    .start_frame       (u_seq.u_frames.start_frame),
+    .release_half      (u_seq.u_frames.release_half),
+    .half_frame        (u_seq.u_frames.half_frame_q),
+    .hold_release      (u_seq.u_frames.hold_release),
+    .hold_frame        (u_seq.u_frames.hold_frame_q)
 );
