@@ -71,6 +71,8 @@ bind prs_seq_frames prs_seq_frames_prop u_prs_seq_frames_prop (
     .core_clk            (core_clk),
     .core_rst_n          (core_rst_n),
     .axi_seq_inflight    (axi_seq_inflight),
+    .req_offer_valid     (req_offer_valid),
+    .req_offer_frame     (req_offer_frame),
     .seq_all_half        (seq_all_half),
     .half_closed_q       (half_closed_q),
     .half_cap_done_q     (half_cap_done_q),
