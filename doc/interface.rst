@@ -428,10 +428,12 @@ Frame timing rule
 
 Two cube halves mean frame *N* + 2 can start capture only after frame *N*
 has released its half. A frame releases its half when ``prs_post`` has
-closed it (with or without a record) and no burst of the frame is in flight.
-An aborted frame releases its half once no burst of it is in flight. The
-processing time of a frame, from the last sample of its last chirp to its
-release, is at most
+closed it (with or without a record), no burst of the frame is in flight
+and no request of it was offered in the cycle before. An aborted frame
+releases its half once nothing of it is offered or in flight and the half
+state has shown the abort long enough for every unit to stop (see Cube half
+state). The processing time of a frame, from the last sample of its last
+chirp to its release, is at most
 
    *T* = *T*\ :sub:`drain` + *T*\ :sub:`dop` + *T*\ :sub:`cfar` + *T*\ :sub:`beam`
 
@@ -1403,12 +1405,12 @@ Capture overrun
    offered until the port takes it. Once no burst of the frame is offered,
    ``prs_cube_wr`` reports the capture done with status aborted, possibly
    before the frame's end marker and its last write responses. The half is
-   released when that report has arrived and no burst of the frame is in
-   flight. A frame start before the release takes the half over, and its cube
-   writes wait until the report has arrived and no burst of the overrun frame
-   is in flight. When the frame ahead still owns the other half, as it does
-   while the write port stalls, the next frame therefore captures into the
-   overrun frame's half instead of being dropped with ``NO_HALF``.
+   released after that report under the release rule of an aborted frame
+   (see Cube half state). A frame start before the release takes the half
+   over, and its cube writes wait under the same rule. When the frame ahead
+   still owns the other half, as it does while the write port stalls, the
+   next frame therefore captures into the overrun frame's half instead of
+   being dropped with ``NO_HALF``.
 
 Cube half state
    ``prs_seq`` drives the state of both halves on ``seq_all_half``, one
@@ -1432,10 +1434,30 @@ Cube half state
    recorded abort sets ``aborted`` and ``reason``, and they stay set while
    the same frame owns the half. A release clears ``owned``. A frame start
    that takes the half of an aborted frame replaces ``frame``. Frame starts
-   and releases wait while an abort is being broadcast, so a broadcast abort
-   is shown for at least two cycles before its half is released or taken
-   over. A capture done with status aborted marks a half that no abort has
-   marked yet, without a broadcast.
+   wait while an abort is being broadcast, so a broadcast abort is shown for
+   at least two cycles before its half is taken over. A capture done with
+   status aborted marks a half that no abort has marked yet, without a
+   broadcast.
+
+   The half of an aborted frame is released in the cycle after one in which
+   all of these hold:
+
+   * The capture of the frame has ended (capture done reported), or
+     ``prs_post`` has closed the frame.
+   * No burst of the frame is in flight in ``prs_axi``.
+   * No request of the frame was offered to ``prs_axi`` in the cycle before.
+   * ``seq_all_half`` has shown the abort in each of the five cycles before.
+
+   When a frame start has taken the half over, the same conditions end the
+   hold on the new owner's cube writes (``seq_cube_hold``) instead. With
+   nothing else to wait for, the half is therefore released, or the hold
+   ends, in the sixth cycle after ``seq_all_half`` first shows the abort, and
+   never earlier. A request of the frame offered last in cycle *t* delays it
+   to cycle *t* + 3 at the earliest. The margin covers the four cycles in
+   which ``prs_dfft`` and ``prs_angle`` may still offer a burst of a lost
+   frame (see below) and the cycle in which ``prs_seq`` registers the
+   offers, so no burst of an aborted frame reaches ``prs_axi`` after its half
+   is released or written by another frame.
 
    A frame is lost when its half is not owned, is owned by another frame, or
    is marked aborted. A lost frame never becomes good again. ``prs_dfft`` and
@@ -2467,6 +2489,10 @@ Where requests meet
      - the close waits until no request of the frame is offered and no burst
        of it has been in flight for two cycles, so an error response to the
        burst aborts the frame
+   * - abort of a frame while a unit still offers or issues a burst of it
+     - the half is released, or a new owner's cube writes are let through,
+       only after the burst has its response and the release conditions
+       under Cube half state hold
    * - abort of a frame after ``prs_seq`` has granted its close
      - logged only, the ring and the half state do not change
    * - ECC repair and a table load to other slots

@@ -329,15 +329,19 @@ Weaknesses
        RTL, ``prs_post`` has left the wait one cycle earlier and ignores it,
        so the margin is one cycle. The close checker counts only the answers
        that ``prs_post`` takes (test plan, Close checker).
-   * - Half release counts accepted bursts only
-     - The release of a closed or aborted frame's half, and the hold of a
-       handed-over half, wait for the bursts that ``prs_axi`` has accepted,
-       not for requests offered or still to be offered. If a unit paused
-       between two bursts of an aborted frame with none in flight, the half
-       could be released and taken by a new frame before the last bursts
-       are offered. This was found by reading the RTL of the close grant.
-       Whether any unit can pause that way was not worked out, no test
-       places it, and the close checker does not cover half reuse.
+   * - Half release and late offers
+     - Fixed. The release of an aborted frame's half and the end of the
+       hold on a handed-over half now also wait until no request of the
+       frame was offered in the cycle before and the half state has shown
+       the abort for five cycles, which covers the four-cycle stop bound of
+       ``prs_dfft`` and ``prs_angle`` and the registered offers. The release
+       is shown by ``test-seq`` and the unbounded ``prs_seq_frames`` proof.
+       The close checker fails a request of a frame on a cube port after its
+       half was released or its hold ended, but it does not compare a
+       release with its own count of bursts in flight. No top-level case is
+       known to make a unit offer a burst of an aborted frame inside the
+       margin, and the four-cycle stop bound of the two units is taken from
+       the specification, not measured at the top level.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a

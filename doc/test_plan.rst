@@ -263,6 +263,16 @@ when any request of a frame is offered after its close was granted. A new
 frame start with the same frame number clears the close. The commit-check
 reads of ``prs_seq`` carry no frame of their own and are left out.
 
+The checker also fails when a request of a frame is offered on a cube port
+(Doppler reads and write-back, capture writes and gathers) in or after the
+cycle in which ``prs_seq`` decides to release the frame's half or to end
+the hold on a half that another frame took over. The release is decided
+from the offers of the cycle before, so an offer in the cycle of the
+decision would also reach ``prs_axi`` after the half changed. Ring writes
+and steering-matrix reads do not touch the cube and are left out, because
+the record of an aborted frame is written after its half is released. A
+frame start with the same number clears the release.
+
 ``prs_seq`` also answers without a reason an ask of a frame that holds no
 half. By the RTL, the asks still on their way when an abort releases the
 frame's half get that answer one cycle after ``prs_post`` has left the wait
@@ -299,6 +309,22 @@ every port and expects the grant two to six cycles after the last hold
 ended. On a copy of the RTL whose grant ignores the offered requests (a
 deliberate test fault, not part of the repository), every hold check of the
 case fails.
+
+A second ``test-seq`` case aborts a captured frame with nothing of it
+offered or in flight and expects the half released in the sixth cycle after
+the half state first shows the abort. It then holds a Doppler read and a
+Doppler write of an aborted frame offered for 23 cycles, expects the half
+kept, and expects the release in the third cycle after the last offer. Two
+further frames take over an aborted half while a capture write of the old
+frame is offered and while nothing is offered, and the hold on the new
+owner's writes must end in the third cycle after the last offer and in the
+sixth cycle after the abort is first shown. The expected cycles are those
+of the release rule under Cube half state in the Purlin-RSP interface
+specification. On a copy of the RTL with the release rule that waited for
+accepted bursts only (a deliberate test fault, not part of the repository),
+the seven checks of the case on release and hold cycles fail and the other
+648 checks of ``test-seq`` pass. On the same copy, ``prs_seq_frames/prove``
+fails ``a_hold_release_stopped`` at step 7.
 
 CI and long versions
 --------------------
