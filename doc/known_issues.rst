@@ -338,7 +338,12 @@ Weaknesses
        is shown by ``test-seq`` and the unbounded ``prs_seq_frames`` proof.
        The close checker fails a request of a frame on a cube port after its
        half was released or its hold ended, but it does not compare a
-       release with its own count of bursts in flight. No top-level case is
+       release with its own count of bursts in flight, and that check has
+       not been shown to fail. On a copy with an early release (test plan,
+       Close checker) no top-level case offered a request of the frame after
+       the release, and the failing cases stopped on the sequencer
+       assertions first. A fault that makes a unit offer late, as a delayed
+       half state in ``prs_dfft`` would, was not built. No top-level case is
        known to make a unit offer a burst of an aborted frame inside the
        margin, and the four-cycle stop bound of the two units is taken from
        the specification, not measured at the top level.

@@ -273,6 +273,28 @@ and steering-matrix reads do not touch the cube and are left out, because
 the record of an aborted frame is written after its half is released. A
 frame start with the same number clears the release.
 
+This release check has not been shown to fail. It was run on a copy of the
+RTL whose release ignores the in-flight table, the offered requests and the
+abort margin (a deliberate test fault, not part of the repository).
+``test-top-abort_doppler``, ``test-top-abort_beam``,
+``test-top-abort_pair``, ``test-top-safety_overrun_stall`` and
+``test-top-abort_capture`` passed on that copy, because no request of the
+aborted frame was offered at or after the early release. The other three
+cases failed on the sequencer assertions, not on the close checker.
+
+.. list-table:: Early release fault, top-level cases that failed
+   :header-rows: 1
+
+   * - Target
+     - Result
+   * - ``test-top-abort_overrun``
+     - ``a_release_drained`` and ``a_release_idle`` fail at 65,021,187 ps
+   * - ``test-top-meet_no_half``
+     - ``a_release_drained``, ``a_release_idle`` and ``a_release_stopped``
+       fail at 83,881,963 ps
+   * - ``test-top-abort_at_close``
+     - ``a_release_stopped`` fails at 115,086,015 ps
+
 ``prs_seq`` also answers without a reason an ask of a frame that holds no
 half. By the RTL, the asks still on their way when an abort releases the
 frame's half get that answer one cycle after ``prs_post`` has left the wait
@@ -324,7 +346,9 @@ specification. On a copy of the RTL with the release rule that waited for
 accepted bursts only (a deliberate test fault, not part of the repository),
 the seven checks of the case on release and hold cycles fail and the other
 648 checks of ``test-seq`` pass. On the same copy, ``prs_seq_frames/prove``
-fails ``a_hold_release_stopped`` at step 7.
+fails ``a_hold_release_stopped`` at step 7, and ``test-seq`` with the
+simulation properties stops on ``a_release_stopped`` in the first release
+of the case.
 
 CI and long versions
 --------------------
