@@ -339,20 +339,27 @@ Weaknesses
        RTL, ``prs_post`` has left the wait one cycle earlier and ignores it,
        so the margin is one cycle. The close checker counts only the answers
        that ``prs_post`` takes (test plan, Close checker).
-   * - Half release counts accepted bursts only
-     - The release of a closed or aborted frame's half, and the hold of a
-       handed-over half, wait for the bursts that ``prs_axi`` has accepted,
-       not for requests offered or still to be offered. If a unit paused
-       between two bursts of an aborted frame with none in flight, the half
-       could be released and taken by a new frame before the last bursts
-       are offered. This was found by reading the RTL of the close grant.
-       Whether any unit can pause that way was not worked out, no test
-       places it, and the close checker does not cover half reuse.
-   * - Write errors after the close
-     - ``prs_seq`` grants the close of a frame only when no burst of the
-       frame has been in flight for two cycles, but the in-flight table
-       counts a burst only once ``prs_axi`` has accepted it. A burst of the
-       frame that a unit has not yet offered at the grant would not hold it.
+   * - Half release and late offers
+     - Fixed. The release of an aborted frame's half and the end of the
+       hold on a handed-over half now also wait until no request of the
+       frame was offered in the cycle before and the half state has shown
+       the abort for five cycles, which covers the four-cycle stop bound of
+       ``prs_dfft`` and ``prs_angle`` and the registered offers. The release
+       is shown by ``test-seq`` and the unbounded ``prs_seq_frames`` proof.
+       The close checker fails a request of a frame on a cube port after its
+       half was released or its hold ended, but it does not compare a
+       release with its own count of bursts in flight, and that check has
+       not been shown to fail. On a copy with an early release (test plan,
+       Close checker) no top-level case offered a request of the frame after
+       the release, and the failing cases stopped on the sequencer
+       assertions first. A fault that makes a unit offer late, as a delayed
+       half state in ``prs_dfft`` would, was not built. No top-level case is
+       known to make a unit offer a burst of an aborted frame inside the
+       margin, and the four-cycle stop bound of the two units is taken from
+       the specification, not measured at the top level.
+   * - Late error responses around the close
+     - ``prs_seq`` now holds the close grant also for a request of the frame
+       offered and not yet accepted (see Close grant and late offers).
        ``test-top-late_axi_error`` answers the last Doppler write-back burst
        of a frame 20,000 cycles late with SLVERR and passes on the tree
        before the close grant as well, because the frame's first ring write
@@ -372,8 +379,8 @@ Weaknesses
        before to 18 after the frame record response, the last 8 of them after
        the reference frame's ``irq_frame``, and all 27 frames were recorded
        aborted (980,599 core cycles, seed 1). These cases do not make a unit
-       offer a burst of a frame after its frame record, so the fault above is
-       still not shown.
+       offer a burst of a frame after its frame record, so the hold on an
+       offered request is shown by ``test-seq`` only.
    * - Closes without a record
      - A frame closed without a frame record (ring full) or with a record
        already written as aborted or dropped does not ask ``prs_seq`` for a
