@@ -388,9 +388,10 @@ built. Each was fixed and has its test.
      - minor
      - The window is merged first and held while another read of the unit
        fails, as in ``prs_rfft``.
-     - Not yet covered. ``test-top-safety_dwin_ct`` places a window error
-       and a corner-turn error in one frame, not in one cycle, and
-       ``test-rfft`` covers only the hold of ``prs_rfft``.
+     - ``test-dfft`` (``same_cycle_held_*``: window and corner-turn reads
+       failing in one cycle in every mix of corrected and uncorrectable,
+       with the hold empty or holding a report, forced at the RAM wrappers),
+       and ``test-top-safety_dwin_ct`` for both errors in one frame
    * - 42
      - A frame aborted after its end marker left ``prs_cfar``, whose half was
        released or taken over before ``prs_angle`` saw its start marker, was
@@ -441,9 +442,30 @@ built. Each was fixed and has its test.
        then taken and aborted again for a later owner before ``prs_angle``
        saw its start marker, was closed with reason 0.
      - minor
-     - ``prs_angle`` queues up to four aborted owners per half in frame
-       order and looks a start marker up in the oldest entry.
-     - ``test-top-abort_reason_late`` (victim aborted by its own frame
+     - ``prs_angle`` records the frame and reason of every aborted owner
+       whose start marker is still to come, one record per frame number
+       modulo 64, and clears it when that start marker is taken.
+     - ``test-angle`` (62 aborted owners of one half waiting at once, and an
+       owner aborted after the next start marker was taken), and
+       ``test-top-abort_reason_late`` (victim aborted by its own frame
        watchdog behind a busy frame whose ring writes are held, its half
        then taken by a frame cut in chirp 8). The ports do not show which
        lookup of ``prs_angle`` gave the reason.
+   * - 47
+     - A Doppler delay-line (``DFFT_DLY``) error report named address 0
+       instead of the word address of the failing read.
+     - minor
+     - Each delay line passes its RAM's read address to the report.
+     - ``test-dfft`` (the same-cycle cases that name a delay line)
+   * - 48
+     - An aborted frame's half could be released, or handed to its new
+       owner, two cycles after the abort showed, inside the four cycles in
+       which ``prs_dfft`` and ``prs_angle`` may still offer a burst of the
+       lost frame, and the release looked only at bursts that ``prs_axi``
+       had accepted.
+     - serious
+     - The release and the end of the hold also wait until no request of
+       the frame is offered and the abort has shown for five cycles.
+     - ``test-seq`` (release against the margin and the held offers), the
+       ``prs_seq_frames`` proof, and the close checker of every top-level
+       case (no cube request of a frame after its half is released)
