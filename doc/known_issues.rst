@@ -296,13 +296,11 @@ Weaknesses
      - The error and repair queues of ``prs_seq`` are sized from their worst
        case and guarded by overflow assertions in every test, but no test
        fills either queue to its limit.
-   * - Abort reasons in ``prs_angle``
-     - Fixed. The four-entry queue per half, which dropped a fifth aborted
-       owner and let entries of started frames hide a later frame's entry,
-       is replaced by one record per frame number modulo 64 for owners whose
-       start marker is still to come. ``test-angle`` covers 62 aborted
-       owners of one half at once and a frame aborted after the next start
-       marker was taken. The bound of fewer than 64 waiting frames is
+   * - Abort records in ``prs_angle``
+     - ``prs_angle`` keeps one record per frame number modulo 64 for aborted
+       owners whose start marker is still to come (design review, row 46).
+       ``test-angle`` covers 62 aborted owners of one half at once and a
+       frame aborted after the next start marker was taken. The bound of fewer than 64 waiting frames is
        reasoned from the depths of ``prs_seq``, ``prs_dfft`` and
        ``prs_cfar`` and is not reached by any top-level test. The bound
        checker asserts in every test that holds ``prs_angle`` that no record
@@ -340,12 +338,12 @@ Weaknesses
        so the margin is one cycle. The close checker counts only the answers
        that ``prs_post`` takes (test plan, Close checker).
    * - Half release and late offers
-     - Fixed. The release of an aborted frame's half and the end of the
-       hold on a handed-over half now also wait until no request of the
-       frame was offered in the cycle before and the half state has shown
-       the abort for five cycles, which covers the four-cycle stop bound of
-       ``prs_dfft`` and ``prs_angle`` and the registered offers. The release
-       is shown by ``test-seq`` and the unbounded ``prs_seq_frames`` proof.
+     - The release of an aborted frame's half and the end of the hold on a
+       handed-over half wait until no request of the frame was offered in
+       the cycle before and the half state has shown the abort for five
+       cycles, which covers the four-cycle stop bound of ``prs_dfft`` and
+       ``prs_angle`` and the registered offers (design review, row 48). The
+       release is shown by ``test-seq`` and the unbounded ``prs_seq_frames`` proof.
        The close checker fails a request of a frame on a cube port after its
        half was released or its hold ended, but it does not compare a
        release with its own count of bursts in flight, and that check has
