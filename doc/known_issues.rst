@@ -484,8 +484,18 @@ Weaknesses
        cycles, a limit of the testbench.
    * - Cover points
      - ``make coverage`` over the CI suite hits all 89 cover points of
-       ``doc/test_plan.rst``, measured by the 2-core CI run of the current
-       tree. The 12-transmitter TDM and the K = 16 DDM points each
+       ``doc/test_plan.rst``. On the tree with the range FFT delay-line
+       control derived in the line and the registered ``prs_angle`` ECC
+       reports, the suite was run with ``COVERAGE=1`` two targets at a time
+       (129 passed, 3 known failures) and ``make coverage`` gave 7,011 of
+       7,130 lines (98.3 %), 2,891 of 2,962 branches (97.6 %) and 89 of 89
+       cover points, the same totals as the run before. By unit,
+       ``prs_angle`` gave 98.0 % of lines and branches and ``prs_rfft``
+       97.9 % and 97.8 %. ``prs_post`` gave 97.4 % and 96.4 %, below the
+       98.0 % and 97.2 % of the per-unit figures in the test plan, which come
+       from an older run, and the lines it lost were not traced. No
+       exclusion lies in a ``prs_rfft`` or ``prs_angle`` file, and the six
+       constant-function exclusions still cover their functions. The 12-transmitter TDM and the K = 16 DDM points each
        rest on one CI case, and the DROP point on ``test-top-cover_modes``,
        whose detection FIFO never fills, so dropping itself is checked only
        by ``test-dfft``. The two range-size points could not be met as first written,
