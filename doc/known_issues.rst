@@ -494,8 +494,9 @@ Weaknesses
        97.9 % and 97.8 %. ``prs_post`` gave 97.4 % and 96.4 %, below the
        98.0 % and 97.2 % of the per-unit figures in the test plan, which come
        from an older run. Its missed lines are the bodies of the ring
-       pointer functions ``ring_used`` and ``ring_next`` and the refused
-       close answer of the abort and record steps. It was not traced which
+       pointer functions ``ring_used`` and ``ring_next``, a refused close
+       answer (``answer_refused``) in the abort flag and in the frame state,
+       and a ``FRM_RECORD`` cycle without ``frame_we``. It was not traced which
        of these were hit in the older run, or why. No
        exclusion lies in a ``prs_rfft`` or ``prs_angle`` file, and the six
        constant-function exclusions still cover their functions. The 12-transmitter TDM and the K = 16 DDM points each
