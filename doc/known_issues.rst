@@ -80,10 +80,11 @@ Runs outside CI
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
        unchecked before placement. The flow's own timing step did not finish
-       on the largest units in the time available, so ``prs_rfft`` and
-       ``prs_angle`` are timed as lean designs (``SYNTH_LEAN``), by OpenROAD
-       after ``repair_design -pre_placement`` where they are also named in
-       ``SYNTH_BUFFERED``. That timing has no wire delay and no timing
+       on the largest units in the time available, so ``prs_rfft``,
+       ``prs_dfft`` and ``prs_angle`` are timed as lean designs
+       (``SYNTH_LEAN``), by OpenROAD after ``repair_design
+       -pre_placement`` where they are also named in ``SYNTH_BUFFERED``.
+       That timing has no wire delay and no timing
        repair, so its slack is not a placed result. ``prs_rfft`` (901,029
        cells) meets the core clock by 80.2 ps with buffered nets
        (``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``).
@@ -111,13 +112,24 @@ Runs outside CI
        are from the tree before it. The 4,744.0 ps it failed by with no net
        buffered was the missing buffer tree of one vector RAM read-address
        bit with 192 loads.
-       ``prs_dfft`` has not been synthesized on the current tree. Its run
-       (``make synth-prs_dfft SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
-       SYNTH_MEMORY=9``) was started after the other two and stopped for
-       lack of time after 7.6 minutes of synthesis, at 2.1 GB, in Yosys's
-       flip-flop legalization ahead of technology mapping by ABC. Its
-       figures come from the tree before the twiddle table was folded to
-       one octant and before the held ECC reports and delay-line changes.
+       ``prs_dfft`` (1,411,464 cells, 298,617 µm\ :sup:`2`) fails the core
+       clock by 213.0 ps with buffered nets (TNS -18,396.0 ps, 95
+       endpoints, ``make synth-prs_dfft SYNTH_LEAN=prs_dfft
+       SYNTH_BUFFERED=prs_dfft SYNTH_MEMORY=9`` on the current RTL of the
+       unit). Every failing endpoint is a register of ``u_ecc_merge``.
+       The worst path starts at the read data of the
+       write-buffer macro (218 ps), crosses its SECDED decoder (about
+       840 ps), the test in ``u_ecc_hold`` for a report from any of the 61
+       sources that it does not hold (about 360 ps) and the merge's first
+       stage (about 375 ps) into ``group_corr_info_q``, with no net above a fanout of 10, so
+       buffering cannot close it. ``prs_dfft`` feeds its RAMs' reports to
+       the hold and the merge without a register. Registering the flags and
+       their information ahead of the hold, as ``prs_angle`` now does,
+       would leave the decoder path alone in its cycle and delay the ECC
+       event by one cycle. The change is in the RTL of ``prs_dfft`` and has
+       not been made. The synthesis took 38 minutes of wall time (2.9 GB
+       peak) and the buffered timing 27 minutes (6.7 GB resident) on one
+       core of the shared machine. ``repair_design`` added 22,776 buffers.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
@@ -213,8 +225,8 @@ Targets not met or not measured
        count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
        failed by 30.4 ps in its ECC merge and has not been timed since its
        ECC reports were registered (see ``make synth`` above),
-       ``prs_dfft`` is not timed on the current tree, and the whole block is
-       not timed.
+       ``prs_dfft`` fails by 213.0 ps in its ECC merge (see ``make synth``
+       above), and the whole block is not timed.
    * - CI time on a 2-core machine
      - Missed. ``.ci/run`` from a clean clone of the current tree, with an
        empty HOME and limited to cores 0 and 1 of the shared 8-core machine
