@@ -97,21 +97,20 @@ Runs outside CI
        SYNTH_MEMORY=9`` stopped after 5.5 minutes in the Yosys technology
        mapping at the 9 GB address-space cap (8.9 GB peak) on a shared
        machine, so its cell count and slack are missing.
-       ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
-       buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
-       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
-       endpoint is a stage 1 count register of ``u_ecc_merge``
-       (``group_corr_q``). The path starts at the read data of a lane's
-       vector RAM macro (218 ps), crosses the SECDED decoder (about 900 ps)
-       and the merge's group count (about 530 ps), with no net above a
-       fanout of 10, so buffering cannot close it. The corrected and
-       uncorrectable flags and their information are now registered ahead
-       of the merge, as in ``prs_rfft``, which delays the ECC event by one
-       cycle and leaves the decoder path alone in its cycle. The unit has not
-       been synthesized or timed again since that change, so these figures
-       are from the tree before it. The 4,744.0 ps it failed by with no net
-       buffered was the missing buffer tree of one vector RAM read-address
-       bit with 192 loads.
+       ``prs_angle`` (1,476,969 cells) meets the core clock by 13.5 ps with
+       buffered nets on the current RTL (``make synth-prs_angle
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Its worst path runs
+       from the read register of the lane 0 calibration flop memory through
+       its SECDED correction into the calibration product. Before the
+       corrected and uncorrectable flags and their information were
+       registered ahead of the merge, the unit failed by 30.4 ps (TNS
+       -127.5 ps, 9 endpoints) on the path from a vector RAM macro through
+       its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That
+       path now has a register of its own at its end, and the worst path into
+       ``u_ecc_merge`` has +1,010.3 ps. The 4,744.0 ps the earlier tree
+       failed by with no net buffered was the missing buffer tree of one
+       vector RAM read-address bit with 192 loads. The unbuffered timing was
+       not run again.
        ``prs_dfft`` (1,411,464 cells, 298,617 µm\ :sup:`2`) fails the core
        clock by 213.0 ps with buffered nets (TNS -18,396.0 ps, 95
        endpoints, ``make synth-prs_dfft SYNTH_LEAN=prs_dfft
@@ -222,11 +221,9 @@ Targets not met or not measured
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
-       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
-       failed by 30.4 ps in its ECC merge and has not been timed since its
-       ECC reports were registered (see ``make synth`` above),
-       ``prs_dfft`` fails by 213.0 ps in its ECC merge (see ``make synth``
-       above), and the whole block is not timed.
+       count through a register, ``prs_rfft`` +80.2 ps, ``prs_angle``
+       +13.5 ps). ``prs_dfft`` fails by 213.0 ps in its ECC merge (see
+       ``make synth`` above), and the whole block is not timed.
    * - CI time on a 2-core machine
      - Missed. ``.ci/run`` from a clean clone of the current tree, with an
        empty HOME and limited to cores 0 and 1 of the shared 8-core machine
