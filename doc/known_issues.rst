@@ -136,7 +136,8 @@ Runs outside CI
    * - ``make pnr``
      - Built for the units that fit whole (``prs_ingress``,
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
-       ``prs_post``). Only the runs named in README have finished.
+       ``prs_post``). Only the runs named in README have finished, and
+       ``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` are clean.
        ``make pnr-prs_safe_regs`` on the current RTL is clean, with +21.7 ps
        of WC setup slack on the path from ``apb_paddr`` through the register
        decode to ``apb_pslverr``, which is left 30 % of the period by the
@@ -150,15 +151,15 @@ Runs outside CI
        registers and macro inputs. With a minimum of 30 % the run passed
        clock-tree synthesis with 109 hold buffers on 97 endpoints, but it
        was stopped unfinished in global routing. ``make pnr-prs_axi`` has
-       not been run again. ``make pnr-prs_cube_wr`` on the
-       current RTL, with a minimum core input delay of 30 %, passed
-       clock-tree synthesis (29,516 cells with 898 hold buffers on 167
-       endpoints, +1.1 ps setup and +0.01 ps hold at the WC corner with
-       parasitics estimated from placement) and was stopped unfinished in
-       the pin access of global routing, 25 minutes after it started,
-       because the time available for it ran out. An earlier run with a
-       minimum of 10 % was stopped unfinished in detailed routing. These
-       runs were made beside synthesis and simulation on the shared
+       not been run again. ``make pnr-prs_cube_wr`` on the current RTL of
+       the unit, with a minimum core input delay of 30 %, is clean (28,037
+       cells, 5,361 µm\ :sup:`2`, every net routed, 0 DRC violations,
+       setup +68.2 ps WC and +396.7 ps BC, hold +71.3 ps WC and +26.3 ps
+       BC, TNS 0 at both corners). Clock-tree synthesis inserted 898 hold
+       buffers on 167 endpoints. The run took 3 hours of wall time on two
+       cores, 2 hours 12 minutes of it in seven iterations of detailed
+       routing. An earlier run with a minimum of 10 % was stopped
+       unfinished in detailed routing. These runs were made beside synthesis and simulation on the shared
        machine, where the detailed route of the 13,538-cell
        ``prs_safe_regs`` took 106 minutes. ``prs_post`` (69,990
        synthesized cells) was not laid out, because the flow needs about 18 GB
