@@ -67,10 +67,11 @@ Runs outside CI
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
        unchecked before placement. The flow's own timing step did not finish
-       on the largest units in the time available, so ``prs_rfft`` and
-       ``prs_angle`` are timed as lean designs (``SYNTH_LEAN``), by OpenROAD
-       after ``repair_design -pre_placement`` where they are also named in
-       ``SYNTH_BUFFERED``. That timing has no wire delay and no timing
+       on the largest units in the time available, so ``prs_rfft``,
+       ``prs_dfft`` and ``prs_angle`` are timed as lean designs
+       (``SYNTH_LEAN``), by OpenROAD after ``repair_design
+       -pre_placement`` where they are also named in ``SYNTH_BUFFERED``.
+       That timing has no wire delay and no timing
        repair, so its slack is not a placed result. ``prs_rfft`` (901,029
        cells) meets the core clock by 80.2 ps with buffered nets
        (``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``).
@@ -83,28 +84,38 @@ Runs outside CI
        SYNTH_MEMORY=9`` stopped after 5.5 minutes in the Yosys technology
        mapping at the 9 GB address-space cap (8.9 GB peak) on a shared
        machine, so its cell count and slack are missing.
-       ``prs_angle`` (1,457,589 cells) fails the core clock by 30.4 ps with
-       buffered nets (TNS -127.5 ps, 9 endpoints, ``make synth-prs_angle
-       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Every failing
-       endpoint is a stage 1 count register of ``u_ecc_merge``
-       (``group_corr_q``). The path starts at the read data of a lane's
-       vector RAM macro (218 ps), crosses the SECDED decoder (about 900 ps)
-       and the merge's group count (about 530 ps), with no net above a
-       fanout of 10, so buffering cannot close it. The corrected and
-       uncorrectable flags and their information are now registered ahead
-       of the merge, as in ``prs_rfft``, which delays the ECC event by one
-       cycle and leaves the decoder path alone in its cycle. The unit has not
-       been synthesized or timed again since that change, so these figures
-       are from the tree before it. The 4,744.0 ps it failed by with no net
-       buffered was the missing buffer tree of one vector RAM read-address
-       bit with 192 loads.
-       ``prs_dfft`` has not been synthesized on the current tree. Its run
-       (``make synth-prs_dfft SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
-       SYNTH_MEMORY=9``) was started after the other two and stopped for
-       lack of time after 7.6 minutes of synthesis, at 2.1 GB, in Yosys's
-       flip-flop legalization ahead of technology mapping by ABC. Its
-       figures come from the tree before the twiddle table was folded to
-       one octant and before the held ECC reports and delay-line changes.
+       ``prs_angle`` (1,476,969 cells) meets the core clock by 13.5 ps with
+       buffered nets on the current RTL (``make synth-prs_angle
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``). Its worst path runs
+       from the read register of the lane 0 calibration flop memory through
+       its SECDED correction into the calibration product. Before the
+       corrected and uncorrectable flags and their information were
+       registered ahead of the merge, the unit failed by 30.4 ps (TNS
+       -127.5 ps, 9 endpoints) on the path from a vector RAM macro through
+       its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That
+       path now has a register of its own at its end, and the worst path into
+       ``u_ecc_merge`` has +1,010.3 ps. The 4,744.0 ps the earlier tree
+       failed by with no net buffered was the missing buffer tree of one
+       vector RAM read-address bit with 192 loads. The unbuffered timing was
+       not run again.
+       ``prs_dfft`` (1,411,464 cells, 298,617 µm\ :sup:`2`) fails the core
+       clock by 213.0 ps with buffered nets (TNS -18,396.0 ps, 95
+       endpoints, ``make synth-prs_dfft SYNTH_LEAN=prs_dfft
+       SYNTH_BUFFERED=prs_dfft SYNTH_MEMORY=9`` on the current RTL of the
+       unit). Every failing endpoint is a register of ``u_ecc_merge``.
+       The worst path starts at the read data of the
+       write-buffer macro (218 ps), crosses its SECDED decoder (about
+       840 ps), the test in ``u_ecc_hold`` for a report from any of the 61
+       sources that it does not hold (about 360 ps) and the merge's first
+       stage (about 375 ps) into ``group_corr_info_q``, with no net above a fanout of 10, so
+       buffering cannot close it. ``prs_dfft`` feeds its RAMs' reports to
+       the hold and the merge without a register. Registering the flags and
+       their information ahead of the hold, as ``prs_angle`` now does,
+       would leave the decoder path alone in its cycle and delay the ECC
+       event by one cycle. The change is in the RTL of ``prs_dfft`` and has
+       not been made. The synthesis took 38 minutes of wall time (2.9 GB
+       peak) and the buffered timing 27 minutes (6.7 GB resident) on one
+       core of the shared machine. ``repair_design`` added 22,776 buffers.
        The whole block synthesized on an earlier tree, but its timing step
        was stopped by lack of memory (24 GB). Its synthesis on the current
        tree, to be timed by OpenSTA alone, had not finished after two hours,
@@ -112,7 +123,8 @@ Runs outside CI
    * - ``make pnr``
      - Built for the units that fit whole (``prs_ingress``,
        ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``,
-       ``prs_post``). Only the runs named in README have finished.
+       ``prs_post``). Only the runs named in README have finished, and
+       ``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` are clean.
        ``make pnr-prs_safe_regs`` on the current RTL is clean, with +21.7 ps
        of WC setup slack on the path from ``apb_paddr`` through the register
        decode to ``apb_pslverr``, which is left 30 % of the period by the
@@ -126,15 +138,15 @@ Runs outside CI
        registers and macro inputs. With a minimum of 30 % the run passed
        clock-tree synthesis with 109 hold buffers on 97 endpoints, but it
        was stopped unfinished in global routing. ``make pnr-prs_axi`` has
-       not been run again. ``make pnr-prs_cube_wr`` on the
-       current RTL, with a minimum core input delay of 30 %, passed
-       clock-tree synthesis (29,516 cells with 898 hold buffers on 167
-       endpoints, +1.1 ps setup and +0.01 ps hold at the WC corner with
-       parasitics estimated from placement) and was stopped unfinished in
-       the pin access of global routing, 25 minutes after it started,
-       because the time available for it ran out. An earlier run with a
-       minimum of 10 % was stopped unfinished in detailed routing. These
-       runs were made beside synthesis and simulation on the shared
+       not been run again. ``make pnr-prs_cube_wr`` on the current RTL of
+       the unit, with a minimum core input delay of 30 %, is clean (28,037
+       cells, 5,361 µm\ :sup:`2`, every net routed, 0 DRC violations,
+       setup +68.2 ps WC and +396.7 ps BC, hold +71.3 ps WC and +26.3 ps
+       BC, TNS 0 at both corners). Clock-tree synthesis inserted 898 hold
+       buffers on 167 endpoints. The run took 3 hours of wall time on two
+       cores, 2 hours 12 minutes of it in seven iterations of detailed
+       routing. An earlier run with a minimum of 10 % was stopped
+       unfinished in detailed routing. These runs were made beside synthesis and simulation on the shared
        machine, where the detailed route of the 13,538-cell
        ``prs_safe_regs`` took 106 minutes. ``prs_post`` (69,990
        synthesized cells) was not laid out, because the flow needs about 18 GB
@@ -197,11 +209,9 @@ Targets not met or not measured
    * - 575 MHz core clock and 160 MHz ingress clock
      - Met in every unit timed by ``make synth`` with buffered nets
        (``prs_seq`` +106.2 ps since its frame start reaches the in-flight
-       count through a register, ``prs_rfft`` +80.2 ps). ``prs_angle``
-       failed by 30.4 ps in its ECC merge and has not been timed since its
-       ECC reports were registered (see ``make synth`` above),
-       ``prs_dfft`` is not timed on the current tree, and the whole block is
-       not timed.
+       count through a register, ``prs_rfft`` +80.2 ps, ``prs_angle``
+       +13.5 ps). ``prs_dfft`` fails by 213.0 ps in its ECC merge (see
+       ``make synth`` above), and the whole block is not timed.
    * - CI time on a 2-core machine
      - Met with little margin. ``.ci/run`` from a clean clone of the current
        tree, with an empty HOME and limited to cores 0 and 1 of the shared
