@@ -144,9 +144,9 @@ First review
      - Split accumulators with a registered carry.
      - ``make synth-prs_cfar`` times the channel integration with the rest
        of the unit (worst slack +10.2 ps). ``make synth-prs_angle
-       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle`` fails by 30.4 ps, and
-       all nine failing endpoints are ECC merge counts, so the beam
-       accumulators meet 575 MHz in that timing before placement. No placed
+       SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle`` meets the core clock
+       by 13.5 ps with the ECC reports registered ahead of the merge, so the
+       beam accumulators meet 575 MHz in that timing before placement. No placed
        timing of either unit exists (see the known issues).
    * - 16
      - OS-CFAR over a full 2D window cannot select every four cycles.
