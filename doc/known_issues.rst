@@ -213,43 +213,36 @@ Targets not met or not measured
        +13.5 ps). ``prs_dfft`` fails by 213.0 ps in its ECC merge (see
        ``make synth`` above), and the whole block is not timed.
    * - CI time on a 2-core machine
-     - Met with little margin. ``.ci/run`` from a clean clone of the current
-       tree, with an empty HOME and limited to cores 0 and 1 of the shared
-       8-core machine (``taskset -c 0,1``), passed in 59.2 minutes of wall
-       time and 117 CPU minutes, against the budget of 60 minutes: lint,
-       elaboration, the suite with coverage (123 passed, 3 known failures),
+     - Missed. The requirements aim at half an hour for CI. ``.ci/run``
+       from a clean clone of the current tree, with an empty HOME and
+       limited to cores 0 and 1 of the shared 8-core machine (``taskset -c
+       0,1``), passed in 76.5 minutes of wall time and 151 CPU minutes:
+       lint and elaboration beside the top-level model build, the suite
+       with coverage (134 passed, 2 known failures, about 63 minutes),
        coverage (98.3 % of lines, 97.6 % of branches, 89 of 89 cover
-       points), formal (11 of 11) and mutants (29 killed, M24 waived, 22.0
-       CPU minutes). The suite took about 46 minutes of it. The run before it,
-       with the same cases, missed at 70.5 minutes and 136 CPU minutes.
-       ``make ci`` now builds the top-level model with lint and elaboration
-       beside it, starts the mutants as soon as the suite leaves a core
-       idle and runs the proofs beside the mutants. That removes idle time
-       on the second core, but the work itself was not reduced, and most of
-       the 19 CPU minutes between the two runs comes from a lighter load on
-       the shared machine, because the same tests ran about a sixth faster.
-       A run under the heavier load would miss the budget again.
-       The aim of about 50 minutes was not reached. Two ideas were measured
-       and dropped. With coverage, the top-level model built with
+       points), formal (11 of 11) and mutants (29 killed, M24 waived, 28.2
+       CPU minutes). The best 2-core run, 59.2 minutes and 117 CPU minutes
+       on the tree before the ``spec_*``, ``late_close_*`` and
+       ``close_stray_beat`` cases, the present ``abort_reason_late`` and the
+       new groups of ``test-rfft``, ``test-dfft`` and ``test-angle``, ran
+       under a lighter load, and the same tests ran about a sixth faster in
+       it than in the run before it. The machine's load was high during the
+       last run, with two syntheses, a layout and the acceptance runs on the
+       other six cores.
+       ``make ci`` builds the top-level model with lint and elaboration
+       beside it, starts the mutants as soon as the suite leaves a core idle
+       and runs the proofs beside the mutants. Two ideas were measured and
+       dropped. With coverage, the top-level model built with
        ``OPT_FAST=-O2`` ran ``test-top-commit`` (628,124 core cycles) in
        174.5 CPU seconds against 140.8 at ``-O1``, and
        ``test-top-capture_128`` in 16.5 to 18.2 CPU seconds against 13.7 to
-       14.4 in two runs each, while a sample of 12 of its source files took
-       9 % longer to compile, so ``-O1`` stays. Coverage uses only line
-       (with branch) and user points, which ``make coverage`` reads, and
-       the cost of the counters was not measured. In a profile of
-       ``test-top-capture_128``, 19 % of the samples fell in the 32
-       beamformer lanes. Their products and sums are already registered
-       under their enables, and most of their per-cycle work is in the
-       bound RAM assertions and the SECDED encoder and decoder of the two
-       RAM wrappers of each lane, which ``prs_angle_lane`` and
-       ``prs_angle_engine`` do not contain, so those two files were not
-       changed. ``test-top-commit`` was not shortened, and the mutant
-       control runs and builds were not changed.
-       The cases added after that run (the ``spec_*`` and ``late_close_*``
-       cases, ``close_stray_beat``, the present ``abort_reason_late`` and
-       the new groups of ``test-rfft``, ``test-dfft`` and ``test-angle``)
-       were not part of it.
+       14.4, while a sample of 12 of its source files took 9 % longer to
+       compile, so ``-O1`` stays. In a profile of ``test-top-capture_128``,
+       19 % of the samples fell in the 32 beamformer lanes, mostly in the
+       bound RAM assertions and the SECDED encoder and decoder of the lanes'
+       RAM wrappers, which run every cycle. The cost of the coverage
+       counters was not measured, and ``test-top-commit`` and the mutant
+       control runs were not shortened.
 
 Weaknesses
 ----------
