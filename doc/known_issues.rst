@@ -181,7 +181,7 @@ Runs outside CI
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
        and of the abort matrix (seeds 2 to 9, every cell). Both were run on
-       the current RTL and passed. ``make ecc-rfft-1024`` injects into
+       the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq`` and passed. ``make ecc-rfft-1024`` injects into
        ``RFFT_DLY`` instances 0 to 4 (the five stages of pipeline 0), and
        every victim was aborted on its first try (1,974,316 core cycles,
        155 checks). The other 15 instances, run from the same binary in
@@ -505,7 +505,7 @@ Weaknesses
        the victim frame is aborted with its reason and that the next frame
        is exact, or for the shadow RAM and ``STEER_REO`` that the commit is
        rejected and the running slot is untouched. All 15 groups (196
-       instances) were run on the current RTL with seed 1, each group as its
+       instances) were run on the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq`` with seed 1, each group as its
        own run of the ``ecc_sweep`` case that the target calls, and every
        instance passed. The 23 ECC cases that the target runs after the
        groups also passed with every site. The groups, the cases and their
@@ -539,7 +539,7 @@ Weaknesses
        frame boundary, step their distance (in CI two corner-turn instances
        and ingress gaps of 0 and 1 cycles, in ``make ecc-sweep`` every
        instance and gaps of 0 to 3 cycles) and check the window repair
-       through the next frame. Run with ``--opt all=1`` on the current RTL,
+       through the next frame. Run with ``--opt all=1`` on the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq``,
        ``safety_dwin_ct`` passed with all 16 corner-turn instances,
        ``safety_rwin_dly`` with gaps of 0 to 3 cycles and
        ``safety_rfft_pair`` with its three instance pairs. None of them
@@ -615,7 +615,7 @@ Weaknesses
        ``COVERAGE=1``, ``capture_128`` with seeds 1 to 11, ``drain`` with
        seeds 3, 4, 5, 9 and 10, and ``pipeline`` and ``cover_modes`` with
        seed 3 now pass. ``make abort-sweep`` (seeds 2 to 9) has since been
-       run whole on the current RTL and passed.
+       run whole on the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq`` and passed.
    * - Saturation burst of ``test-top-capture_blank``
      - The burst starts 12 input samples before the end of chirp 3 and
        runs 18 samples into chirp 4. Before the frame is sent, the case

@@ -10,7 +10,7 @@ abort the frame that reads the word with ``ECC_DATA`` and a table RAM with
 while the running slot stays active and its next frame matches the model.
 The table and commit groups also inject a single-bit error into each
 instance and require a corrected read and an armed commit. Every group ran
-on the current RTL with seed 1, using the command of the target with one
+on the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq`` with seed 1, using the command of the target with one
 group per process instead of the target's own loop.
 
 .. list-table::
@@ -103,7 +103,7 @@ delay-line victim that is not aborted (see the known issues). Every
 ``RFFT_DLY`` instance aborted its victim on the first try.
 
 The ECC cases that the target runs after the groups passed with every site
-(``--opt all=1``) on the current RTL, seed 1.
+(``--opt all=1``) on the same RTL, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -206,7 +206,7 @@ The ECC cases that the target runs after the groups passed with every site
      - pass
 
 ``make abort-sweep`` runs the four abort cases with every cell of their
-matrices for seeds 2 to 9. They were run on the current RTL in the same way,
+matrices for seeds 2 to 9. They were run on the same RTL in the same way,
 one case and seed per process. Each cell aborts one frame from one source while
 the previous frame is in a given state, and requires the victim's record
 with its reason, the drain of its bursts and an exact next frame.
