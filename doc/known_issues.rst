@@ -42,21 +42,25 @@ Runs outside CI
    * - Run
      - Status
    * - ``make switching``
-     - Passed on the current RTL with the narrowed check, in which a frame
-       recorded before a racing commit settled fails only if it was checked
-       against a profile it did not take. Seeds 1 to 4 ran 251 frames each,
-       1,004 frames in all, over the seven profiles (169 at 128 points CA,
-       169 GO, 183 decimation 2 SO, 157 two-transmitter OS, 38 at 1,024
-       points, 145 at 64 Doppler points, 143 DDM). Every frame matched the
-       model for the profile armed at its start, none was lost or dropped,
-       and every frame after the 41 injected aborts was exact. Of the
-       commits timed around a frame start, 118 were ordered before it (the
-       latest 11 cycles after the frame was queued) and 229 after it (the
-       earliest 8 cycles after). The four seeds took 46.7 million core
-       cycles in all. The harness spaces frames with a Doppler write-back
-       rate of 0.508 beats per cycle, faster than the frame-timing rule
-       allows, so its frames come closer together than the rule requires.
-       The longest processing time seen was 0.76 of the harness's bound.
+     - Passed on the release candidate's RTL with the narrowed check, in
+       which a frame recorded before a racing commit settled fails only if
+       it was checked against a profile it did not take. Seeds 1 to 4 ran
+       251 frames each side by side (``SWITCH_SEEDS="1 2 3 4"
+       SWITCH_FRAMES=251 SWITCH_PARALLEL=4``), 1,004 frames in all, over the
+       seven profiles (169 at 128 points CA, 169 GO, 183 decimation 2 SO,
+       157 two-transmitter OS, 38 at 1,024 points, 145 at 64 Doppler points,
+       143 DDM). Every frame matched the model for the profile armed at its
+       start, none was lost or dropped, and every frame after the 41
+       injected aborts was exact. Of the commits timed around a frame start,
+       118 were ordered before it (the latest 11 cycles after the frame was
+       queued) and 229 after it (the earliest 8 cycles after). The four
+       seeds took 46,681,412 core cycles in all. The harness spaces frames
+       with a Doppler write-back rate of 0.508 beats per cycle, faster than
+       the frame-timing rule allows, so its frames come closer together than
+       the rule requires. The longest processing time seen was 0.76 of the
+       harness's bound. The counts of frames, commits, rejections and
+       aborts are the same as in the run on the tree before the last changes
+       to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq``.
    * - ``make latency``, ``make fullrate`` and ``make accuracy``
      - Passed on the current RTL, built without coverage, with the figures
        given in the README. The runs took 2,977,309 core cycles
