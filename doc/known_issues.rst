@@ -62,12 +62,16 @@ Runs outside CI
        aborts are the same as in the run on the tree before the last changes
        to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq``.
    * - ``make latency``, ``make fullrate`` and ``make accuracy``
-     - Passed on the current RTL, built without coverage, with the figures
-       given in the README. The runs took 2,977,309 core cycles
-       (``latency``), 4,850,283 (``fullrate``) and about 2.51 million for
-       each of the six accuracy seeds. ``make accuracy`` ran with
-       ``ACCURACY_PARALLEL=2`` beside the other two runs, and its pool was
-       widened to four as they ended.
+     - ``make latency`` and ``make fullrate`` passed on the release
+       candidate's RTL, built without coverage, with the figures given in
+       the README. The runs took 2,977,309 core cycles (``latency``) and
+       4,850,283 (``fullrate``). ``make accuracy`` was run in two parts,
+       ``ACCURACY_SEEDS="2 3 4"`` and ``ACCURACY_SEEDS="5 6 7"``, because
+       four cores were shared with the other runs. Each part alone fails its
+       own count of at least 500 targets, and the README figure is the sum
+       of the six seed logs by the target's own summing script. Each seed
+       took about 2.51 million core cycles and the single-transmitter run
+       531,977. ``test-e2e-accuracy_sqnr`` was run on the same build.
    * - ``make synth``
      - Each unit is synthesized and timed alone at the slow corner, hold
        unchecked before placement. The flow's own timing step did not finish
@@ -172,15 +176,17 @@ Runs outside CI
        than the 24 GB of the machine.
    * - ``make ecc-rfft-1024`` and ``make abort-sweep``
      - Longer versions of the range FFT delay-line injection (1,024 points)
-       and of the abort matrix (seeds 2 to 9, every cell). Both were run on
-       the current RTL and passed. ``make ecc-rfft-1024`` injects into
-       ``RFFT_DLY`` instances 0 to 4 (the five stages of pipeline 0), and
-       every victim was aborted on its first try (1,974,316 core cycles,
-       155 checks). The other 15 instances, run from the same binary in
-       three runs of five with ``--opt first`` and ``--opt count``, also
-       passed with every victim aborted on its first try.
-       ``make abort-sweep`` passed all 216 cells, 27 per seed, as listed in
-       the README.
+       and of the abort matrix (seeds 2 to 9, every cell). ``make
+       ecc-rfft-1024`` injects into ``RFFT_DLY`` instances 0 to 4 (the five
+       stages of pipeline 0). It passed on the release candidate's RTL with
+       one uncorrectable read and exactly one aborted victim frame per
+       instance (1,974,316 core cycles, 155 checks). The other 15 instances,
+       run from the same binary in three runs of five with ``--opt first``
+       and ``--opt count``, passed on the tree before the last change to the
+       delay-line control of ``prs_rfft`` and have no run on the release
+       candidate. ``make abort-sweep`` passed all 216 cells, 27 per seed, on
+       that earlier tree, as listed in the README, and has no run on the
+       release candidate.
 
    * - ``make formal``
      - Eleven SymbiYosys tasks under ``dv/formal`` pass. ``make ci`` runs
@@ -568,7 +574,9 @@ Weaknesses
        ``make dfft-band-sweep`` and ``make dfft-full``). Each injection is
        armed as the job is taken, so it lands in word 0 (range bin 0), and
        each report must name its bank and word 0, abort the frame with
-       ``ECC_DATA`` and leave the next frame exact. All 16 passed. Unlike
+       ``ECC_DATA`` and leave the next frame exact. All 16 passed, and ``make
+       dfft-band-sweep`` passed again on the release candidate's RTL with
+       2,444,389 checks. Unlike
        ``test-top-ecc_cfar_band_double`` this reaches every instance without
        a top-level build, but because the flat map reads every word it
        cannot show a band search that misses its word either.
