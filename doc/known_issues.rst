@@ -594,7 +594,11 @@ Weaknesses
        reports, the suite was run with ``COVERAGE=1`` two targets at a time
        (129 passed, 3 known failures) and ``make coverage`` gave 7,011 of
        7,130 lines (98.3 %), 2,891 of 2,962 branches (97.6 %) and 89 of 89
-       cover points, the same totals as the run before. By unit,
+       cover points, the same totals as the run before. The ``.ci/run`` of
+       the release candidate (136 targets) gave 7,039 of 7,158 lines
+       (98.3 %), 2,901 of 2,972 branches (97.6 %) and 89 of 89 cover points,
+       with the same unit figures for ``prs_angle``, ``prs_rfft`` and
+       ``prs_post``. By unit,
        ``prs_angle`` gave 98.0 % of lines and branches and ``prs_rfft``
        97.9 % and 97.8 %. ``prs_post`` gave 97.4 % and 96.4 %, below the
        98.0 % and 97.2 % of the per-unit figures in the test plan, which come
@@ -602,7 +606,9 @@ Weaknesses
        pointer functions ``ring_used`` and ``ring_next``, a refused close
        answer (``answer_refused``) in the abort flag and in the frame state,
        and a ``FRM_RECORD`` cycle without ``frame_we``. It was not traced which
-       of these were hit in the older run, or why. No
+       of these were hit in the older run, or why. The refused answer is the
+       path by which ``prs_post`` rewrites a record as aborted when an abort
+       meets its close, so no CI case reaches that rewrite. No
        exclusion lies in a ``prs_rfft`` or ``prs_angle`` file, and the six
        constant-function exclusions still cover their functions. The 12-transmitter TDM and the K = 16 DDM points each
        rest on one CI case, and the DROP point on ``test-top-cover_modes``,
