@@ -606,9 +606,11 @@ Weaknesses
        pointer functions ``ring_used`` and ``ring_next``, a refused close
        answer (``answer_refused``) in the abort flag and in the frame state,
        and a ``FRM_RECORD`` cycle without ``frame_we``. It was not traced which
-       of these were hit in the older run, or why. The refused answer is the
-       path by which ``prs_post`` rewrites a record as aborted when an abort
-       meets its close, so no CI case reaches that rewrite. No
+       of these were hit in the older run, or why. No CI case therefore
+       has ``prs_post`` take a refusal from ``prs_seq``'s answer while it
+       waits, although ``test-top-abort_at_close`` places the frame
+       watchdog at the close and checks that the record is rewritten as
+       aborted. No
        exclusion lies in a ``prs_rfft`` or ``prs_angle`` file, and the six
        constant-function exclusions still cover their functions. The 12-transmitter TDM and the K = 16 DDM points each
        rest on one CI case, and the DROP point on ``test-top-cover_modes``,
