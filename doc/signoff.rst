@@ -1,0 +1,558 @@
+Sign-off and long runs
+======================
+
+Besides ``make ci``, a release is measured by runs that take too long or
+too much memory for CI. Synthesis, layout and the gate-level check use the
+OpenROAD flow scripts named by ``FLOW_HOME`` with the ASAP7 platform, one
+configuration (``syn/config.mk``) and one set of constraints
+(``syn/constraints.sdc``). The acceptance runs and sweeps use the
+top-level, end-to-end, switching and Doppler testbenches of ``make test``
+with larger sizes, more seeds or every site. Their results are in the
+README, and what failed or was not run is in ``doc/known_issues.rst``.
+
+Synthesis
+---------
+
+``make synth`` synthesizes every unit alone as top with the same port
+constraints (35 % of the period for inputs and outputs), runs slow-corner
+timing on data pins before placement, and prints one summary with each
+unit's cells by kind (multipliers, adders, flops, flop memories, constant
+tables, macros). ``make synth-prs_<unit>`` runs one unit. Hold is not
+checked before placement.
+
+A unit is timed by the flow's OpenROAD step, after ``repair_design
+-pre_placement`` has buffered its high-fanout nets.
+
+Lean timing
+~~~~~~~~~~~
+
+The designs named in ``SYNTH_LEAN`` (the whole block by default) are timed
+instead by OpenSTA alone on the netlist (``syn/sta_block.tcl``), because
+the flow's timing step needs more memory than the machine has for them.
+The script reads the slow-corner and macro libraries, the netlist and
+``syn/constraints.sdc``, repairs nothing, and reports slack and TNS per
+clock, the worst paths ending in each unit and the worst path into each
+unit from a register or macro of another. Its nets keep their synthesized
+fanout, so its slack is not directly comparable with that of a flow run.
+
+Buffered timing
+~~~~~~~~~~~~~~~
+
+A lean design that is also named in ``SYNTH_BUFFERED`` is timed by the same
+script under OpenROAD, which reads the cell views as well, links the
+netlist with its hierarchy and runs ``repair_design -pre_placement`` once
+the cells are counted. That step inserts buffers and sizes drivers until
+every net meets the libraries' limits, which are a transition of 320 ps and
+the maximum capacitance of each pin. Only pin capacitance is modeled.
+Nothing is placed and the ASAP7 libraries carry no wire-load model, so
+wires have neither resistance nor capacitance, and no fanout limit is set.
+The step does not run ``repair_timing``, keeps the clocks ideal and leaves
+the resets untimed. Its slack therefore lacks every wire delay and every
+timing repair of a placed design. The report gives the cell count after
+repair, and the table below gives the count before it.
+
+Every step runs under an address-space cap of ``SYNTH_MEMORY`` GB (16 by
+default), so that a run which outgrows the machine is the one stopped.
+
+Results by unit
+~~~~~~~~~~~~~~~
+
+The table gives each unit's figures from ``make synth-prs_<unit>``. Rows
+marked *earlier tree* were not synthesized again after the last changes to
+that unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm\ :sup:`2`)
+     - Worst slack core_clk (ps)
+     - Worst path
+   * - ``prs_ingress``
+     - 16,729
+     - 2,582
+     - +766.0 (ing_clk +1,556.2)
+     - abort input to the abort reason register
+   * - ``prs_dfe``
+     - 324,689 (461,483 before the polyphase filters)
+     - 43,589 (60,883 before)
+     - +517.6
+     - data input to the interference detector
+   * - ``prs_rfft``
+     - 901,029 (938,263 after ``repair_design``), earlier tree
+     - 215,294, earlier tree
+     - +80.2 buffered, with ``SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``
+       (-8,573.6 unbuffered)
+     - row select of the lane 0 stage 3 delay-line RAM through its SECDED
+       decoder and the uncorrectable flag to the enable of the ECC report
+       register ``ram_info_q``, about 45 cells deep with no net above a
+       fanout of 21
+   * - ``prs_cube_wr``
+     - 26,593
+     - 5,158
+     - +192.2
+     - range FFT data input to the exponent address
+   * - ``prs_dfft``
+     - 1,411,464 (1,434,240 after ``repair_design``)
+     - 298,617
+     - -213.0 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
+       SYNTH_MEMORY=9`` (TNS -18,396.0, 95 endpoints, all in
+       ``u_ecc_merge``)
+     - read data of the write-buffer macro (218 ps) through its SECDED
+       decoder (about 840 ps) and the other-report test of ``u_ecc_hold``
+       (about 360 ps) into the stage 1 corrected information of
+       ``u_ecc_merge`` (``group_corr_info_q``), with no net above a fanout of 10
+   * - ``prs_cfar``
+     - 344,747
+     - 88,838
+     - +10.2
+     - ``dfft_cfar_data`` input to the map's square register
+   * - ``prs_angle``
+     - 1,476,969 (1,520,962 after ``repair_design``)
+     - 230,810
+     - +13.5 buffered, with ``SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``
+       (-30.4 before the ECC reports were registered ahead of the merge)
+     - read register of the lane 0 calibration flop memory through its
+       SECDED correction (about 500 ps) and the calibration product into
+       ``cal_ii_l11``, with no net above a fanout of 10
+   * - ``prs_post``
+     - 69,990
+     - 10,765
+     - +3.2
+     - abort input to ring buffer write data
+   * - ``prs_axi``
+     - 46,367 (47,621 before the registered request stage)
+     - 10,460
+     - +41.9 (-45.4 before)
+     - read ID pending register to the in-flight count
+   * - ``prs_seq``
+     - 61,462 (61,275 before the frame-start register)
+     - 22,837
+     - +106.2 (-53.5 before)
+     - frame-start request input through the commit accept to the band
+       table check register
+   * - ``prs_safe_regs``
+     - 10,892
+     - 1,481
+     - +28.1
+     - APB address to PSLVERR
+
+The ``prs_rfft`` figures are from the tree before the delay lines dropped
+their stored valid, start and size bits. Its worst path is logic depth in
+the ECC report of a delay-line RAM, and the 8,573.6 ps it failed by with no
+net buffered was the missing buffer tree of one reorder-buffer read-address
+bit with 257 loads. On the current tree ``make synth-prs_rfft
+SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft SYNTH_MEMORY=9`` stopped after
+5.5 minutes in the Yosys technology mapping at the 9 GB address-space cap
+(8.9 GB peak) on a shared machine.
+
+Before the corrected and uncorrectable flags of ``prs_angle`` and their
+information were registered ahead of the merge, the unit failed by 30.4 ps
+(TNS -127.5 ps, 9 endpoints) on the path from a vector RAM macro through
+its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That path now
+has a register of its own at its end, and the worst path into
+``u_ecc_merge`` has +1,010.3 ps. The 4,744.0 ps the earlier tree failed by
+with no net buffered was the missing buffer tree of one vector RAM
+read-address bit with 192 loads. The unbuffered timing was not run again.
+
+Every failing endpoint of ``prs_dfft`` is a register of ``u_ecc_merge``.
+The worst path crosses the write-buffer macro's read data (218 ps), its
+SECDED decoder (about 840 ps), the test in ``u_ecc_hold`` for a report from
+any of the 61 sources that it does not hold (about 360 ps) and the merge's
+first stage (about 375 ps). No net on it has a fanout above 10, so
+buffering cannot close it. ``repair_design`` added 22,776 buffers.
+
+With ``SYNTH_MEMORY=9`` and one core of a shared machine, synthesis of
+``prs_rfft`` took 38 minutes (2.1 GB peak) and its buffered timing 24
+minutes. Synthesis of ``prs_angle`` took 43 minutes (3.3 GB peak) and its
+buffered timing 28 minutes (6.7 GB resident). Synthesis of ``prs_dfft``
+took 38 minutes (2.9 GB peak) and its buffered timing 27 minutes (6.7 GB
+resident).
+
+Whole block
+~~~~~~~~~~~
+
+The whole block (``make synth-prs_top``) is left out of ``make synth``. On
+an earlier tree, before the DFE and twiddle-table reductions, it
+synthesized to 4,728,649 cells and 933,658 µm\ :sup:`2` including macros,
+and the flow's timing step was stopped by lack of memory at 24 GB.
+Synthesis of the current tree under the 16 GB cap, to be timed by OpenSTA
+alone, was stopped unfinished in Yosys's coarse optimization after two
+hours on a shared machine, at 8.6 GB resident. Its cell count, its slack
+and every path between units are therefore missing, and the paths between
+units are timed only against the 35 % port budgets.
+
+Storage
+~~~~~~~
+
+``make storage`` reads the RTL of the whole block in Yosys without mapping
+it and writes ``doc/storage.rst``, which gives for every unit its macro
+tiles, flop memories, register arrays of 256 bits or more and register
+bits. It took about a minute on the current tree.
+
+Layout
+------
+
+``make pnr`` takes each unit that fits the machine whole (``prs_ingress``,
+``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``, ``prs_post``)
+through the stock OpenROAD flow on ASAP7, to detailed route, and checks the
+final database with ``syn/pnr_check.tcl``: every signal net routed, no
+router DRC violation, and no negative setup or hold slack at the WC and BC
+corners. The check times the database with the parasitics that the flow's
+final report step extracted from the detailed route (``6_final.spef``), and
+fails when they are missing. It writes the worst setup and hold path of
+each corner to ``pnr_paths.rpt`` beside its report. ``syn/pnr_summary.py``
+prints one line per unit and fails on a missing report, an unparsed line or
+a violation. ``make pnr-<unit>`` lays out one unit. The larger units
+(``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar``, ``prs_angle``) are
+to run at reduced sizes from the same RTL, which needs their sizes as
+parameters and is not built yet.
+
+Port delays are 35 % of the period at most on every port. The minimum is
+30 % on core inputs, 10 % on ingress inputs and -10 ps on outputs. The
+minimum core input delay of 30 % assumes that the far side launches from a
+tree as slow as the unit's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (µm\ :sup:`2`)
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Result
+   * - ``make pnr-prs_ingress``
+     - 20,146
+     - 2,862
+     - +564.5 / +864.9
+     - +43.4 / +11.4
+     - clean: every net routed, 0 DRC violations
+   * - ``make pnr-prs_safe_regs``
+     - 13,538
+     - 1,663
+     - +21.7 / +264.2
+     - +61.8 / +22.4
+     - clean: all 14,422 signal nets routed, 0 DRC violations, die
+       62.8 µm square at 45.6 % utilization
+   * - ``make pnr-prs_cube_wr``
+     - 28,037
+     - 5,361
+     - +68.2 / +396.7
+     - +71.3 / +26.3
+     - clean: every net routed, 0 DRC violations, TNS 0 at both corners,
+       die 13,324 µm\ :sup:`2` at 42.1 % utilization with five macros
+
+Cells count everything placed but fill, tap and end cells.
+
+The ``prs_ingress`` run was made with a minimum input delay of 10 ps, on a
+tree whose ``prs_ingress`` differs from the current one only in source
+formatting.
+
+The ``prs_safe_regs`` run is of the current RTL, with PREADY and PSLVERR
+gated by PSEL, and the port delays above. Its worst setup path at both
+corners runs from ``apb_paddr`` through the register decode to
+``apb_pslverr``, which the two port budgets leave 30 % of the period. Its
+worst hold path at both corners is a register-to-register path inside the
+error log (``uncorr_first_q`` to ``ecc_pick_q``). The detailed router needed
+five iterations (2,619 violations after the first, 0 after the fifth) and
+took 106 minutes beside synthesis and simulation on the shared machine.
+
+The ``prs_cube_wr`` run is of the current RTL of the unit with a minimum
+core input delay of 30 %. Its worst WC setup path runs from ``burst_req_q``
+to the ``cube_axi_wr`` output, which is left 65 % of the period by its port
+budget. Clock-tree synthesis inserted 898 hold buffers on 167 endpoints.
+The detailed router needed seven iterations (6,348 violations after the
+first, 0 after the seventh). The whole run took 3 hours of wall time on two
+cores of the shared machine, 2 hours 12 minutes of it in detailed routing.
+An earlier run with a minimum core input delay of 10 % was stopped
+unfinished in detailed routing.
+
+``make pnr-prs_axi`` with a minimum core input delay of 10 % stopped in
+clock-tree synthesis with RSZ-0060 after 11,372 hold buffers. The tree's
+insertion delay reached 490 ps at the WC corner (171 ps of it from the
+clock port to the first buffer), against a minimum input delay of 174 ps,
+so 3,831 endpoints failed hold: 880 reset removal checks on the unit's
+``core_rst_n`` and 2,951 input registers and macro inputs. With a minimum
+of 30 % the run passed clock-tree synthesis with 109 hold buffers on 97
+endpoints, but it was stopped unfinished in global routing. It has not been
+run again.
+
+``prs_post`` (69,990 synthesized cells) was not laid out, because the flow
+needs about 18 GB for 60,000 cells and at most 7 GB was free on the shared
+machine. ``prs_seq`` was not laid out after its timing change.
+
+Gate-level checks
+-----------------
+
+``make gate-xreset`` runs a synthesized or routed netlist in Icarus 13 with
+the ASAP7 cell models of the flow's platform and the macro models of
+``dv/models``, every flop starting unknown. Both resets are asserted
+together and released, then the core reset alone and the ingress reset
+alone. From two core cycles after each assertion to 200 core cycles after
+each release, every valid, ready, request, interrupt and error output must
+be known at every falling edge of either clock. The clocks and resets are
+driven, the data inputs of the block's ports (``s_axis_tdata``,
+``s_axis_tuser``, the AXI response fields, and the APB address, data,
+strobes and protection) are held at X, and every other input at 0.
+``GATE_NETLIST`` and ``GATE_TOP`` name the netlist and its top, the whole
+block from ``make synth-prs_top`` by default. For a unit taken alone, the
+inputs from its neighbours are held at 0, so only its own flops start
+unknown. No delays are annotated, so the check is functional only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Result
+   * - ``prs_ingress``, synthesized (``make synth-prs_ingress``)
+     - passed, ``s_axis_tready`` low in each reset and high after it
+   * - ``prs_axi``, synthesized (``make pnr-prs_axi``)
+     - passed
+   * - ``prs_safe_regs``, synthesized (``make synth-prs_safe_regs``)
+     - passed, 4,430 output samples of 10 outputs, none unknown. The unit
+       has the core reset only, so the ingress phases do not apply.
+   * - ``prs_safe_regs``, routed (``6_final.v`` of ``make
+       pnr-prs_safe_regs``, with ``GATE_NETLIST`` naming it)
+     - passed, 4,430 output samples of 10 outputs, none unknown
+   * - ``prs_top``, the whole block
+     - not run, no netlist
+
+These are unit results. The requirement is for the whole block, and the
+gate-level top-level test is not built.
+
+The ``prs_axi`` netlist of 46,352 cells took 450 MB to compile in Icarus and
+250 MB to run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and
+80 MB, about 8 KB and 6 KB more per cell. That is 38 GB and 27 GB for the
+4.7 million cells of the block's last synthesis. Verilator took 1.3 GB and
+wrote 58 MB of C++ for the ``prs_axi`` netlist, so the whole block would
+need about 130 GB to Verilate and several GB of C++ to compile.
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small configurations, two tasks at a
+time. Each property is also a concurrent assertion in a bound checker that
+every simulation runs. A proof that is not PASS, including a time-out,
+fails the target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Properties
+     - Mode and depth
+   * - ``prs_async_fifo/prove``
+     - nothing lost or duplicated, order, one Gray step per pointer change,
+       no read when empty or write when full, independent resets (2 entries,
+       two free clocks)
+     - unbounded (PDR)
+   * - ``prs_cfar_fifo/bmc``
+     - detection FIFO order and count (4 entries)
+     - bounded, 24 cycles
+   * - ``prs_cfar_policy/prove``
+     - STALL and DROP lose or duplicate nothing they do not count
+     - unbounded (PDR)
+   * - ``prs_post_ring/bmc``
+     - ring head never passes the tail, every record written or counted
+       (4-record ring)
+     - bounded, 20 cycles
+   * - ``prs_seq_frames/prove``
+     - a half released only with no burst of its frame in flight, an
+       aborted half released or its hold ended only with no request of the
+       frame offered and the abort shown for six cycles, hand-over and hold
+     - unbounded (PDR)
+   * - ``prs_seq_frames/bmc``
+     - one owner per half, a Doppler job owns a captured half
+     - bounded, 12 cycles
+   * - ``prs_seq_commit/prove``
+     - no slot load while a frame reads the slot
+     - k-induction, depth 4
+   * - ``prs_axi_rd/bmc``, ``prs_axi_wr/bmc``
+     - no ID reused while outstanding, held IDs within 16 and each port's
+       limit, every burst answered once
+     - bounded, 9 cycles
+   * - ``prs_axi_arb/read``, ``prs_axi_arb/write``
+     - round robin grants each requester within *ports* - 1 grants at the
+       top priority
+     - unbounded (PDR)
+
+On the shared 8-core machine the target took 6.3 minutes of wall time and
+3.5 minutes of processor time. It was not run on a dedicated 2-core
+machine. An earlier run under heavier load timed out in the FIFO and ring
+tasks, whose limits were then raised to 600 and 480 seconds.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/table.csv``) lists deliberate test bugs, each a
+one-line RTL fault given as old text, new text and the test that must catch
+it. ``make mutants`` never changes the product RTL. For every testbench named
+in the table it makes one copy of the repository under ``build/mutants`` and,
+in the copy only, rewrites the expression of each of that testbench's rows
+(the if condition, or the right-hand side of the assignment up to its
+semicolon) as a choice between the new and the old text, made by
+``prs_mutant_sel``. Every mutated module reads this number at time zero from
+``build/mutant_select`` in the copy, and 0 selects the unchanged design. Each
+copy is built once with coverage off and must first pass the tests of its rows
+with 0 selected.
+
+The copies are compiled for a short build rather than the fastest run. The
+generated files are larger than in the test builds, the Verilator library
+is not optimized, the top-level harness and the models of the sequencer,
+AXI and range FFT testbenches are compiled at -O1 instead of -O2, and the
+top-level binary holds only the case files of the cases that its rows name.
+These settings change the C++ compilation only, not the model or the checks,
+and the make variables that carry them are listed in
+``dv/mutants/mutants.py``.
+
+Each row is then run alone against its test with its own number selected,
+so exactly one fault is active in a run. A row is killed only when its test
+fails by a check, an assertion or the testbench's cycle watchdog, and its
+run is stopped at the first such message. A build error, a time-out (the
+test target's own or the script's limit of 1,800 s) and an exit without a
+failure message are no kill, and a row whose text is no longer found on its
+line is reported as gone. The target prints one line per row and a summary,
+and fails unless every row is killed or waived, with at most two waivers in
+``dv/mutants/waivers.csv``. ``dv/mutants/mutants.py run --plain`` applies
+rows as plain text to copies of their own, with a full build each, and is
+used to check a verdict of the schema.
+
+``make mutants`` on two cores of the shared machine (``taskset``) killed 29
+rows and waived M24 in 33.3 CPU minutes and 21 minutes of wall time. The six
+builds took 16.3 CPU minutes (the top-level model and its harness 8.1), the
+control runs 8.0 (``test-dfft`` alone 5.1) and the 30 rows 9.0. M02 is the
+longest row (3.2 minutes), because ``test-top-capture_512`` fails only when
+it stops waiting for a record after 539,264 cycles.
+
+CI run time
+-----------
+
+``make ci`` builds the top-level model with lint and elaboration beside it,
+starts the mutants as soon as the suite leaves a core idle and runs the
+proofs after the coverage report while the mutants run. ``.ci/run`` from a
+clean clone of the release candidate, with an empty HOME and limited to
+cores 0 and 1 of the shared 8-core machine (``taskset -c 0,1``), passed in
+76.5 minutes of wall time and 151 CPU minutes: lint and elaboration beside
+the top-level model build, the suite with coverage (134 passed, 2 known
+failures, about 63 minutes), coverage (98.3 % of lines, 97.6 % of branches,
+89 of 89 cover points), formal (11 of 11) and mutants (29 killed, M24
+waived, 28.2 CPU minutes). The machine's load was high during that run,
+with two syntheses, a layout and the acceptance runs on the other six
+cores.
+
+The best 2-core run, 59.2 minutes and 117 CPU minutes, was on the tree
+before the ``spec_*``, ``late_close_*`` and ``close_stray_beat`` cases, the
+present ``abort_reason_late`` and the new groups of ``test-rfft``,
+``test-dfft`` and ``test-angle``. It ran under a lighter load, and the same
+tests ran about a sixth faster in it than in the run before it.
+
+Two ideas were measured and dropped. With coverage, the top-level model
+built with ``OPT_FAST=-O2`` ran ``test-top-commit`` (628,124 core cycles)
+in 174.5 CPU seconds against 140.8 at ``-O1``, and
+``test-top-capture_128`` in 16.5 to 18.2 CPU seconds against 13.7 to 14.4,
+while a sample of 12 of its source files took 9 % longer to compile, so
+``-O1`` stays. In a profile of ``test-top-capture_128``, 19 % of the
+samples fell in the 32 beamformer lanes, mostly in the bound RAM assertions
+and the SECDED encoder and decoder of the lanes' RAM wrappers, which run
+every cycle. The cost of the coverage counters was not measured, and
+``test-top-commit`` and the mutant control runs were not shortened.
+
+Acceptance runs
+---------------
+
+These targets run the use cases of the requirements on the top-level model
+built without coverage, and each closes with its figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Run
+   * - ``make switching``
+     - ``SWITCH_FRAMES`` frames (251) on each of ``SWITCH_SEEDS`` (1 to 4),
+       ``SWITCH_PARALLEL`` seeds (4) side by side, over seven profiles with
+       random commits and injected framing and ECC aborts. The counts of
+       the seeds are summed.
+   * - ``make latency``
+     - one frame of the latency profile of the requirements, then the next
+       frame captured, with the reference memory
+   * - ``make fullrate``
+     - the ``fullrate_overlap`` case: a 1,024-point capture at full rate
+       while the previous frame is processed
+   * - ``make accuracy``
+     - the four TDM and DDM profiles ``ACCURACY_FRAMES`` times (4) on each
+       of ``ACCURACY_SEEDS`` (2 to 7), at most ``ACCURACY_PARALLEL`` (7)
+       runs at once, and the single-transmitter run of
+       ``accuracy_detect``. ``dv/tests/e2e/accuracy_sum.py`` sums the
+       targets of the seed logs.
+
+``make switching`` passed on the release candidate's RTL with the narrowed
+check, in which a frame recorded before a racing commit settled fails only
+if it was checked against a profile it did not take. Its 1,004 frames were
+169 at 128 points CA, 169 GO, 183 decimation 2 SO, 157 two-transmitter OS,
+38 at 1,024 points, 145 at 64 Doppler points and 143 DDM. Every frame
+matched the model for the profile armed at its start, none was lost or
+dropped, and every frame after the 41 injected aborts was exact. Of the
+commits timed around a frame start, 118 were ordered before it (the latest
+11 cycles after the frame was queued) and 229 after it (the earliest 8
+cycles after). The four seeds took 46,681,412 core cycles in all. The
+harness spaces frames with a Doppler write-back rate of 0.508 beats per
+cycle, faster than the frame-timing rule allows, so its frames come closer
+together than the rule requires. The longest processing time seen was 0.76
+of the harness's bound. The counts of frames, commits, rejections and
+aborts are the same as in the run on the tree before the last changes to
+``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq``.
+
+``make latency`` and ``make fullrate`` passed on the release candidate's
+RTL, taking 2,977,309 core cycles (``latency``) and 4,850,283
+(``fullrate``). ``make accuracy`` was run in two parts,
+``ACCURACY_SEEDS="2 3 4"`` and ``ACCURACY_SEEDS="5 6 7"``, because four
+cores were shared with the other runs. Each part alone fails its own count
+of at least 500 targets, and the README figure is the sum of the six seed
+logs by the target's own summing script. Each seed took about 2.51 million
+core cycles and the single-transmitter run 531,977.
+``test-e2e-accuracy_sqnr`` was run on the same build.
+
+Safety sweeps
+-------------
+
+``make ecc-sweep`` runs the ``ecc_sweep`` case once for each group of RAMs
+(``ECC_SWEEP_GROUPS``) and then the ECC cases that CI samples with every
+site (``--opt all=1``). ``make abort-sweep`` runs the four abort cases with
+every cell of their matrices for ``ABORT_SEEDS`` (2 to 9). The ECC sweep
+runs on ``TOP_SEED`` (1). Their groups,
+cases, cycle counts and results are in ``doc/safety_sweeps.rst``.
+
+``make ecc-rfft-1024`` injects a double-bit error into the range FFT delay
+lines at 1,024 points, where every line holds samples, and requires one
+uncorrectable read and exactly one aborted victim frame per instance. It
+arms ``RFFT_DLY`` instances 0 to 4 (the five stages of pipeline 0). It
+passed on the release candidate's RTL (1,974,316 core cycles, 155 checks).
+The other 15 instances, run from the same binary in three runs of five with
+``--opt first`` and ``--opt count``, passed on the tree before the last
+change to the delay-line control of ``prs_rfft``.
+
+Long versions of CI cases
+-------------------------
+
+Several cases run a sample of their sweep or matrix in CI. The test plan
+lists them under CI and long versions.
+
+* ``make top-long`` runs the top-level cases of ``TOP_LONG_CASES`` whole
+  with ``--opt all=1``, among them ``capture_1024``, whose frame CI runs
+  inside ``sizes``. It has not been run whole. Its cases
+  ``late_close_doppler``, ``late_close_gather``, ``late_close_ring`` and
+  ``close_stray_beat`` were each run alone with ``--opt all=1`` on seed 1
+  and passed. Some CI cases lost a leading good frame, which the long
+  versions of ``ecc_multi``, ``errpair_sources``, ``safety_dwin_ct``,
+  ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and the ECC
+  table, shadow and absent-RAM cases keep. Each of these was run alone with
+  ``--opt all=1`` on seed 1 after the cut and passed.
+* ``make dfft-full`` runs the whole case list of ``test-dfft`` at its
+  original sizes. It has no recorded run on the release candidate.
+* ``make dfft-band-sweep`` injects a double-bit error into all 16
+  ``CFAR_BAND`` instances, and ``make dfft-same-cycle`` runs the
+  same-cycle report groups of ``test-dfft`` alone. ``make dfft-band-sweep``
+  passed on the release candidate's RTL with 2,444,389 checks.
