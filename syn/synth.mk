@@ -56,12 +56,9 @@ SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDIT
   $(SYNTH_FLOW) PRS_UNIT=$* print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
 
 # flop memories, register arrays and macros per unit, written to doc/storage.rst
-STORAGE_LIBERTY = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
-
 .PHONY: storage
-storage: synth-flow-home
+storage:
 	mkdir -p $(BUILD)/storage
 	$(SYNTH_LIMIT) TMPDIR=/tmp STORAGE_JSON=$(BUILD)/storage/storage.json \
 	  $(YOSYS) -q -l $(BUILD)/storage/yosys.log -c syn/storage.tcl
-	$(PYTHON) syn/storage_list.py $(BUILD)/storage/storage.json rtl/prim/prs_ram_1p.sv \
-	  $(STORAGE_LIBERTY) doc/storage.rst
+	$(PYTHON) syn/storage_list.py $(BUILD)/storage/storage.json doc/storage.rst
