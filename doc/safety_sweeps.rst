@@ -10,8 +10,10 @@ abort the frame that reads the word with ``ECC_DATA`` and a table RAM with
 while the running slot stays active and its next frame matches the model.
 The table and commit groups also inject a single-bit error into each
 instance and require a corrected read and an armed commit. Every group ran
-on the RTL before the last changes to ``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq`` with seed 1, using the command of the target with one
-group per process instead of the target's own loop.
+on the RTL before the last changes to ``prs_rfft``, ``prs_angle``,
+``prs_dfft`` and ``prs_seq`` with seed 1, using the command of the target
+with one group per process instead of the target's own loop. The sweeps
+have not been run on the release candidate.
 
 .. list-table::
    :header-rows: 1
@@ -98,12 +100,17 @@ group per process instead of the target's own loop.
      - 73
      - pass
 
-The ``front`` group runs at 128 points, where its case accepts a range FFT
-delay-line victim that is not aborted (see the known issues). Every
-``RFFT_DLY`` instance aborted its victim on the first try.
+The ``front`` group runs at 128 points. In the run of the table its case
+still accepted a range FFT delay-line victim below 1,024 points that was not
+aborted, which the specification does not allow, although every
+``RFFT_DLY`` instance aborted its victim on the first try. The ECC cases now
+require the abort on the first try at every size, and the ``front`` group
+passed again under that rule (1,287,157 core cycles, 755 checks).
 
 The ECC cases that the target runs after the groups passed with every site
-(``--opt all=1``) on the same RTL, seed 1.
+(``--opt all=1``) on the same RTL, seed 1. ``safety_dwin_ct`` ran with all
+16 corner-turn instances, ``safety_rwin_dly`` with ingress gaps of 0 to 3
+cycles and ``safety_rfft_pair`` with its three instance pairs.
 
 .. list-table::
    :header-rows: 1

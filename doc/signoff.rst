@@ -459,6 +459,22 @@ and the SECDED encoder and decoder of the lanes' RAM wrappers, which run
 every cycle. The cost of the coverage counters was not measured, and
 ``test-top-commit`` and the mutant control runs were not shortened.
 
+Coverage
+--------
+
+``make coverage`` merges the data of the suite built with ``COVERAGE=1``.
+The ``.ci/run`` of the release candidate (136 targets) gave 7,039 of 7,158
+lines (98.3 %), 2,901 of 2,972 branches (97.6 %) and 89 of 89 cover points.
+By unit, ``prs_angle`` gave 98.0 % of lines and branches, ``prs_rfft``
+97.9 % and 97.8 %, and ``prs_post`` 97.4 % and 96.4 %. On the tree with the
+range FFT delay-line control derived in the line and the registered
+``prs_angle`` ECC reports, the suite was run with ``COVERAGE=1`` two targets
+at a time (129 passed, 3 known failures) and gave 7,011 of 7,130 lines
+(98.3 %), 2,891 of 2,962 branches (97.6 %) and 89 of 89 cover points, the
+same totals as the run before. No exclusion lies in a ``prs_rfft`` or
+``prs_angle`` file, and the six constant-function exclusions still cover
+their functions.
+
 Acceptance runs
 ---------------
 
@@ -534,6 +550,39 @@ The other 15 instances, run from the same binary in three runs of five with
 ``--opt first`` and ``--opt count``, passed on the tree before the last
 change to the delay-line control of ``prs_rfft``.
 
+Cases around the frame close
+----------------------------
+
+``test-top-late_axi_error`` answers the last Doppler write-back burst of a
+frame 20,000 cycles late with SLVERR. It also passes on the tree before the
+close grant held offered requests, because the frame's first ring write
+came 30 cycles after that response in both runs.
+
+``test-top-late_close_doppler``, ``test-top-late_close_gather`` and
+``test-top-late_close_ring`` answer the last Doppler write-back burst, the
+last gather read or the first ring write of a frame with SLVERR, placed
+against the frame record response and ``irq_frame`` of a reference frame.
+Every frame was recorded aborted with ``AXI_RESP``. The frame record
+followed the error response by 61 cycles (Doppler write-back) and 129
+cycles (gather) at every offset, in CI and in the 27 offsets of each with
+``--opt all=1`` (980,599 core cycles each, seed 1), so those bursts hold the
+record itself and cross the close only as the reference frame places it.
+Only the ring write was answered after the frame record response, and there
+the grant waited for it. With ``--opt all=1`` its error response was placed
+in every cycle from 8 before to 18 after the frame record response, the
+last 8 of them after the reference frame's ``irq_frame``, and all 27 frames
+were recorded aborted (980,599 core cycles, seed 1).
+
+``test-top-abort_at_close`` places the frame watchdog in the cycle of a
+close grant. ``test-top-close_stray_beat`` places a ``CHIRP_COUNT`` report
+around the close. With ``--opt all=1`` the report fell between 8 cycles
+before and 20 cycles after the frame record response, in steps of about
+four cycles set by the ingress clock, and all 27 frames stayed good as
+specified (1,012,417 core cycles, seed 1). ``test-top-spec_irq_head`` reads
+RING_HEAD at each offset from a pinned write response. In its 37 trials the
+head showed 5 cycles after the response and ``irq_frame`` rose at the same
+offset every time.
+
 Long versions of CI cases
 -------------------------
 
@@ -552,7 +601,18 @@ lists them under CI and long versions.
   ``--opt all=1`` on seed 1 after the cut and passed.
 * ``make dfft-full`` runs the whole case list of ``test-dfft`` at its
   original sizes. It has no recorded run on the release candidate.
-* ``make dfft-band-sweep`` injects a double-bit error into all 16
-  ``CFAR_BAND`` instances, and ``make dfft-same-cycle`` runs the
-  same-cycle report groups of ``test-dfft`` alone. ``make dfft-band-sweep``
-  passed on the release candidate's RTL with 2,444,389 checks.
+* ``make dfft-band-sweep`` injects a double-bit error into every
+  ``CFAR_BAND`` instance (banks 0, 5, 10 and 15 in CI) in DDM frames with
+  K = 4 on a flat map, where every cell is a detection. Each injection is
+  armed as the job is taken, so it lands in word 0 (range bin 0), and each
+  report must name its bank and word 0, abort the frame with ``ECC_DATA``
+  and leave the next frame exact. It passed on the release candidate's RTL
+  with 2,444,389 checks.
+* ``make dfft-same-cycle`` runs the same-cycle report groups of
+  ``test-dfft`` alone. These make a Doppler window read and a corner-turn
+  read fail in one cycle, in every mix of corrected and uncorrectable,
+  with the window hold empty or holding a report, and with a ``DFFT_DLY``
+  read failing in that cycle too. A ``DFFT_DLY`` report once named address
+  0 instead of the word address of the delay line, and the two cases that
+  name a delay line failed on it. The delay lines now pass their read
+  address to the report.
