@@ -21,7 +21,7 @@ Failing tests
      - The case asks for four frames holding AXI bursts and a fifth
        requesting, but only two frames held bursts, so it fails its own
        set-up check.
-     - The specification's rules forbid that load. A frame whose write-back
+     - The ports cannot build it under the specification's own rules. A frame whose write-back
        is held never writes its record, later frames are recorded in frame
        order, a third frame captures only after a half owner has released
        with no burst in flight, and ``prs_post`` issues one frame's ring
@@ -49,8 +49,9 @@ Targets missed or not measured
        endpoints, all in ``u_ecc_merge``).
      - The RAM reports reach the hold and the merge without a register.
        Registering the flags and their information ahead of the hold, as
-       ``prs_angle`` does, would close it at one cycle of ECC event delay,
-       but that RTL change has not been made.
+       ``prs_angle`` does, would leave the decoder path alone in its cycle
+       and delay the ECC event by one cycle. That RTL change has not been
+       made.
    * - 575 MHz core clock
      - ``prs_rfft`` has no cell count or slack on the current tree.
      - Its synthesis stopped in technology mapping at the 9 GB cap of a
@@ -66,8 +67,8 @@ Targets missed or not measured
      - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
        has no wire delay and no timing repair, so its slack is not a placed
        result.
-     - The flow's own timing step needs more memory than the machine has
-       for these units.
+     - The flow's own timing step did not finish on these units in the time
+       available.
    * - Layout (``make pnr``)
      - Only ``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` are laid
        out clean.
@@ -232,7 +233,8 @@ Weaknesses of the design
      - The write-back term during capture uses the write ID hold time of
        the reference memory (about 200 cycles), so the rule depends on the
        memory's latency.
-     - The rule is given for that memory.
+     - A write ID is held for as long as the memory takes to answer, and
+       the rule takes the figure measured with the reference memory.
    * - Frame-timing rule
      - The Doppler term alone is slightly optimistic (1,086,195 cycles
        measured against 1,074,700 in ``make latency``).
@@ -260,9 +262,8 @@ Weaknesses of the design
      - Nine kinds of flop memory, among them the angle calibration RAMs
        (96 words of 39 bits) and the FFT delay lines of 31 words or more,
        and nineteen kinds of register array in ``prs_cfar``, ``prs_dfe``
-       and ``prs_angle`` would take less area as fakeram7 tiles than their
-       flops alone, compared with the tiling that ``prs_ram_1p`` would
-       choose.
+       and ``prs_angle`` would take less area in the fakeram7 tiling that
+       ``prs_ram_1p`` would choose than their flops alone.
      - The flop memories have separate read and write ports, which a
        one-port macro serves only where the two never meet. The register
        arrays are not inferred as memories (the CFAR ones and the angle
@@ -376,7 +377,8 @@ Weaknesses of the verification
      - The specification does not give them.
    * - Fields specified from the RTL
      - The COMMIT_STATUS fields by result, the return of a superseded slot
-       to IDLE, DET_DROPPED, the shadow wait states and the read-back of
+       to IDLE two cycles after the FRAMES_* step of its last frame,
+       DET_DROPPED, the shadow wait states and the read-back of
        ECC_INJECT bits 30:0 are specified from the RTL. Which of them the
        tests check exactly was not reviewed.
      - The specification took them from the RTL, and the tests were not
@@ -384,9 +386,10 @@ Weaknesses of the verification
    * - Logged frame numbers of shadow writes
      - ``spec_log_frames`` checks the frame number of ``APB_BUSY_SLOT``
        exactly only where the STATUS reads three cycles before and two
-       after agree (14 of 21 trials on seed 1). When it is counted in the
-       cycle of a ``NO_SLOT`` drop (3 trials on seed 2), its frame number
-       cannot be read.
+       after the access phase agree. In 7 of 21 trials on seed 1 the frame
+       start fell between them and the number was checked against both.
+       When it is counted in the cycle of a ``NO_SLOT`` drop (3 trials on
+       seed 2), its frame number cannot be read.
      - Two APB accesses cannot share a cycle, and both ERR_FIRST_MINOR and
        ERR_LAST_MINOR then show ``NO_SLOT``.
    * - Frame numbers of rejections after the check
@@ -483,13 +486,13 @@ Weaknesses of the verification
        ``ECC_LAST`` named instance 2 at address 0x21. It was not found
        whether lanes 0 and 1 took other words.
    * - Coverage of ``prs_post``
-     - 97.4 % of lines and 96.4 % of branches, below the 98.0 % and
-       97.2 % of the per-unit figures in the test plan. It was not traced
-       which of the missed lines the older run hit, or why.
-     - The missed lines are the ring pointer functions ``ring_used`` and
-       ``ring_next``, a refused close answer (``answer_refused``) in the
-       abort flag and frame state, and a ``FRM_RECORD`` cycle without
-       ``frame_we``.
+     - 97.4 % of lines and 96.4 % of branches in the CI run, below the
+       98.0 % and 97.2 % of the per-unit figures in the test plan, which
+       come from an older run.
+     - The suite misses the bodies of ``ring_used`` and ``ring_next``, a
+       refused close answer (``answer_refused``) in the abort flag and the
+       frame state, and a ``FRM_RECORD`` cycle without ``frame_we``. It was
+       not traced which of these the older run hit, or why.
    * - Refused close answer
      - No CI case has ``prs_post`` take a refusal from ``prs_seq``'s answer
        while it waits.
