@@ -1,0 +1,124 @@
+#include <cstdio>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "top_bench.h"
+
+namespace prs_tb {
+
+namespace {
+
+bool ring_write(const Bench &b, uint64_t addr) {
+  const Layout &l = b.host.layout;
+  return addr >= l.ring_base && addr < l.ring_base + uint64_t(l.ring_size) * 32;
+}
+
+// The frame watchdog of each frame fires in one cycle of a window around its close request. The
+// response to the frame record write is pinned at the last capture write response plus the watchdog
+// limit plus an offset, one frame per offset, so the ask of prs_post moves one cycle per frame
+// against the watchdog. A frame whose WATCHDOG error is logged must be recorded aborted with WATCHDOG
+// and a frame without one good and exact, and the sweep must cross from the second to the first once.
+void close_refused_case(Bench &b) {
+  Env &env = b.env;
+  b.full = true;
+  env.axi.cfg.ready_stall = 0;
+  env.axi.cfg.valid_stall = 0;
+  env.axi.cfg.reorder = false;
+  prs::Profile profile = small_profile(7);
+  profile.alpha = 6 * 256;
+  profile.frame_watchdog = case_option("watchdog", 18000);
+  const SlotSetup setup = prepare_slot(profile, b.host.layout.steer(0));
+  if (!b.bring_up(0, setup)) return;
+  const prs::Profile &p = setup.profile;
+
+  // CI runs the cycles next to the crossing, --opt all=1 a wider window
+  const bool all = case_option("all", 0) != 0;
+  const int first = int(case_option("first_offset", all ? 92 : 98)) - 100;
+  const int count = int(case_option("offsets", all ? 21 : 6));
+  std::vector<bool> outcomes;
+  unsigned aborted = 0;
+  uint16_t victim = 0;
+  uint64_t capture_last = 0, record_written = 0, record_due = 0, record_answer = 0;
+  env.axi.on_write_resp = [&](uint64_t addr, unsigned, uint32_t user, uint8_t) {
+    if (uint16_t(user) != victim) return;
+    if (ring_write(b, addr)) {
+      if (record_due && env.core_cycle >= record_due && !record_answer) record_answer = env.core_cycle;
+      return;
+    }
+    for (int half = 0; half < 2; ++half) {
+      const uint64_t base = b.host.layout.half[half];
+      if (addr >= base && addr < base + p.rd_base) capture_last = env.core_cycle;
+    }
+  };
+  int offset = first;
+  env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t) -> uint64_t {
+    if (uint16_t(user) != victim || record_due || !ring_write(b, addr) || beats != 1) return 0;
+    if ((env.mem.read32(addr) & 0xFF) != 0xF1) return 0;
+    record_written = env.core_cycle;
+    const int64_t due = int64_t(capture_last) + int64_t(p.frame_watchdog) + offset;
+    if (!capture_last || due <= int64_t(env.core_cycle)) return 0;
+    record_due = uint64_t(due);
+    return record_due;
+  };
+
+  for (; offset < first + count; ++offset) {
+    victim = b.next_frame;
+    capture_last = record_written = record_due = record_answer = 0;
+    const uint32_t major_before = b.reg(PRS_ERR_MAJOR_COUNT);
+    auto samples = std::make_shared<FrameSamples>(make_frame(p, simple_scene(490 + offset, 3)));
+    push_frame(env.src, *samples);
+    b.next_frame++;
+    const std::string label = "frame record answered " + std::to_string(offset) + " cycles after the watchdog limit";
+    env.check(env.run_until([&] { return record_answer != 0; }, 100000), label + ": frame record answered");
+    env.check(record_due != 0, label + ": frame record written " +
+                                   std::to_string(int64_t(record_written) - int64_t(capture_last)) +
+                                   " cycles after the last capture response, ahead of the pinned answer");
+    env.run_core(200);
+    const uint32_t major = b.reg(PRS_ERR_LAST_MAJOR);
+    const uint32_t logged = b.reg(PRS_ERR_MAJOR_COUNT) - major_before;
+    const bool fired = (major & PRS_ERR_REASON_MASK) == PRS_RSN_WATCHDOG && (major >> PRS_ERR_FRAME_SHIFT) == victim;
+    env.check(logged == (fired ? 1u : 0u), label + ": " + std::to_string(logged) + " major errors logged, " +
+                                               (fired ? "the watchdog" : "none"));
+    std::printf("  offset %d: record answered %lld cycles after the last capture response, watchdog %s\n", offset,
+                (long long)(int64_t(record_answer) - int64_t(capture_last)), fired ? "logged" : "not logged");
+    outcomes.push_back(fired);
+    if (fired) {
+      aborted++;
+      b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_WATCHDOG, label + ", watchdog logged");
+    } else {
+      Expect e;
+      e.frame = victim;
+      e.setup = &setup;
+      e.samples = samples;
+      e.label = label + ", no watchdog logged";
+      b.expected.push_back(e);
+    }
+    env.check(b.wait_frames(60000), label + ": frame recorded");
+  }
+
+  // one crossing from good to aborted
+  bool crossed = false, back = false;
+  for (size_t k = 1; k < outcomes.size(); ++k) {
+    back |= crossed && !outcomes[k];
+    crossed |= !outcomes[k - 1] && outcomes[k];
+  }
+  env.check(!outcomes.empty() && !outcomes.front() && outcomes.back() && crossed && !back,
+            "the sweep crosses the close once, from good to aborted (" + std::to_string(aborted) + " of " +
+                std::to_string(outcomes.size()) + " aborted)");
+
+  // the frame after the sweep, with the memory's own latency
+  env.axi.write_due = nullptr;
+  env.axi.on_write_resp = nullptr;
+  b.push_good(0, setup, simple_scene(489, 3), "frame after the sweep");
+  env.check(b.wait_frames(100000), "frame after the sweep recorded");
+  b.check_reg(PRS_FRAMES_ABORTED, aborted, "FRAMES_ABORTED");
+  b.check_reg(PRS_FRAMES_DONE, unsigned(outcomes.size()) - aborted + 1, "FRAMES_DONE");
+  b.check_src_ready("close refused");
+}
+
+}  // namespace
+
+CaseRegistration close_refused_registration("close_refused", close_refused_case, Layout(), 1500000);
+
+}  // namespace prs_tb
