@@ -27,7 +27,23 @@ module prs_close_chk
     input logic        [  NUM_HALVES-1:0] release_half,
     input logic        [  NUM_HALVES-1:0][FRAME_W-1:0] half_frame,
     input logic                           hold_release,
-    input logic        [     FRAME_W-1:0] hold_frame
+    input logic        [     FRAME_W-1:0] hold_frame,
+    // address handshakes and responses at the AXI master port
+    input logic                           m_axi_awvalid,
+    input logic                           m_axi_awready,
+    input logic        [    AXI_ID_W-1:0] m_axi_awid,
+    input logic        [SLOT_W+FRAME_W-1:0] m_axi_awuser,
+    input logic                           m_axi_bvalid,
+    input logic                           m_axi_bready,
+    input logic        [    AXI_ID_W-1:0] m_axi_bid,
+    input logic                           m_axi_arvalid,
+    input logic                           m_axi_arready,
+    input logic        [    AXI_ID_W-1:0] m_axi_arid,
+    input logic        [SLOT_W+FRAME_W-1:0] m_axi_aruser,
+    input logic                           m_axi_rvalid,
+    input logic                           m_axi_rready,
+    input logic                           m_axi_rlast,
+    input logic        [    AXI_ID_W-1:0] m_axi_rid
 );
 
   localparam int unsigned FRAMES = 1 << FRAME_W;
@@ -52,6 +68,11 @@ module prs_close_chk
   logic [7:0] burst_count_q[FRAMES];
   logic       granted_q    [FRAMES];
   logic       released_q   [FRAMES];
+  // The release rule counts a burst in flight from its acceptance at the request port until its
+  // response is taken at the AXI port, which can be cycles before the requester sees it.
+  logic [7:0] flight_q[FRAMES];
+  logic [FRAME_W-1:0] write_id_frame_q[AXI_NUM_IDS];
+  logic [FRAME_W-1:0] read_id_frame_q [AXI_NUM_IDS];
   logic [RD_PORTS-1:0] rd_offer_q;
   logic [RD_PORTS-1:0][FRAME_W-1:0] rd_frame_q;
   logic [WR_PORTS-1:0] wr_offer_q;
@@ -69,6 +90,18 @@ module prs_close_chk
       now |= release_half[half] && half_frame[half] == frame;
     end
     return now || released_q[frame];
+  endfunction
+
+  function automatic logic offered_before_of(input logic [FRAME_W-1:0] frame);
+    logic offered;
+    offered = 1'b0;
+    for (int port = 0; port < RD_PORTS; port++) begin
+      offered |= rd_offer_q[port] && rd_frame_q[port] == frame;
+    end
+    for (int port = 0; port < WR_PORTS; port++) begin
+      offered |= wr_offer_q[port] && wr_frame_q[port] == frame;
+    end
+    return offered;
   endfunction
 
   // A grant is an answer without a reason that prs_post takes while it waits for it. prs_seq also
@@ -101,6 +134,11 @@ module prs_close_chk
         burst_count_q[frame] = '0;
         granted_q[frame]     = 1'b0;
         released_q[frame]    = 1'b0;
+        flight_q[frame]      = '0;
+      end
+      for (int id = 0; id < AXI_NUM_IDS; id++) begin
+        write_id_frame_q[id] = '0;
+        read_id_frame_q[id]  = '0;
       end
       rd_offer_q = '0;
       wr_offer_q = '0;
@@ -119,6 +157,35 @@ module prs_close_chk
               "close of frame %0d granted while a burst of it is offered (ports offering any frame: read %b, write %b)",
               grant_frame, req_axi_rd_valid | rd_offer_q, req_axi_wr_valid | wr_offer_q
           );
+      end
+
+      // a half is released, or a hold ends, with no burst of the frame in flight and no request of it
+      // offered in the cycle before, on any port
+      for (int half = 0; half < NUM_HALVES; half++) begin
+        if (release_half[half]) begin
+          a_release_no_burst_in_flight :
+          assert (flight_q[half_frame[half]] == '0)
+          else $error("half %0d of frame %0d released with %0d of its bursts in flight", half, half_frame[half],
+                      flight_q[half_frame[half]]);
+          a_release_no_burst_offered :
+          assert (!offered_before_of(half_frame[half]))
+          else
+            $error(
+                "half %0d of frame %0d released with a burst of it offered in the cycle before (read %b, write %b)",
+                half, half_frame[half], rd_offer_q, wr_offer_q
+            );
+        end
+      end
+      if (hold_release) begin
+        a_hold_end_no_burst_in_flight :
+        assert (flight_q[hold_frame] == '0)
+        else $error("hold on the half of frame %0d ended with %0d of its bursts in flight", hold_frame,
+                    flight_q[hold_frame]);
+        a_hold_end_no_burst_offered :
+        assert (!offered_before_of(hold_frame))
+        else
+          $error("hold on the half of frame %0d ended with a burst of it offered in the cycle before (read %b, write %b)",
+                 hold_frame, rd_offer_q, wr_offer_q);
       end
 
       // no request of a frame after its close
@@ -168,6 +235,29 @@ module prs_close_chk
         if (req_axi_wr_valid[port] && axi_req_wr_ready[port]) begin
           burst_count_q[req_axi_wr[port].tag.frame] = burst_count_q[req_axi_wr[port].tag.frame] + 1'b1;
         end
+      end
+      for (int port = 0; port < RD_PORTS; port++) begin
+        if (rd_port_of_frame(port) && req_axi_rd_valid[port] && axi_req_rd_ready[port]) begin
+          flight_q[req_axi_rd[port].tag.frame] = flight_q[req_axi_rd[port].tag.frame] + 1'b1;
+        end
+      end
+      for (int port = 0; port < WR_PORTS; port++) begin
+        if (req_axi_wr_valid[port] && axi_req_wr_ready[port]) begin
+          flight_q[req_axi_wr[port].tag.frame] = flight_q[req_axi_wr[port].tag.frame] + 1'b1;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && flight_q[write_id_frame_q[m_axi_bid]] != '0) begin
+        flight_q[write_id_frame_q[m_axi_bid]] = flight_q[write_id_frame_q[m_axi_bid]] - 1'b1;
+      end
+      // the commit check reads belong to no frame and find a count of 0
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast && flight_q[read_id_frame_q[m_axi_rid]] != '0) begin
+        flight_q[read_id_frame_q[m_axi_rid]] = flight_q[read_id_frame_q[m_axi_rid]] - 1'b1;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        write_id_frame_q[m_axi_awid] = m_axi_awuser[FRAME_W-1:0];
+      end
+      if (m_axi_arvalid && m_axi_arready) begin
+        read_id_frame_q[m_axi_arid] = m_axi_aruser[FRAME_W-1:0];
       end
       for (int port = 0; port < RD_PORTS; port++) begin
         if (rd_port_of_frame(port) && axi_req_rdat_valid[port] && axi_req_rdat[port].last

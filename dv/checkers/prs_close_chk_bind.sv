@@ -18,5 +18,20 @@ bind prs_top prs_close_chk u_prs_close_chk (
     .release_half      (u_seq.u_frames.release_half),
     .half_frame        (u_seq.u_frames.half_frame_q),
     .hold_release      (u_seq.u_frames.hold_release),
-    .hold_frame        (u_seq.u_frames.hold_frame_q)
+    .hold_frame        (u_seq.u_frames.hold_frame_q),
+    .m_axi_awvalid     (m_axi_awvalid),
+    .m_axi_awready     (m_axi_awready),
+    .m_axi_awid        (m_axi_awid),
+    .m_axi_awuser      (m_axi_awuser),
+    .m_axi_bvalid      (m_axi_bvalid),
+    .m_axi_bready      (m_axi_bready),
+    .m_axi_bid         (m_axi_bid),
+    .m_axi_arvalid     (m_axi_arvalid),
+    .m_axi_arready     (m_axi_arready),
+    .m_axi_arid        (m_axi_arid),
+    .m_axi_aruser      (m_axi_aruser),
+    .m_axi_rvalid      (m_axi_rvalid),
+    .m_axi_rready      (m_axi_rready),
+    .m_axi_rlast       (m_axi_rlast),
+    .m_axi_rid         (m_axi_rid)
 );
