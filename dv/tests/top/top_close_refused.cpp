@@ -34,8 +34,8 @@ void close_refused_case(Bench &b) {
 
   // CI runs the cycles next to the crossing, --opt all=1 a wider window
   const bool all = case_option("all", 0) != 0;
-  const int first = int(case_option("first_offset", all ? 92 : 98)) - 100;
-  const int count = int(case_option("offsets", all ? 21 : 6));
+  const int first = int(case_option("first_offset", all ? 92 : 100)) - 100;
+  const int count = int(case_option("offsets", all ? 21 : 7));
   std::vector<bool> outcomes;
   unsigned aborted = 0;
   uint16_t victim = 0;
