@@ -139,6 +139,26 @@ the outputs and places the sweep from there.
      - every frame is recorded good and equal to the model's,
        ERR_LAST_MINOR shows ``CHIRP_COUNT`` of that frame, and the sweep
        crosses the close once
+   * - ``close_refused``
+     - the frame watchdog firing in each cycle of a window around the close
+       request of ``prs_post``, one frame per cycle, placed by pinning the
+       response to the frame record write at the watchdog limit plus an
+       offset (0 to 6 cycles in CI, -8 to 12 with ``--opt all=1``)
+     - a frame whose ``WATCHDOG`` error is logged is recorded aborted with
+       ``WATCHDOG`` and any other frame good and equal to the model's,
+       detection records included, the sweep crosses the close once, and
+       the frame after the sweep is exact
+   * - ``ring_tail_check``
+     - ``RING_TAIL`` writes on a ring of 64 records: with the head still, an
+       index of RING_SIZE, RING_SIZE + 1 and 0xFFFFF, a tail one past the
+       head, one behind the tail and the wrapped complements of head and
+       tail, between legal writes equal to the tail, to the head and in
+       between, then, while three frames run, values illegal for any head
+       and heads already read
+     - every illegal write gets ``PSLVERR`` and leaves RING_TAIL,
+       ``irq_ring`` and the error log unchanged, every legal write is
+       taken, and RING_HEAD, every ring record and ``irq_ring`` equal the
+       model's, with the frame records numbered without a gap
 
 ECC_INJECT arms one instance at a time, so reads of several RAMs of one unit
 cannot be made to fail in one cycle from the ports. ``test-dfft`` builds
@@ -311,10 +331,23 @@ and steering-matrix reads do not touch the cube and are left out, because
 the record of an aborted frame is written after its half is released. A
 frame start with the same number clears the release.
 
-This release check has not been shown to fail. It was run on a copy of the
-RTL whose release ignores the in-flight table, the offered requests and the
-abort margin (a deliberate test fault, not part of the repository).
-``test-top-abort_doppler``, ``test-top-abort_beam``,
+Each release of a half and each end of a hold is also compared with the
+checker's own count of the frame's bursts. The checker fails when a burst
+of the frame is in flight, or a request of it was offered on any port in
+the cycle before. For this count a burst is in flight from its acceptance
+at the request port until its write response or last read beat is taken at
+the AXI master port, and the checker follows each ID from its address
+handshake to its response, with the frame taken from ``AxUSER``. The count
+of the grant check runs to the response that the requester receives, which
+comes later. A first version that compared releases with that count failed
+``test-top-close_refused`` with one burst in flight at the release of an
+aborted frame's half, which is read as that lag, although no trace of it
+was taken.
+
+The check of cube requests after a release has not been shown to fail. It
+was run on a copy of the RTL whose release ignores the in-flight table, the
+offered requests and the abort margin (a deliberate test fault, not part of
+the repository). ``test-top-abort_doppler``, ``test-top-abort_beam``,
 ``test-top-abort_pair``, ``test-top-safety_overrun_stall`` and
 ``test-top-abort_capture`` passed on that copy, because no request of the
 aborted frame was offered at or after the early release. The other three
@@ -342,25 +375,59 @@ checker, which took every answer without a reason as a grant, failed
 case, with a request of the frame offered. That failure is read as such an
 answer, but no trace of it was taken.
 
-The checker was run on a copy of the RTL with two deliberate test faults,
-which are not part of the repository: ``prs_post`` asking for the close
-before the response to its frame record write (the outstanding count left
-out of the ring writer's idle), and the grant of ``prs_seq`` ignoring the
-in-flight table and the offered requests. A copy with the grant fault alone
-was not run at the top level, because every unit already holds its frame
-until its last burst is answered, so no burst would be left at the grant.
+The checker was run on two copies of the RTL with deliberate test bugs,
+which are applied to the copy only and are not part of the repository. The
+first copy has two: ``prs_post`` asking for the close before the response
+to its frame record write (the outstanding count left out of the ring
+writer's idle), and the grant of ``prs_seq`` ignoring the in-flight table
+and the offered requests. A copy with the grant fault alone was not run at
+the top level, because every unit already holds its frame until its last
+burst is answered, so no burst would be left at the grant. The second copy
+releases a half while a request of its frame is offered, because the
+offered requests are left out of the release condition of ``prs_seq`` (the
+hold on a handed-over half keeps its condition).
 
-.. list-table:: Close checker on the deliberate test faults
+.. list-table:: Close checker on the deliberate test bugs
    :header-rows: 1
 
-   * - Target
+   * - Bug
+     - Target
      - Result
-   * - ``test-top-capture_128``
+   * - early ask and grant without holds
+     - ``test-top-capture_128``
      - fails at core cycle 43,818, close of frame 0 granted with 2 of its
        bursts in flight
-   * - ``test-top-late_axi_error``
+   * - early ask and grant without holds
+     - ``test-top-late_axi_error``
      - fails at core cycle 80,913, close of frame 1 granted with 2 of its
        bursts in flight
+   * - release with a request offered
+     - ``test-top-close_refused``
+     - ``a_release_no_burst_offered`` fails at core cycle 263,576: half 0
+       of frame 6 released with a burst of it offered in the cycle before
+       (write port 2, the rewrite of the aborted frame record), and no
+       other assertion fails first
+   * - release with a request offered
+     - ``test-top-close_refused`` with ``--opt all=1``
+     - the same assertion fails at core cycle 556,048 for frame 14, the
+       frame at offset 6
+   * - release with a request offered
+     - ``test-top-abort_at_close``, ``test-top-late_close_doppler``,
+       ``test-top-late_close_gather``, ``test-top-late_close_ring``,
+       ``test-top-close_stray_beat``, ``test-top-abort_overrun``,
+       ``test-top-meet_no_half``, ``test-top-abort_beam``,
+       ``test-top-abort_doppler``, ``test-top-abort_pair``,
+       ``test-top-safety_overrun_stall`` and ``test-top-abort_capture``
+     - pass, because no request of an aborted frame was offered in the
+       cycle before its release
+
+The units stop offering cube bursts of a lost frame within four cycles, and
+the release waits until the half state has shown the abort for five
+cycles, so with this bug a release of an aborted frame's half can still
+meet an offered ring write, such as the rewrite of its frame record as
+aborted. ``test-top-close_refused`` meets it at offset 6 and at no earlier
+offset from -8 on, where the run stops. The cube-port check does not cover ring writes, so the
+comparison with the offers is the only check that fails there.
 
 ``test-seq`` asks for the close of a captured frame while a request of the
 frame is offered on each request port in turn and while a burst of it is in
