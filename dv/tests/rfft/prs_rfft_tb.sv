@@ -154,9 +154,10 @@ module prs_rfft_tb
 
   // With hold_test set, the registered reports ahead of the hold are replaced by the testbench's, so
   // that reports of several rams meet in one cycle. Each carries hold_frame as its address and the tag
-  // of the last chirp out, which the checker requires of a poisoned-chirp report. Otherwise a copy of
-  // the design's own register drives them.
-  localparam int REPORTS = 23;
+  // of the last chirp out, which the checker requires of a poisoned-chirp report. The testbench drives
+  // the first 23 sources (window, reorder buffer, poisoned chirps and the delay-line reads). Otherwise
+  // a copy of the design's own register drives them.
+  localparam int REPORTS = 43;
 
   logic          [REPORTS-1:0] report_corr_q;
   logic          [REPORTS-1:0] report_uncorr_q;
@@ -174,7 +175,7 @@ module prs_rfft_tb
     report_corr_q   <= u_dut.ram_corr;
     report_uncorr_q <= u_dut.ram_uncorr;
     for (int index = 0; index < REPORTS; index++) begin
-      if (u_dut.ram_corr[index] || u_dut.ram_uncorr[index]) begin
+      if (u_dut.ram_read[index]) begin
         report_info_q[index] <= u_dut.ram_info[index];
       end
     end
@@ -184,7 +185,7 @@ module prs_rfft_tb
     for (int index = 0; index < REPORTS; index++) begin
       hold_info[index]           = '0;
       hold_info[index].ram       = index == 0 ? RAM_RWIN : (index == 1 ? RAM_RFFT_REO : RAM_RFFT_DLY);
-      hold_info[index].inst      = index < 3 ? '0 : ECC_INST_W'(index - 3);
+      hold_info[index].inst      = index < 3 ? '0 : ECC_INST_W'((index - 3) % 20);
       hold_info[index].tag_valid = index < 3;
       hold_info[index].addr      = hold_frame;
       hold_info[index].tag       = chirp_tag_q;
@@ -192,8 +193,8 @@ module prs_rfft_tb
   end
 
   initial begin
-    force u_dut.ram_corr_q = hold_test ? hold_corr : report_corr_q;
-    force u_dut.ram_uncorr_q = hold_test ? hold_uncorr : report_uncorr_q;
+    force u_dut.ram_corr_q = hold_test ? REPORTS'(hold_corr) : report_corr_q;
+    force u_dut.ram_uncorr_q = hold_test ? REPORTS'(hold_uncorr) : report_uncorr_q;
     force u_dut.ram_info_q = hold_test ? hold_info : report_info_q;
   end
 

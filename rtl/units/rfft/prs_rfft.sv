@@ -253,9 +253,11 @@ module prs_rfft
   logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_i;
   logic signed [NUM_LANES-1:0][WIDE_W-1:0] lane_q;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_corr;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_read;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr_sample;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_uncorr_idle;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_addr;
+  logic [NUM_LANES-1:0][DELAY_RAMS-1:0][15:0] delay_head_addr;
   logic [NUM_LANES-1:0] delay_inj_done;
   logic [NUM_LANES-1:0][DELAY_RAMS-1:0] delay_inj_arm;
 
@@ -285,9 +287,11 @@ module prs_rfft
         .out_i            (lane_i[lane]),
         .out_q            (lane_q[lane]),
         .ecc_corr         (delay_corr[lane]),
+        .ecc_read         (delay_read[lane]),
         .ecc_uncorr_sample(delay_uncorr_sample[lane]),
         .ecc_uncorr_idle  (delay_uncorr_idle[lane]),
         .ecc_addr         (delay_addr[lane]),
+        .ecc_head_addr    (delay_head_addr[lane]),
         .inj_arm          (delay_inj_arm[lane]),
         .inj_double       (regs_rfft_ecc_inj.double_bit),
         .inj_done         (delay_inj_done[lane])
@@ -301,6 +305,7 @@ module prs_rfft
   prs_tag_t        poison_tag;
   logic            reorder_corr;
   logic            reorder_uncorr;
+  logic            reorder_read;
   logic     [15:0] reorder_ecc_addr;
   prs_tag_t        reorder_ecc_tag;
   logic            reorder_inj_arm;
@@ -333,6 +338,7 @@ module prs_rfft
       .poison_tag  (poison_tag),
       .ecc_corr    (reorder_corr),
       .ecc_uncorr  (reorder_uncorr),
+      .ecc_read    (reorder_read),
       .ecc_addr    (reorder_ecc_addr),
       .ecc_tag     (reorder_ecc_tag),
       .inj_arm     (reorder_inj_arm),
@@ -364,7 +370,7 @@ module prs_rfft
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < DELAY_RAMS; line++) begin
         if (delay_uncorr_sample[lane][line]) begin
-          sample_addr_q[lane*DELAY_RAMS+line] <= delay_addr[lane][line];
+          sample_addr_q[lane*DELAY_RAMS+line] <= delay_head_addr[lane][line];
         end
       end
     end
@@ -397,12 +403,16 @@ module prs_rfft
     end
   end
 
-  // ecc events of the window, the reorder buffer, the poisoned chirps and the delay lines
-  localparam int ECC_RAMS = 3 + DELAY_LINES;
+  // Ecc events of the window, the reorder buffer, the poisoned chirps and the delay lines. A delay
+  // line reports a corrected word as it is read and a failing word that feeds no sample as it
+  // leaves, up to two reads later, so the two have sources of their own and never hide each other.
+  localparam int ECC_RAMS = 3 + 2 * DELAY_LINES;
 
   prs_tag_t window_tag_q;
+  logic window_read_q;
   logic [ECC_RAMS-1:0] ram_corr;
   logic [ECC_RAMS-1:0] ram_uncorr;
+  logic [ECC_RAMS-1:0] ram_read;
   prs_ecc_info_t [ECC_RAMS-1:0] ram_info;
   prs_ecc_info_t evt_info;
 
@@ -412,9 +422,18 @@ module prs_rfft
     end
   end
 
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      window_read_q <= 1'b0;
+    end else begin
+      window_read_q <= keep;
+    end
+  end
+
   always_comb begin
     ram_corr[0] = window_corr;
     ram_uncorr[0] = window_uncorr;
+    ram_read[0] = window_read_q;
     ram_info[0] = '{
         ram: RAM_RWIN,
         inst: '0,
@@ -424,6 +443,7 @@ module prs_rfft
     };
     ram_corr[1] = reorder_corr;
     ram_uncorr[1] = reorder_uncorr;
+    ram_read[1] = reorder_read;
     ram_info[1] = '{
         ram: RAM_RFFT_REO,
         inst: '0,
@@ -433,6 +453,7 @@ module prs_rfft
     };
     ram_corr[2] = 1'b0;
     ram_uncorr[2] = poison_valid;
+    ram_read[2] = poison_valid;
     ram_info[2] = '{
         ram: RAM_RFFT_DLY,
         inst: pending_inst_q,
@@ -443,7 +464,8 @@ module prs_rfft
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       for (int line = 0; line < DELAY_RAMS; line++) begin
         ram_corr[3+lane*DELAY_RAMS+line] = delay_corr[lane][line];
-        ram_uncorr[3+lane*DELAY_RAMS+line] = delay_uncorr_idle[lane][line];
+        ram_uncorr[3+lane*DELAY_RAMS+line] = 1'b0;
+        ram_read[3+lane*DELAY_RAMS+line] = delay_read[lane][line];
         ram_info[3+lane*DELAY_RAMS+line] = '{
             ram: RAM_RFFT_DLY,
             inst: ECC_INST_W'(lane * DELAY_RAMS + line),
@@ -451,11 +473,23 @@ module prs_rfft
             tag_valid: 1'b0,
             tag: '0
         };
+        ram_corr[3+DELAY_LINES+lane*DELAY_RAMS+line] = 1'b0;
+        ram_uncorr[3+DELAY_LINES+lane*DELAY_RAMS+line] = delay_uncorr_idle[lane][line];
+        ram_read[3+DELAY_LINES+lane*DELAY_RAMS+line] = delay_uncorr_idle[lane][line];
+        ram_info[3+DELAY_LINES+lane*DELAY_RAMS+line] = '{
+            ram: RAM_RFFT_DLY,
+            inst: ECC_INST_W'(lane * DELAY_RAMS + line),
+            addr: delay_head_addr[lane][line],
+            tag_valid: 1'b0,
+            tag: '0
+        };
       end
     end
   end
 
-  // reports registered ahead of the merge, because they arrive late from the decoders
+  // The reports are registered ahead of the merge, because they arrive late from the decoders. The
+  // information is loaded on every read rather than on a failing one, so that no decoder flag
+  // drives the enables of these registers.
   logic          [ECC_RAMS-1:0] ram_corr_q;
   logic          [ECC_RAMS-1:0] ram_uncorr_q;
   prs_ecc_info_t [ECC_RAMS-1:0] ram_info_q;
@@ -472,7 +506,7 @@ module prs_rfft
 
   always_ff @(posedge core_clk) begin
     for (int index = 0; index < ECC_RAMS; index++) begin
-      if (ram_corr[index] || ram_uncorr[index]) begin
+      if (ram_read[index]) begin
         ram_info_q[index] <= ram_info[index];
       end
     end

@@ -12,7 +12,9 @@ module prs_rfft_delay #(
     output logic [ WIDTH-1:0] head_entry,
     output logic              head_ready,
     output logic              head_failed,
+    output logic [ADDR_W-1:0] head_addr,
     output logic              ecc_corr,
+    output logic              ecc_read,
     output logic [ADDR_W-1:0] ecc_addr,
     input  logic              inj_arm,
     input  logic              inj_double,
@@ -36,17 +38,17 @@ module prs_rfft_delay #(
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_pointer_q <= '0;
-    end else if (pop) begin
-      read_pointer_q <= read_pointer_next;
-    end
-  end
-
   if (DEPTH * WIDTH <= FLOP_LIMIT_BITS) begin : g_flop
     logic [  WIDTH-1:0] entries [DEPTH];
     logic [COUNT_W-1:0] count_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pointer_q <= '0;
+      end else if (pop) begin
+        read_pointer_q <= read_pointer_next;
+      end
+    end
 
     // entries pushed and not yet popped
     always_ff @(posedge clk or negedge rst_n) begin
@@ -66,7 +68,9 @@ module prs_rfft_delay #(
     assign head_entry  = entries[read_pointer_q];
     assign head_ready  = count_q != '0;
     assign head_failed = 1'b0;
+    assign head_addr   = '0;
     assign ecc_corr    = 1'b0;
+    assign ecc_read    = 1'b0;
     assign ecc_addr    = '0;
     assign inj_done    = 1'b0;
 
@@ -74,18 +78,22 @@ module prs_rfft_delay #(
     logic unused_inj;
     assign unused_inj = inj_arm ^ inj_double;
   end else begin : g_ram
-    logic               write_pending_q;
-    logic [ ADDR_W-1:0] write_addr_q;
-    logic [  WIDTH-1:0] write_entry_q;
-    logic [COUNT_W-1:0] stored_q;
-    logic               read_enable;
-    logic [ ADDR_W-1:0] read_addr;
-    logic               read_pending_q;
-    logic               held_q;
-    logic [  WIDTH-1:0] read_data;
-    logic               read_failed;
-    logic [  WIDTH-1:0] hold_q;
-    logic               hold_failed_q;
+    localparam int BUFFERED = 2;
+
+    logic                write_pending_q;
+    logic [  ADDR_W-1:0] write_addr_q;
+    logic [   WIDTH-1:0] write_entry_q;
+    logic [ COUNT_W-1:0] stored_q;
+    logic                fetch;
+    logic                fetch_pending_q;
+    logic [   WIDTH-1:0] read_data;
+    logic                read_failed;
+    logic [   WIDTH-1:0] buffer_q        [BUFFERED];
+    logic [BUFFERED-1:0] buffer_failed_q;
+    logic                buffer_write_q;
+    logic                buffer_read_q;
+    logic [         1:0] buffered_q;
+    logic [         1:0] occupancy;
 
     // the write is registered, so the butterfly that produces the entry does not share a
     // cycle with the encoder and the macro setup
@@ -104,20 +112,27 @@ module prs_rfft_delay #(
       end
     end
 
-    // Only entries whose write has reached the macro are read, which keeps a read off the
+    // Only entries whose write has reached the macro are fetched, which keeps a read off the
     // address being written in the same cycle.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         stored_q <= '0;
-      end else if (write_pending_q != pop) begin
+      end else if (write_pending_q != fetch) begin
         stored_q <= write_pending_q ? stored_q + 1'b1 : stored_q - 1'b1;
       end
     end
 
-    // fetch the next head as the current one leaves, or as soon as it is stored
-    assign head_ready  = read_pending_q || held_q;
-    assign read_addr   = pop ? read_pointer_next : read_pointer_q;
-    assign read_enable = pop ? (stored_q > COUNT_W'(1)) : (!head_ready && stored_q != '0);
+    // fetch up to two entries ahead of the head, one more as the head leaves
+    assign occupancy = buffered_q + 2'(fetch_pending_q);
+    assign fetch = stored_q != '0 && (occupancy != 2'(BUFFERED) || pop);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        read_pointer_q <= '0;
+      end else if (fetch) begin
+        read_pointer_q <= read_pointer_next;
+      end
+    end
 
     prs_ram_1r1w #(
         .DEPTH (DEPTH),
@@ -128,8 +143,8 @@ module prs_rfft_delay #(
         .we        (write_pending_q),
         .waddr     (write_addr_q),
         .wdata     (write_entry_q),
-        .re        (read_enable),
-        .raddr     (read_addr),
+        .re        (fetch),
+        .raddr     (read_pointer_q),
         .rdata     (read_data),
         .ecc_corr  (ecc_corr),
         .ecc_uncorr(read_failed),
@@ -141,32 +156,57 @@ module prs_rfft_delay #(
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        read_pending_q <= 1'b0;
-        held_q         <= 1'b0;
+        fetch_pending_q <= 1'b0;
       end else begin
-        read_pending_q <= read_enable;
-        held_q         <= head_ready && !pop;
+        fetch_pending_q <= fetch;
       end
     end
 
-    // the macro output is valid for one cycle only, so the word and its uncorrectable flag are
-    // held until the head leaves
+    // The decoded word and its uncorrectable flag go straight into a buffer register, so that the
+    // decoder has its cycle to itself and the butterfly starts from a flop.
     always_ff @(posedge clk) begin
-      if (read_pending_q) begin
-        hold_q <= read_data;
+      for (int index = 0; index < BUFFERED; index++) begin
+        if (fetch_pending_q && buffer_write_q == 1'(index)) begin
+          buffer_q[index] <= read_data;
+        end
       end
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        hold_failed_q <= 1'b0;
-      end else if (read_pending_q) begin
-        hold_failed_q <= read_failed;
+        buffer_failed_q <= '0;
+      end else begin
+        for (int index = 0; index < BUFFERED; index++) begin
+          if (fetch_pending_q && buffer_write_q == 1'(index)) begin
+            buffer_failed_q[index] <= read_failed;
+          end
+        end
       end
     end
 
-    assign head_entry  = read_pending_q ? read_data : hold_q;
-    assign head_failed = read_pending_q ? read_failed : hold_failed_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_write_q <= 1'b0;
+        buffer_read_q  <= 1'b0;
+        buffered_q     <= '0;
+      end else begin
+        if (fetch_pending_q) begin
+          buffer_write_q <= !buffer_write_q;
+        end
+        if (pop) begin
+          buffer_read_q <= !buffer_read_q;
+        end
+        if (fetch_pending_q != pop) begin
+          buffered_q <= fetch_pending_q ? buffered_q + 1'b1 : buffered_q - 1'b1;
+        end
+      end
+    end
+
+    assign head_ready  = buffered_q != '0;
+    assign head_entry  = buffer_q[buffer_read_q];
+    assign head_failed = buffer_failed_q[buffer_read_q];
+    assign head_addr   = read_pointer_q - ADDR_W'(occupancy);
+    assign ecc_read    = fetch_pending_q;
   end
 
 endmodule

@@ -33,6 +33,7 @@ module prs_rfft_reorder
     // ecc
     output logic                                    ecc_corr,
     output logic                                    ecc_uncorr,
+    output logic                                    ecc_read,
     output logic        [         15:0]             ecc_addr,
     output prs_tag_t                                ecc_tag,
     input  logic                                    inj_arm,
@@ -437,7 +438,8 @@ module prs_rfft_reorder
     end
   end
 
-  assign ecc_tag = meta_q[0].tag;
+  assign ecc_tag  = meta_q[0].tag;
+  assign ecc_read = meta_q[0].data;
 
   // capture the read word, the macro does not hold it
   always_ff @(posedge clk) begin

@@ -17,9 +17,11 @@ module prs_rfft_sdf #(
     output logic signed [    OUT_W-1:0]       out_i,
     output logic signed [    OUT_W-1:0]       out_q,
     output logic        [RAM_SLOTS-1:0]       ecc_corr,
+    output logic        [RAM_SLOTS-1:0]       ecc_read,
     output logic        [RAM_SLOTS-1:0]       ecc_uncorr_sample,
     output logic        [RAM_SLOTS-1:0]       ecc_uncorr_idle,
     output logic        [RAM_SLOTS-1:0][15:0] ecc_addr,
+    output logic        [RAM_SLOTS-1:0][15:0] ecc_head_addr,
     input  logic        [RAM_SLOTS-1:0]       inj_arm,
     input  logic                              inj_double,
     output logic                              inj_done
@@ -33,9 +35,11 @@ module prs_rfft_sdf #(
   logic signed [OUT_W-1:0]       link_i              [SLOTS+1];
   logic signed [OUT_W-1:0]       link_q              [SLOTS+1];
   logic        [SLOTS-1:0]       stage_corr;
+  logic        [SLOTS-1:0]       stage_read;
   logic        [SLOTS-1:0]       stage_uncorr_sample;
   logic        [SLOTS-1:0]       stage_uncorr_idle;
   logic        [SLOTS-1:0][15:0] stage_addr;
+  logic        [SLOTS-1:0][15:0] stage_head_addr;
   logic        [SLOTS-1:0]       stage_inj_done;
 
   assign link_valid[0]  = in_valid;
@@ -75,9 +79,11 @@ module prs_rfft_sdf #(
         .out_i_q          (stage_i),
         .out_q_q          (stage_q),
         .ecc_corr         (stage_corr[slot-1]),
+        .ecc_read         (stage_read[slot-1]),
         .ecc_uncorr_sample(stage_uncorr_sample[slot-1]),
         .ecc_uncorr_idle  (stage_uncorr_idle[slot-1]),
         .ecc_addr         (stage_addr[slot-1]),
+        .ecc_head_addr    (stage_head_addr[slot-1]),
         .inj_arm          (slot <= RAM_SLOTS ? inj_arm[(slot-1)%RAM_SLOTS] : 1'b0),
         .inj_double       (inj_double),
         .inj_done         (stage_inj_done[slot-1])
@@ -136,15 +142,19 @@ module prs_rfft_sdf #(
 
   // the first five slots hold their lines in ram, the rest in flops
   assign ecc_corr          = stage_corr[RAM_SLOTS-1:0];
+  assign ecc_read          = stage_read[RAM_SLOTS-1:0];
   assign ecc_uncorr_sample = stage_uncorr_sample[RAM_SLOTS-1:0];
   assign ecc_uncorr_idle   = stage_uncorr_idle[RAM_SLOTS-1:0];
   assign ecc_addr          = stage_addr[RAM_SLOTS-1:0];
+  assign ecc_head_addr     = stage_head_addr[RAM_SLOTS-1:0];
   assign inj_done          = |stage_inj_done[RAM_SLOTS-1:0];
 
   // flop slots report nothing
   logic unused_flop_slots;
-  assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_uncorr_sample[SLOTS-1:RAM_SLOTS],
+  assign unused_flop_slots = ^{stage_corr[SLOTS-1:RAM_SLOTS], stage_read[SLOTS-1:RAM_SLOTS],
+                               stage_uncorr_sample[SLOTS-1:RAM_SLOTS],
                                stage_uncorr_idle[SLOTS-1:RAM_SLOTS],
-                               stage_addr[SLOTS-1:RAM_SLOTS], stage_inj_done[SLOTS-1:RAM_SLOTS]};
+                               stage_addr[SLOTS-1:RAM_SLOTS], stage_head_addr[SLOTS-1:RAM_SLOTS],
+                               stage_inj_done[SLOTS-1:RAM_SLOTS]};
 
 endmodule

@@ -19,9 +19,11 @@ module prs_rfft_stage #(
     output logic signed [OUT_W-1:0] out_i_q,
     output logic signed [OUT_W-1:0] out_q_q,
     output logic                    ecc_corr,
+    output logic                    ecc_read,
     output logic                    ecc_uncorr_sample,
     output logic                    ecc_uncorr_idle,
     output logic        [     15:0] ecc_addr,
+    output logic        [     15:0] ecc_head_addr,
     input  logic                    inj_arm,
     input  logic                    inj_double,
     output logic                    inj_done
@@ -81,6 +83,7 @@ module prs_rfft_stage #(
   logic signed [          OUT_W-1:0] diff_i;
   logic signed [          OUT_W-1:0] diff_q;
   logic        [         ADDR_W-1:0] line_ecc_addr;
+  logic        [         ADDR_W-1:0] line_head_addr;
   logic        [        INDEX_W-1:0] push_index_q;
   logic        [        INDEX_W-1:0] pop_index_q;
   logic        [                1:0] chirp_size_q;
@@ -304,7 +307,9 @@ module prs_rfft_stage #(
       .head_entry (head_bits),
       .head_ready (head_ready),
       .head_failed(head_failed),
+      .head_addr  (line_head_addr),
       .ecc_corr   (ecc_corr),
+      .ecc_read   (ecc_read),
       .ecc_addr   (line_ecc_addr),
       .inj_arm    (inj_arm),
       .inj_double (inj_double),
@@ -313,6 +318,7 @@ module prs_rfft_stage #(
 
   assign head              = entry_t'(head_bits);
   assign ecc_addr          = 16'(line_ecc_addr);
+  assign ecc_head_addr     = 16'(line_head_addr);
 
   // an uncorrectable word poisons the samples it feeds, and a word that feeds no sample is reported
   // on its own
