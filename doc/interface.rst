@@ -2199,11 +2199,15 @@ instance among reads in one cycle. The delay lines store samples only, and
 every line holds the samples of every chirp, whatever its size, so a failing
 word belongs to a chirp. The exception is a word of a chirp cut short by an
 abort that is still in its line when the next chirp starts. Such words are
-dropped. A failing one feeds no sample and is reported when it is read,
+dropped. A failing one feeds no sample and is reported as it leaves its line,
 without a frame, as one read of each instance that fails, and it aborts no
 frame. Samples of a chirp cut short that have already left a line are
 discarded later, so a failing read that reaches only them can go
 unreported.
+
+A delay line reads each word up to two words before the word leaves the
+line. A corrected read is reported in the cycle of the read, and it can meet
+the report of an earlier failing word of the same line. Both are counted.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window

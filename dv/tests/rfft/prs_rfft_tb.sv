@@ -31,8 +31,8 @@ module prs_rfft_tb
     input  logic [  5:0] inj_inst,
     input  logic [  1:0] inj_width,
     input  logic         hold_test,
-    input  logic [ 22:0] hold_corr,
-    input  logic [ 22:0] hold_uncorr,
+    input  logic [ 42:0] hold_corr,
+    input  logic [ 42:0] hold_uncorr,
     input  logic [ 15:0] hold_frame,
     output logic         inj_done,
     output logic [219:0] inj_addr,
@@ -154,9 +154,8 @@ module prs_rfft_tb
 
   // With hold_test set, the registered reports ahead of the hold are replaced by the testbench's, so
   // that reports of several rams meet in one cycle. Each carries hold_frame as its address and the tag
-  // of the last chirp out, which the checker requires of a poisoned-chirp report. The testbench drives
-  // the first 23 sources (window, reorder buffer, poisoned chirps and the delay-line reads). Otherwise
-  // a copy of the design's own register drives them.
+  // of the last chirp out, which the checker requires of a poisoned-chirp report. Otherwise a copy of
+  // the design's own register drives them.
   localparam int REPORTS = 43;
 
   logic          [REPORTS-1:0] report_corr_q;
@@ -193,8 +192,8 @@ module prs_rfft_tb
   end
 
   initial begin
-    force u_dut.ram_corr_q = hold_test ? REPORTS'(hold_corr) : report_corr_q;
-    force u_dut.ram_uncorr_q = hold_test ? REPORTS'(hold_uncorr) : report_uncorr_q;
+    force u_dut.ram_corr_q = hold_test ? hold_corr : report_corr_q;
+    force u_dut.ram_uncorr_q = hold_test ? hold_uncorr : report_uncorr_q;
     force u_dut.ram_info_q = hold_test ? hold_info : report_info_q;
   end
 

@@ -20,6 +20,7 @@ constexpr int kKindData = 0;
 constexpr int kKindSof = 1;
 constexpr int kKindEof = 2;
 constexpr uint64_t kWatchdogCycles = 4000000;
+constexpr unsigned kSources = 43;
 constexpr unsigned kSlotLog2[4] = {10, 7, 9, 8};
 
 struct Vector {
@@ -515,7 +516,8 @@ void injection_case(const std::string &name, unsigned &frame, unsigned inst, boo
 }
 
 // Reports of the window (source 0), the reorder buffer (1) and the poisoned chirps (2) meet each
-// other and the delay-line reports in one cycle. Every report carries the step it was raised in as
+// other and the delay-line reports (corrected reads 3 to 22, words without samples 23 to 42) in one
+// cycle. Every report carries the step it was raised in as
 // its address, so each raised report of sources 0 to 2 must be named by exactly one report, in order,
 // and the counts must add up. A forced phase raises one source again while it is held.
 struct Raised {
@@ -536,7 +538,7 @@ void hold_case(const std::string &name, bool forced) {
   unsigned busy_run = 0;
   const int steps = forced ? 12 : 3000;
   for (int step = 0; step < steps + 40; ++step) {
-    uint32_t corr = 0, uncorr = 0;
+    uint64_t corr = 0, uncorr = 0;
     const unsigned frame = (step + 1) & 0xFFFF;
     if (step < steps) {
       if (forced) {
@@ -551,20 +553,20 @@ void hold_case(const std::string &name, bool forced) {
         const bool busy = busy_run < 3 && gen() % 2;
         busy_run = busy ? busy_run + 1 : 0;
         if (busy) {
-          for (unsigned line = 3; line < 23; ++line) {
-            if (gen() % 8 == 0) (gen() % 2 ? corr : uncorr) |= 1u << line;
+          for (unsigned line = 3; line < kSources; ++line) {
+            if (gen() % 8 == 0) (gen() % 2 ? corr : uncorr) |= uint64_t(1) << line;
           }
-          if (!(corr | uncorr)) uncorr |= 1u << (3 + gen() % 20);
+          if (!(corr | uncorr)) uncorr |= uint64_t(1) << (3 + gen() % (kSources - 3));
         }
         for (unsigned source = 0; source < 3; ++source) {
           if (step - last_fire[source] >= 16 && gen() % 10 == 0) {
             last_fire[source] = step;
-            (gen() % 2 ? corr : uncorr) |= 1u << source;
+            (gen() % 2 ? corr : uncorr) |= uint64_t(1) << source;
           }
         }
       }
     }
-    for (unsigned source = 0; source < 23; ++source) {
+    for (unsigned source = 0; source < kSources; ++source) {
       if (!((corr | uncorr) >> source & 1)) continue;
       if (uncorr >> source & 1) ++raised_uncorr; else ++raised_corr;
       if (source < 3) raised.push_back({source, frame, bool(uncorr >> source & 1)});
