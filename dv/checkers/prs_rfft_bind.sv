@@ -33,5 +33,7 @@ bind prs_rfft_stage prs_rfft_line_chk #(
     .segment_count   (segment_count_q),
     .head_cut        (segment_head.cut),
     .head_used       (head_used),
-    .head_second_half(offset[ADDR_W])
+    .head_second_half(offset[ADDR_W]),
+    .ram_line        (DEPTH * ENTRY_W > 4096),
+    .line_read       (u_line.ecc_read)
 );

@@ -18,7 +18,9 @@ module prs_rfft_line_chk #(
     input logic [SEGMENT_COUNT_W-1:0] segment_count,
     input logic               head_cut,
     input logic               head_used,
-    input logic               head_second_half
+    input logic               head_second_half,
+    input logic               ram_line,
+    input logic               line_read
 );
 
   logic [13:0] count_q;
@@ -30,6 +32,32 @@ module prs_rfft_line_chk #(
       count_q <= count_q + 14'(push) - 14'(pop);
     end
   end
+
+  // words of a ram line read ahead of the head and not yet left, counting one landing now
+  logic [13:0] fetched_q;
+  logic [13:0] fetched;
+
+  assign fetched = fetched_q + 14'(line_read);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_q <= '0;
+    end else if (ram_line) begin
+      fetched_q <= fetched - 14'(pop);
+    end
+  end
+
+  line_head_fetched :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_line && pop |-> fetched_q != '0);
+
+  line_fetch_within_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_line |-> fetched <= 14'(2));
+
+  line_fetch_of_stored :
+  assert property (@(posedge clk) disable iff (!rst_n) ram_line |-> fetched <= count_q);
+
+  line_flop_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !ram_line |-> !line_read);
 
   // the pair of an incoming second half is always the head, already fetched
   pair_at_head :
