@@ -31,8 +31,8 @@ module prs_rfft_tb
     input  logic [  5:0] inj_inst,
     input  logic [  1:0] inj_width,
     input  logic         hold_test,
-    input  logic [ 22:0] hold_corr,
-    input  logic [ 22:0] hold_uncorr,
+    input  logic [ 42:0] hold_corr,
+    input  logic [ 42:0] hold_uncorr,
     input  logic [ 15:0] hold_frame,
     output logic         inj_done,
     output logic [219:0] inj_addr,
@@ -156,7 +156,7 @@ module prs_rfft_tb
   // that reports of several rams meet in one cycle. Each carries hold_frame as its address and the tag
   // of the last chirp out, which the checker requires of a poisoned-chirp report. Otherwise a copy of
   // the design's own register drives them.
-  localparam int REPORTS = 23;
+  localparam int REPORTS = 43;
 
   logic          [REPORTS-1:0] report_corr_q;
   logic          [REPORTS-1:0] report_uncorr_q;
@@ -174,7 +174,7 @@ module prs_rfft_tb
     report_corr_q   <= u_dut.ram_corr;
     report_uncorr_q <= u_dut.ram_uncorr;
     for (int index = 0; index < REPORTS; index++) begin
-      if (u_dut.ram_corr[index] || u_dut.ram_uncorr[index]) begin
+      if (u_dut.ram_read[index]) begin
         report_info_q[index] <= u_dut.ram_info[index];
       end
     end
@@ -184,7 +184,7 @@ module prs_rfft_tb
     for (int index = 0; index < REPORTS; index++) begin
       hold_info[index]           = '0;
       hold_info[index].ram       = index == 0 ? RAM_RWIN : (index == 1 ? RAM_RFFT_REO : RAM_RFFT_DLY);
-      hold_info[index].inst      = index < 3 ? '0 : ECC_INST_W'(index - 3);
+      hold_info[index].inst      = index < 3 ? '0 : ECC_INST_W'((index - 3) % 20);
       hold_info[index].tag_valid = index < 3;
       hold_info[index].addr      = hold_frame;
       hold_info[index].tag       = chirp_tag_q;
