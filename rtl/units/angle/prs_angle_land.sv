@@ -324,7 +324,7 @@ module prs_angle_land
     end
   end
 
-  // round by 15
+  // round by 15, and read the gains of the word
   logic                    valid_l9;
   pos_t                    pos_l9;
   prs_cplx_t   [7:0]       data_l9;
@@ -352,7 +352,7 @@ module prs_angle_land
     end
   end
 
-  // saturate, and read the gains of the word
+  // saturate
   logic            valid_l10;
   pos_t            pos_l10;
   prs_cplx_t [7:0] comp_l10;
@@ -394,7 +394,7 @@ module prs_angle_land
 
   assign cfg_cal   = seq_angle_cfg_valid && (seq_angle_cfg.table_id == TBL_CAL);
   assign cfg_addr  = cal_index(seq_angle_cfg.slot, seq_angle_cfg.addr[7:3]);
-  assign cal_raddr = cal_index(angle_land_slot, pos_l9.waddr[ANGLE_WORD_W-1:0]);
+  assign cal_raddr = cal_index(angle_land_slot, pos_l8.waddr[ANGLE_WORD_W-1:0]);
   assign gain      = cal_rdata;
 
   for (genvar bank = 0; bank < 8; bank++) begin : g_cal
@@ -407,7 +407,7 @@ module prs_angle_land
         .we        (cfg_cal && (seq_angle_cfg.addr[2:0] == 3'(bank))),
         .waddr     (cfg_addr),
         .wdata     (seq_angle_cfg.data),
-        .re        (valid_l9),
+        .re        (valid_l8),
         .raddr     (cal_raddr),
         .rdata     (cal_rdata[bank]),
         .ecc_corr  (land_angle_ecc_corr[bank]),
@@ -429,14 +429,24 @@ module prs_angle_land
     if (!core_rst_n) begin
       cal_read_slot_q <= '0;
       cal_read_word_q <= '0;
-    end else if (valid_l9) begin
+    end else if (valid_l8) begin
       cal_read_slot_q <= angle_land_slot;
-      cal_read_word_q <= pos_l9.waddr[ANGLE_WORD_W-1:0];
+      cal_read_word_q <= pos_l8.waddr[ANGLE_WORD_W-1:0];
     end
   end
 
   for (genvar bank = 0; bank < 8; bank++) begin : g_cal_addr
     assign land_angle_ecc_addr[bank] = 16'({cal_read_slot_q, 1'b0, cal_read_word_q, 3'(bank)});
+  end
+
+  // The gains are read one stage ahead and registered after their correction, so the decoder and
+  // the product never share a cycle.
+  prs_cplx_t [7:0] gain_l10;
+
+  always_ff @(posedge core_clk) begin
+    if (valid_l9) begin
+      gain_l10 <= gain;
+    end
   end
 
   // calibration products
@@ -459,10 +469,10 @@ module prs_angle_land
     if (valid_l10) begin
       pos_l11 <= pos_l10;
       for (int k = 0; k < 8; k++) begin
-        cal_ii_l11[k] <= comp_l10[k].i * gain[k].i;
-        cal_qq_l11[k] <= comp_l10[k].q * gain[k].q;
-        cal_iq_l11[k] <= comp_l10[k].i * gain[k].q;
-        cal_qi_l11[k] <= comp_l10[k].q * gain[k].i;
+        cal_ii_l11[k] <= comp_l10[k].i * gain_l10[k].i;
+        cal_qq_l11[k] <= comp_l10[k].q * gain_l10[k].q;
+        cal_iq_l11[k] <= comp_l10[k].i * gain_l10[k].q;
+        cal_qi_l11[k] <= comp_l10[k].q * gain_l10[k].i;
       end
     end
   end
