@@ -496,44 +496,89 @@ module prs_dfft
   // ecc events, one per cycle, uncorrectable first, the window table ahead of the data rams
   localparam int ECC_SOURCES = 16 + 1 + 36 + 8 + 1;
 
-  logic [ECC_SOURCES-1:0] source_corr;
-  logic [ECC_SOURCES-1:0] source_uncorr;
+  // The read reports are registered ahead of the hold and the merge, because the decoders of the
+  // write buffer and the delay lines leave no room for them in the read cycle.
+  logic [ECC_SOURCES-1:0] read_corr;
+  logic [ECC_SOURCES-1:0] read_uncorr;
+  logic [ECC_SOURCES-1:0] read_corr_q;
+  logic [ECC_SOURCES-1:0] read_uncorr_q;
+  logic [9:0] win_ecc_addr_q;
+  logic [15:0][11:0] ct_ecc_addr_q;
+  logic [35:0][7:0] fft_ecc_addr_q;
+  logic [7:0][10:0] tr_ecc_addr_q;
+  logic [4:0] wbuf_ecc_addr_q;
+  logic read_tag_valid_q;
+  prs_tag_t read_tag_q;
+
+  assign read_corr = {wbuf_ecc_corr, tr_ecc_corr, fft_ecc_corr, ct_ecc_corr, win_ecc_corr};
+  assign read_uncorr = {
+    wbuf_ecc_uncorr, tr_ecc_uncorr, fft_ecc_uncorr, ct_ecc_uncorr, win_ecc_uncorr
+  };
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      read_corr_q   <= '0;
+      read_uncorr_q <= '0;
+    end else begin
+      read_corr_q   <= read_corr;
+      read_uncorr_q <= read_uncorr;
+    end
+  end
+
+  always_ff @(posedge core_clk) begin
+    if (win_ecc_corr || win_ecc_uncorr) begin
+      win_ecc_addr_q <= win_ecc_addr;
+    end
+    for (int i = 0; i < 16; i++) begin
+      if (ct_ecc_corr[i] || ct_ecc_uncorr[i]) begin
+        ct_ecc_addr_q[i] <= ct_ecc_addr[i];
+      end
+    end
+    for (int i = 0; i < 36; i++) begin
+      if (fft_ecc_corr[i] || fft_ecc_uncorr[i]) begin
+        fft_ecc_addr_q[i] <= fft_ecc_addr[i];
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      if (tr_ecc_corr[i] || tr_ecc_uncorr[i]) begin
+        tr_ecc_addr_q[i] <= tr_ecc_addr[i];
+      end
+    end
+    if (wbuf_ecc_corr || wbuf_ecc_uncorr) begin
+      wbuf_ecc_addr_q <= wbuf_ecc_addr;
+    end
+    if (|(read_corr | read_uncorr)) begin
+      read_tag_valid_q <= state_q != ST_IDLE;
+      read_tag_q       <= job_q.tag;
+    end
+  end
+
   prs_ram_id_e [ECC_SOURCES-1:0] source_ram;
   logic [ECC_SOURCES-1:0][ECC_INST_W-1:0] source_inst;
   logic [ECC_SOURCES-1:0][15:0] source_addr;
 
   always_comb begin
-    source_corr[0]   = win_ecc_corr;
-    source_uncorr[0] = win_ecc_uncorr;
-    source_ram[0]    = RAM_DWIN;
-    source_inst[0]   = '0;
-    source_addr[0]   = {5'd0, win_ecc_addr[9:8], 1'b0, win_ecc_addr[7:0]};
+    source_ram[0]  = RAM_DWIN;
+    source_inst[0] = '0;
+    source_addr[0] = {5'd0, win_ecc_addr_q[9:8], 1'b0, win_ecc_addr_q[7:0]};
     for (int i = 0; i < 16; i++) begin
-      source_corr[1+i]   = ct_ecc_corr[i];
-      source_uncorr[1+i] = ct_ecc_uncorr[i];
-      source_ram[1+i]    = RAM_DFFT_CT;
-      source_inst[1+i]   = ECC_INST_W'(i);
-      source_addr[1+i]   = 16'(ct_ecc_addr[i]);
+      source_ram[1+i]  = RAM_DFFT_CT;
+      source_inst[1+i] = ECC_INST_W'(i);
+      source_addr[1+i] = 16'(ct_ecc_addr_q[i]);
     end
     for (int i = 0; i < 36; i++) begin
-      source_corr[17+i]   = fft_ecc_corr[i];
-      source_uncorr[17+i] = fft_ecc_uncorr[i];
-      source_ram[17+i]    = RAM_DFFT_DLY;
-      source_inst[17+i]   = ECC_INST_W'((i / 18) * 8 + i % 18);
-      source_addr[17+i]   = 16'(fft_ecc_addr[i]);
+      source_ram[17+i]  = RAM_DFFT_DLY;
+      source_inst[17+i] = ECC_INST_W'((i / 18) * 8 + i % 18);
+      source_addr[17+i] = 16'(fft_ecc_addr_q[i]);
     end
     for (int i = 0; i < 8; i++) begin
-      source_corr[53+i]   = tr_ecc_corr[i];
-      source_uncorr[53+i] = tr_ecc_uncorr[i];
-      source_ram[53+i]    = RAM_DFFT_TR;
-      source_inst[53+i]   = ECC_INST_W'(i);
-      source_addr[53+i]   = 16'(tr_ecc_addr[i]);
+      source_ram[53+i]  = RAM_DFFT_TR;
+      source_inst[53+i] = ECC_INST_W'(i);
+      source_addr[53+i] = 16'(tr_ecc_addr_q[i]);
     end
-    source_corr[61]   = wbuf_ecc_corr;
-    source_uncorr[61] = wbuf_ecc_uncorr;
-    source_ram[61]    = RAM_DFFT_WBUF;
-    source_inst[61]   = '0;
-    source_addr[61]   = 16'(wbuf_ecc_addr);
+    source_ram[61]  = RAM_DFFT_WBUF;
+    source_inst[61] = '0;
+    source_addr[61] = 16'(wbuf_ecc_addr_q);
   end
 
   prs_ecc_info_t [ECC_SOURCES-1:0] source_info;
@@ -545,8 +590,8 @@ module prs_dfft
           ram: source_ram[i],
           inst: source_inst[i],
           addr: source_addr[i],
-          tag_valid: state_q != ST_IDLE,
-          tag: job_q.tag
+          tag_valid: read_tag_valid_q,
+          tag: read_tag_q
       };
     end
   end
@@ -564,8 +609,8 @@ module prs_dfft
   ) u_ecc_hold (
       .clk       (core_clk),
       .rst_n     (core_rst_n),
-      .in_corr   (source_corr),
-      .in_uncorr (source_uncorr),
+      .in_corr   (read_corr_q),
+      .in_uncorr (read_uncorr_q),
       .in_info   (source_info),
       .out_corr  (report_corr),
       .out_uncorr(report_uncorr),
