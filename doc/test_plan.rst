@@ -159,9 +159,10 @@ the reports, counts and aborts and not the handling of a failing word.
        corrected report and holding an uncorrectable one, and five mixes
        with a failing delay-line read in the same cycle
      - every report against the error log rules (counts, named RAM,
-       instance and address, constant latency), every failing read counted
-       once, the frame aborted with the reason of the named RAM when a read
-       is uncorrectable and exact otherwise, and the frame behind it exact
+       instance and address, three cycles after the forced read), every
+       failing read counted once, the frame aborted with the reason of the
+       named RAM when a read is uncorrectable and exact otherwise, and the
+       frame behind it exact
 
 Specified timing
 ~~~~~~~~~~~~~~~~

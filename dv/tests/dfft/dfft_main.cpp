@@ -129,6 +129,8 @@ struct Response {
 
 // the watermark follows the write responses of its bins within this many cycles
 constexpr uint64_t kMarkLag = 40;
+// cycles from the data of a failing read to its report
+constexpr long kReportLatency = 3;
 
 int failures = 0;
 unsigned checks = 0;
@@ -753,11 +755,11 @@ void Bench::sample_outputs() {
           if (job->report_latency < 0) job->report_latency = latency;
           ok = e.corr == (x.corr_count > 0) && e.uncorr == (x.uncorr_count > 0) && e.corr_count == x.corr_count &&
                e.uncorr_count == x.uncorr_count && e.ram == x.ram && e.inst == x.inst && e.addr == x.addr &&
-               latency == job->report_latency;
+               latency == kReportLatency;
           std::snprintf(text, sizeof text,
                         "got %u+%u named %u/%u/%u after %ld, expected %u+%u named %u/%u/%u after %ld", e.corr_count,
                         e.uncorr_count, e.ram, e.inst, e.addr, latency, x.corr_count, x.uncorr_count, x.ram, x.inst,
-                        x.addr, job->report_latency);
+                        x.addr, kReportLatency);
           job->reports.pop_front();
         }
         check(ok, "report of forced reads", text);
