@@ -56,7 +56,7 @@ module prs_dfft
   prs_job_t job_q;
   prs_prof_t prof_q;
   logic [AXI_ADDR_W-1:0] base_q;
-  logic [AXI_ADDR_W-1:0] rd_base_q;
+  logic [AXI_ADDR_W-1:0] rd_base;
   logic run_q;
   logic stop_q;
   logic skip_q;
@@ -217,20 +217,23 @@ module prs_dfft
 
   assign cube_tx = (prof_q.mimo == MIMO_DDM) ? 4'd1 : prof_q.n_tx;
 
-  // region bases in the half
+  // region bases in the half, the offset registered first so that the base takes one add
   logic [AXI_ADDR_W-1:0] exp_bytes;
   logic [AXI_ADDR_W-1:0] exp_region;
+  logic [AXI_ADDR_W-1:0] region_offset_q;
 
   assign exp_bytes  = AXI_ADDR_W'(prof_q.chirps) << (5'(prof_q.range_log2) + 5'd6);
   assign exp_region = (AXI_ADDR_W'(prof_q.chirps) + AXI_ADDR_W'(4095)) & ~AXI_ADDR_W'(4095);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      rd_base_q <= '0;
+      region_offset_q <= '0;
     end else if (state_q == ST_SOF) begin
-      rd_base_q <= base_q + exp_bytes + exp_region;
+      region_offset_q <= exp_bytes + exp_region;
     end
   end
+
+  assign rd_base = base_q + region_offset_q;
 
   // start and end markers
   always_comb begin
@@ -457,7 +460,7 @@ module prs_dfft
       .job_half(job_q.half),
       .job_max_exp(job_q.max_exp),
       .job_stats(job_q.stats),
-      .job_rd_base(rd_base_q),
+      .job_rd_base(rd_base),
       .range_log2(prof_q.range_log2),
       .n_tx(cube_tx),
       .dop_log2(prof_q.dop_log2),

@@ -32,20 +32,22 @@ module prs_dfft_sched
 
   localparam int COUNT_W = 24;
 
-  logic [COUNT_W-1:0] steps_q;
-  logic [COUNT_W-1:0] fed_q;
-  logic [COUNT_W-1:0] written_q;
+  logic [7:0] steps_q;
   logic [COUNT_W-1:0] latency;
-  logic [COUNT_W-1:0] out_index;
+  logic [COUNT_W-1:0] warmup_q;
+  logic signed [COUNT_W:0] pending_q;
+  logic [COUNT_W-1:0] unwritten_q;
   logic out_valid;
   logic out_ok;
   logic flushing;
   logic active_q;
 
+  // The step enables every register of both pipelines, so its tests are zero checks of counters
+  // kept as differences: steps left before the first output, pairs fed and not yet at the output,
+  // and pairs fed and not yet written.
   assign latency   = COUNT_W'(7 * int'(dop_log2)) + (COUNT_W'(1) << (dop_log2 - 1));
-  assign out_index = steps_q - latency;
-  assign out_valid = active_q && steps_q >= latency && out_index < fed_q;
-  assign flushing  = feed_done && !pair_valid && written_q < fed_q;
+  assign out_valid = active_q && warmup_q == '0 && !pending_q[COUNT_W] && pending_q != '0;
+  assign flushing  = feed_done && !pair_valid && unwritten_q != '0;
 
   // output position: bin, transmitter, receiver pair, pair index
   logic [RANGE_W-1:0] bin_q;
@@ -69,29 +71,30 @@ module prs_dfft_sched
   assign pair_take = step;
 
   // vectors enter back to back from the first step, so the step count gives the pair index; flush steps continue it
-  assign step_k = steps_q[7:0] & k_last;
+  assign step_k = steps_q & k_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      active_q  <= 1'b0;
-      steps_q   <= '0;
-      fed_q     <= '0;
-      written_q <= '0;
+      active_q    <= 1'b0;
+      steps_q     <= '0;
+      warmup_q    <= '0;
+      pending_q   <= '0;
+      unwritten_q <= '0;
     end else if (job_start) begin
-      active_q  <= 1'b1;
-      steps_q   <= '0;
-      fed_q     <= '0;
-      written_q <= '0;
+      active_q    <= 1'b1;
+      steps_q     <= '0;
+      warmup_q    <= latency;
+      pending_q   <= (COUNT_W + 1)'(latency);
+      unwritten_q <= '0;
     end else if (job_stop) begin
       active_q <= 1'b0;
     end else if (step) begin
       steps_q <= steps_q + 1'b1;
-      if (pair_valid) begin
-        fed_q <= fed_q + 1'b1;
+      if (warmup_q != '0) begin
+        warmup_q <= warmup_q - 1'b1;
       end
-      if (out_valid) begin
-        written_q <= written_q + 1'b1;
-      end
+      pending_q   <= pending_q + (COUNT_W + 1)'(pair_valid) - 1'b1;
+      unwritten_q <= unwritten_q + COUNT_W'(pair_valid) - COUNT_W'(out_valid);
       if (out_valid && last_k && last_vector && bin_q == bin_last) begin
         active_q <= 1'b0;
       end
