@@ -438,18 +438,28 @@ cycles more than the drain bound.
        matched
      - ``accuracy``: 16 frames, at least 25 targets, 99 % matched
    * - ``test-dfft``
-     - the busy frame of the waiting-job groups and the greatest-of frame
-       with one transmitter, the ``max_dets`` frame at 128 range bins and
-       64 Doppler points (40 loops), the DDM STALL and DROP frames at 128
-       Doppler points, the K = 2 tie at 64 Doppler points, and the
-       192-channel full-scale frame on the reference memory, and double-bit
-       injections into band-line banks 0, 5, 10 and 15
+     - the busy frame of the waiting-job groups at 32 Doppler points (17
+       loops) and the greatest-of frame, both with one transmitter, the
+       ``max_dets`` frame at 128 range bins and 64 Doppler points (40
+       loops), the DDM STALL frame at 128 Doppler points and the DDM DROP
+       frame at 64 (50 loops), the DDM OS frame at 128 Doppler points (100
+       loops), the fold and absent band-line instance injections in a
+       two-transmitter K = 4 frame of 64 Doppler points, the K = 2 tie at 64
+       Doppler points, the 192-channel full-scale frame on the reference
+       memory, and double-bit injections into band-line banks 0, 5, 10 and
+       15. The TDM STALL frame has a consumer ready in 0.4 % of cycles, and
+       the slow consumers take detections in 90 % of cycles once every
+       stream of their group has ended
      - ``dfft-full`` and ``dfft-band-sweep``: double-bit injections into
-       all 16 band-line banks. ``dfft-full`` also runs the busy and greatest-of frames with three
-       transmitters, ``max_dets`` at 256 range bins and 128 Doppler points
-       (100 loops), STALL and DROP at 256 Doppler points, the K = 2 tie at
-       512 Doppler points, a separate 192-channel frame on the reference
-       memory, and the flat DDM map without an injection
+       all 16 band-line banks. ``dfft-full`` also runs the busy and
+       greatest-of frames with three transmitters, ``max_dets`` at 256
+       range bins and 128 Doppler points (100 loops), STALL and DROP at 256
+       Doppler points, OS at 256 Doppler points, the fold and absent
+       instance injections in a four-transmitter K = 8 frame of 128 Doppler
+       points, the K = 2 tie at 512 Doppler points, a separate 192-channel
+       frame on the reference memory, the flat DDM map without an
+       injection, the TDM STALL consumer at 0.2 % and the slow consumers
+       slow to the end of the drain
    * - ``test-switch-short``
      - 9 frames on seed 2, rotating through the profiles, with an ECC abort
        in frame 7 and a good frame behind it. The run meets three of the

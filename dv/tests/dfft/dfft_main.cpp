@@ -75,6 +75,7 @@ struct Memory {
   double ready = 0.8;       // chance of AR, AW and W ready
   double data = 0.85;       // chance of an R beat or B response in a cycle
   double det_ready = 0.9;   // chance that the detection consumer is ready
+  double drain_ready = -1;  // the same once every stream of the group has ended, -1 for det_ready
   int hold_bin = -1;        // responses of this range bin come hold_cycles late
   unsigned hold_cycles = 0;
 };
@@ -598,7 +599,9 @@ void Bench::drive_memory() {
   top_->rd_ready = chance(memory_.ready) && reads_.size() < 16;
   top_->wr_ready = chance(memory_.ready) && outstanding_writes_ + write_requests_.size() < 16;
   top_->wdat_ready = chance(memory_.ready);
-  top_->det_ready = chance(memory_.det_ready);
+  bool ended = memory_.drain_ready >= 0;
+  for (auto &entry : jobs_) ended = ended && entry.second.eof;
+  top_->det_ready = chance(ended ? memory_.drain_ready : memory_.det_ready);
 }
 
 void Bench::sample_outputs() {
@@ -1128,6 +1131,11 @@ int main(int argc, char **argv) {
   slow_consumer.det_ready = 0.002;
   Memory slower_consumer = random_memory;
   slower_consumer.det_ready = 0.001;
+  // the detection FIFO has met its policy by the end of the streams, so CI drains it at the normal rate
+  if (!full) slow_consumer.drain_ready = slower_consumer.drain_ready = random_memory.det_ready;
+  // and holds the stream of the TDM stall frame half as long
+  Memory stall_consumer = slow_consumer;
+  if (!full) stall_consumer.det_ready = 0.004;
   Memory reference = random_memory;
 
   // a job that follows a job aborted in mid-frame must run to its end
@@ -1237,7 +1245,9 @@ int main(int argc, char **argv) {
                  cfar1(300, 6, 1024)};
     if (!full) {
       busy.n_tx = 1;
-      busy.loops = 33;
+      busy.loops = 17;
+      busy.dop_log2 = 5;
+      busy.dop_shift = 2;
     }
     Case waiting = {"waits_aborted", 1, 21, 1, 7, 1, 17, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2),
                     cfar1(400, 4, 1024)};
@@ -1357,7 +1367,7 @@ int main(int argc, char **argv) {
                   slow_consumer);
   bench.run_group({{"nd32_tx1_stall", 2, 9, 0, 7, 1, 31, 5, 2, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2, 0),
                     cfar1(300, 4, 1024)}},
-                  slow_consumer, true);
+                  stall_consumer, true);
 
   // responses of one range bin held back: gathers of earlier bins may start, later ones wait for it
   Memory held_bin = random_memory;
@@ -1383,7 +1393,8 @@ int main(int argc, char **argv) {
                         cfar1(450, 4, 1024)},
                        2, 1)},
                   random_memory);
-  bench.run_group({ddm({"ddm_tx3_k4_os", 0, 24, 0, 7, 3, 200, 8, 4, 0, -1, 1000, cfar0(3, 0, 4, 3, 4, 4, 0, 12, 20),
+  bench.run_group({ddm({"ddm_tx3_k4_os", 0, 24, 0, 7, 3, full ? 200u : 100u, full ? 8u : 7u, full ? 4u : 3u, 0, -1,
+                        1000, cfar0(3, 0, 4, 3, 4, 4, 0, 12, 20),
                         cfar1(500, 5, 1024)},
                        2, 1)},
                   random_memory);
@@ -1410,12 +1421,14 @@ int main(int argc, char **argv) {
                         cfar1(500, 4, 1024)},
                        3, 1)},
                   slow_consumer);
-  const unsigned policy_loops = full ? 200 : 100, policy_dop_log2 = full ? 8 : 7;
-  bench.run_group({ddm({"ddm_tx4_k8_stall", 2, 26, 0, 7, 4, policy_loops, policy_dop_log2, 4, 0, -1, 1000,
+  // in CI the stall keeps 128 points, which it needs to hold the stream, and the drop runs at 64
+  const unsigned stall_loops = full ? 200 : 100, stall_dop_log2 = full ? 8 : 7;
+  const unsigned drop_loops = full ? 200 : 50, drop_dop_log2 = full ? 8 : 6, drop_shift = full ? 4 : 3;
+  bench.run_group({ddm({"ddm_tx4_k8_stall", 2, 26, 0, 7, 4, stall_loops, stall_dop_log2, 4, 0, -1, 1000,
                         cfar0(0, 0, 1, 1, 1, 1, 0), cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer, true);
-  bench.run_group({ddm({"ddm_tx4_k8_drop", 3, 27, 1, 7, 4, policy_loops, policy_dop_log2, 4, 0, -1, 1000,
+  bench.run_group({ddm({"ddm_tx4_k8_drop", 3, 27, 1, 7, 4, drop_loops, drop_dop_log2, drop_shift, 0, -1, 1000,
                         cfar0(0, 0, 1, 1, 1, 1, 1), cfar1(30, 4, 1024)},
                        3, 0)},
                   slower_consumer);
@@ -1428,9 +1441,13 @@ int main(int argc, char **argv) {
   line_bank.ecc_ram = 12;
   line_bank.ecc_inst = 5;
   line_bank.ecc_after = 500;
-  Case fold_sum = ddm({"ddm_tx4_k8_cfar_fold_single_bit", 2, 35, 0, 7, 4, 100, 7, 3, 0, -1, 1000,
-                       cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
-                      3, 1);
+  // in CI the fold and the absent instance take the smaller DDM frame of the limit case
+  Case fold_sum = full ? ddm({"ddm_tx4_k8_cfar_fold_single_bit", 2, 35, 0, 7, 4, 100, 7, 3, 0, -1, 1000,
+                              cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                             3, 1)
+                       : ddm({"ddm_tx2_k4_cfar_fold_single_bit", 2, 35, 0, 7, 2, 64, 6, 3, 0, -1, 1000,
+                              cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                             2, 1);
   fold_sum.ecc = 1;
   fold_sum.ecc_ram = 23;
   fold_sum.ecc_after = 2000;
@@ -1441,9 +1458,12 @@ int main(int argc, char **argv) {
   band_bank.ecc_ram = 24;
   band_bank.ecc_inst = 13;
   band_bank.ecc_after = 20000;
-  Case band_outside = ddm({"ddm_tx4_k8_cfar_band16_not_taken", 0, 37, 1, 7, 4, 100, 7, 3, 0, -1, 1000,
-                           cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
-                          3, 1);
+  Case band_outside = full ? ddm({"ddm_tx4_k8_cfar_band16_not_taken", 0, 37, 1, 7, 4, 100, 7, 3, 0, -1, 1000,
+                                  cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                                 3, 1)
+                           : ddm({"ddm_tx2_k4_cfar_band16_not_taken", 0, 37, 1, 7, 2, 64, 6, 3, 0, -1, 1000,
+                                  cfar0(1, 2, 3, 1, 2, 2), cfar1(500, 4, 1024)},
+                                 2, 1);
   band_outside.ecc = 1;
   band_outside.ecc_ram = 24;
   band_outside.ecc_inst = 16;
