@@ -440,7 +440,7 @@ cycles more than the drain bound.
    * - ``test-dfft``
      - the busy frame of the waiting-job groups at 32 Doppler points (17
        loops) and the greatest-of frame, both with one transmitter, the
-       ``max_dets`` frame at 128 range bins and 64 Doppler points (40
+       ``max_dets`` frame at 128 range bins and 32 Doppler points (20
        loops), the DDM STALL frame at 128 Doppler points and the DDM DROP
        frame at 64 (50 loops), the DDM OS frame at 128 Doppler points (100
        loops), the fold and absent band-line instance injections in a

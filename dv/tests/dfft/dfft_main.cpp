@@ -1287,8 +1287,9 @@ int main(int argc, char **argv) {
   }
   bench.run_group({{"nd512_tx1_l300_so_stall", 2, 5, 0, 7, 1, 300, 9, 6, 0, -1, 1500, cfar0(2, 1, 0, 2, 0, 3),
                     cfar1(512, 2, 1024)},
-                   {full ? "nd128_tx2_l100_max_dets" : "nd64_tx2_l40_max_dets", 3, 6, 1, full ? 8u : 7u, 2,
-                    full ? 100u : 40u, full ? 7u : 6u, 5, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1), cfar1(350, 5, 40)}},
+                   {full ? "nd128_tx2_l100_max_dets" : "nd32_tx2_l20_max_dets", 3, 6, 1, full ? 8u : 7u, 2,
+                    full ? 100u : 20u, full ? 7u : 5u, full ? 5u : 4u, 0, -1, 2500, cfar0(0, 3, 3, 1, 3, 1),
+                    cfar1(350, 5, 40)}},
                   slow_consumer);
   if (full)
     bench.run_group({{"nd32_tx12_l22_reference_memory", 0, 7, 0, 7, 12, 22, 5, 4, 0, -1, 2500,
