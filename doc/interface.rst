@@ -2115,9 +2115,9 @@ and the frame) as the data leaves the RAM, and its Doppler window hold and
 its merge work on these registered results. A report of ``prs_dfft``, with
 the abort that an uncorrectable read requests, is presented three cycles
 after the data of the failing read leaves the RAM, one cycle for this
-register and two for the merge. Where the rules
-below speak of reads of ``prs_dfft`` failing in one cycle, they mean reads
-whose registered results show in that cycle.
+register and two for the merge. Where the rules below speak of reads of
+``prs_dfft`` failing in one cycle, they mean reads whose registered results
+show in that cycle.
 
 ``prs_seq`` has six sources of its own (commit rejections at the request and
 after the check, dropped frames, chirp timeouts and the watchdogs of both
