@@ -139,7 +139,7 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) \
-	  $(if $(TEST_TAIL),--tail-file $(TEST_TAIL)) $(TEST_TARGETS)
+	  $(if $(TEST_TAIL),--tail-file $(TEST_TAIL)) $(if $(TEST_PARALLEL),--parallel $(TEST_PARALLEL)) $(TEST_TARGETS)
 
 # unit builds follow the coverage setting
 $(DFE_SIM) $(RFFT_SIM) $(ANGLE_SIM) $(AXI_BUILD)/Vprs_axi_tb $(DFFT_BUILD)/Vprs_dfft_tb $(SEQ_BUILD)/Vseq_tb: \

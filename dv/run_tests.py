@@ -48,8 +48,11 @@ def run(target, build, jobs, coverage):
         env["PRS_COVERAGE_PREFIX"] = os.path.join(coverage, target)
     start = time.time()
     with open(log, "w") as fh:
-        rc = subprocess.call(command, stdout=fh, stderr=subprocess.STDOUT, env=env)
-    return target, rc, time.time() - start, log
+        child = subprocess.Popen(command, stdout=fh, stderr=subprocess.STDOUT, env=env)
+        # wait4 gives the user and system time of make and of every process below it that was waited for
+        _, status, usage = os.wait4(child.pid, 0)
+        child.returncode = os.waitstatus_to_exitcode(status)
+    return target, child.returncode, time.time() - start, usage.ru_utime + usage.ru_stime, log
 
 
 def tail(path, lines=25):
@@ -99,30 +102,33 @@ def main():
             open(args.tail_file, "w").close()
 
     passed = failed = expected = 0
+    cpu_total = 0.0
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         futures = [pool.submit(run, t, args.build, jobs, coverage) for t in order]
         for done, fut in enumerate(concurrent.futures.as_completed(futures), 1):
             if len(order) - done < args.parallel:
                 mark_tail()
-            target, rc, secs, log = fut.result()
+            target, rc, secs, cpu, log = fut.result()
+            cpu_total += cpu
             if coverage:
                 ran.write("%s %d\n" % (target, rc))
                 ran.flush()
             if rc == 0:
                 passed += 1
                 note = " (listed as a known issue, now passing)" if target in known else ""
-                print("PASS %-32s %6.1f s%s" % (target, secs, note))
+                print("PASS %-32s %6.1f s %7.1f cpu-s%s" % (target, secs, cpu, note))
             elif target in known:
                 expected += 1
-                print("KNOWN-FAIL %-26s %6.1f s  %s" % (target, secs, known[target]))
+                print("KNOWN-FAIL %-26s %6.1f s %7.1f cpu-s  %s" % (target, secs, cpu, known[target]))
             else:
                 failed += 1
-                print("FAIL %-32s %6.1f s  log: %s" % (target, secs, log))
+                print("FAIL %-32s %6.1f s %7.1f cpu-s  log: %s" % (target, secs, cpu, log))
                 sys.stdout.write(tail(log))
             sys.stdout.flush()
 
     mark_tail()
     print("known issues failing: %d" % expected)
+    print("cpu time: %.1f s (%.1f min)" % (cpu_total, cpu_total / 60))
     print("%d passed, %d failed" % (passed, failed))
     return 1 if failed else 0
 
