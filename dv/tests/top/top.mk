@@ -43,9 +43,10 @@ build-top:
 	mkdir -p $(TOP_BUILD)
 	flock $(TOP_BUILD).lock $(MAKE) --no-print-directory $(TOP_BIN)
 
+# TOP_OPTS passes case options, for example TOP_OPTS="--opt all=1" for the long version of one case
 $(addprefix test-top-,$(TOP_CASES)): test-top-%:
 	$(MAKE) --no-print-directory build-top
-	timeout 1200 $(TOP_BIN) --case $* --seed $(TOP_SEED)
+	timeout 1200 $(TOP_BIN) --case $* --seed $(TOP_SEED) $(TOP_OPTS)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
 
