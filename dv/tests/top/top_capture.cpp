@@ -27,9 +27,10 @@ void run_capture(Bench &b, const prs::Profile &profile, const std::vector<Scene>
 void capture_points(Bench &b, unsigned range_log2, unsigned frames) {
   std::vector<Scene> scenes;
   for (unsigned k = 0; k < frames; ++k) scenes.push_back(simple_scene(b.env.rng() % 1000 + 1, 2 + k));
+  // three times the capture time of the frames, so that a frame that never closes fails soon
   const uint64_t frame_cycles = uint64_t(17) * (2u << range_log2) * 4;
   run_capture(b, small_profile(range_log2), scenes, std::to_string(1u << range_log2) + " points",
-              frames * frame_cycles + 400000);
+              3 * frames * frame_cycles + 100000);
 }
 
 void capture_decimation(Bench &b, unsigned dec) {
