@@ -89,13 +89,15 @@ VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL
 # capture_128 cases about a fifth slower with coverage, and its build took longer.
 TOP_CXX_OPT ?= -O2
 VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VTOP_SPLIT ?= --output-split 4000 --output-split-cfuncs 4000
+# With files of 20,000 statements make vtop COVERAGE=1 JOBS=1 took 325 CPU seconds, against 391 with files of
+# 4,000. The functions stay split at 4,000.
+VTOP_SPLIT ?= --output-split 20000 --output-split-cfuncs 4000
 VTOP_CXXFLAGS := -std=c++17 $(TOP_CXX_OPT) -faligned-new -I$(abspath $(VTOP_OBJ)) -I$(VERILATOR_ROOT_DIR)/include \
   -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=$(COVERAGE) -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0
 VTOP_LDLIBS := -pthread -lpthread -latomic -ldl
 
-# small split files and light optimization keep the build of the large model short
+# split files and light optimization keep the build of the large model short
 $(VTOP_STAMP): $(VTOP_SOURCES)
 	mkdir -p $(VTOP_DIR)
 	rm -rf $(VTOP_OBJ)
