@@ -22,8 +22,9 @@ LINT_FILELISTS :=
 
 all: lint test elab
 
-# The top-level model build starts at once, with lint and elaboration beside it. The mutants start as soon as
-# the suite leaves a core idle, and the formal proofs follow the coverage report, so that both cores stay busy.
+# The top-level model build starts at once, with lint and elaboration beside it. The mutants start once that
+# model is built, so that their own top-level build and long rows overlap the suite instead of running alone at
+# its end. The coverage report and the formal proofs follow the suite, because the proofs have wall-clock limits.
 CI_TAIL := $(BUILD)/ci_tail
 
 ci:
@@ -31,7 +32,7 @@ ci:
 	rm -f $(CI_TAIL) $(BUILD)/ci_lint.rc $(BUILD)/ci_elab.rc $(BUILD)/ci_mutants.rc
 	( $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1; echo $$? > $(BUILD)/ci_lint.rc; \
 	  $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
-	( while [ ! -e $(CI_TAIL) ]; do sleep 5; done; \
+	( while [ ! -e $(VTOP_STAMP) ] && [ ! -e $(CI_TAIL) ]; do sleep 5; done; \
 	  $(MAKE) --no-print-directory mutants COVERAGE=0 > $(BUILD)/ci_mutants.log 2>&1; \
 	  echo $$? > $(BUILD)/ci_mutants.rc ) & \
 	$(MAKE) --no-print-directory test COVERAGE=1 TEST_TAIL=$(CI_TAIL) | tee $(BUILD)/ci_test.log; \
@@ -42,7 +43,7 @@ ci:
 	echo "---- lint"; cat $(BUILD)/ci_lint.log; echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; \
 	echo "---- coverage"; cat $(BUILD)/ci_coverage.log; \
 	echo "---- formal"; grep '^formal:' $(BUILD)/ci_formal.log; echo "---- mutants"; cat $(BUILD)/ci_mutants.log; \
-	echo "---- result"; tail -1 $(BUILD)/ci_test.log; \
+	echo "---- result"; grep -E '^cpu time:' $(BUILD)/ci_test.log; tail -1 $(BUILD)/ci_test.log; \
 	[ $$test_rc -eq 0 ] && [ $$coverage_rc -eq 0 ] && [ $$formal_rc -eq 0 ] \
 	  && [ "$$(cat $(BUILD)/ci_lint.rc)" = 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] \
 	  && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
