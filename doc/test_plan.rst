@@ -606,6 +606,13 @@ cycles more than the drain bound.
    * - ``abort_watchdog``
      - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
+   * - ``inflight``
+     - the set-up up to its check that four frames hold bursts, which
+       fails (a known issue), so the case ends there
+     - ``make test-top-inflight TOP_OPTS="--opt all=1"``: the commit
+       check of slot 2 while the bursts are held, the release of the ring
+       responses, every record in order and a frame on the slot committed
+       under load
 
 Coverage
 --------
