@@ -29,9 +29,13 @@ TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HE
 TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(TOP_CPP))
 TOP_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/top
 
+# The case files do little work per cycle, so they are compiled at -O1: the harness built in 99 CPU seconds
+# against 141 at -O2, and ecc_table_windows ran as fast.
+$(TOP_BUILD)/o/dv/tests/top/%.o: TOP_CASE_OPT := -O1
+
 $(TOP_BUILD)/o/%.o: %.cpp $(TOP_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
-	$(CXX) $(VTOP_CXXFLAGS) $(TOP_INCLUDES) -c -o $@ $<
+	$(CXX) $(VTOP_CXXFLAGS) $(TOP_CASE_OPT) $(TOP_INCLUDES) -c -o $@ $<
 
 $(TOP_BIN): $(TOP_OBJS) $(VTOP_STAMP)
 	$(CXX) -o $@ $(TOP_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
