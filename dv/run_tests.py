@@ -9,19 +9,23 @@ import sys
 import time
 
 
-# rough CPU seconds of the long targets in a coverage build, their own build included, which only set the
-# start order; a target left out counts as short
+# CPU seconds of the targets that take 25 or more in a coverage run, their own build included, which only set
+# the start order; a target left out counts as short
 COST = {
-    "test-top-commit": 360, "test-top-ecc_dfft_delay_long": 320, "test-top-inflight": 210,
-    "test-switch-short": 180, "test-e2e-mimo_tdm12_fast": 170, "test-top-safety_dfft_dly": 160,
-    "test-top-safety_band": 155, "test-top-abort_process": 140, "test-top-ecc_same_cycle": 135,
-    "test-top-ecc_angle": 130, "test-top-sizes": 130, "test-top-commit_frame_passed": 130,
-    "test-e2e-accuracy_mimo": 130, "test-top-abort_watchdog": 120, "test-top-ecc_multi": 115,
-    "test-top-capture_1024": 115, "test-top-fullrate": 115, "test-e2e-mimo_tdm8_padded": 115,
-    "test-e2e-ring_full": 110, "test-top-safety_abort_reason": 110, "test-top-safety_vec": 110,
-    "test-top-ecc_table_windows": 105, "test-top-framing": 105,
-    "test-dfft": 650, "test-angle": 250, "test-dfe": 150, "test-rfft": 150, "test-seq": 110, "test-prim": 110,
-    "test-axi": 100,
+    "test-top-commit": 710, "test-dfft": 355, "test-angle": 165, "test-top-ecc_dfft_delay_long": 155,
+    "test-e2e-mimo_tdm12_fast": 100, "test-rfft": 95, "test-prim": 95, "test-switch-short": 95,
+    "test-top-safety_dfft_dly": 85, "test-top-ecc_same_cycle": 75, "test-e2e-accuracy_mimo": 70,
+    "test-top-sizes": 70, "test-top-ecc_angle": 70, "test-seq": 65, "test-e2e-mimo_tdm8_padded": 60,
+    "test-top-fullrate": 60, "test-e2e-ring_full": 60, "test-dfe": 55, "test-axi": 55, "test-top-abort_process": 55,
+    "test-top-commit_frame_passed": 55, "test-top-ecc_multi": 50, "test-top-safety_abort_reason": 50,
+    "test-top-framing": 45, "test-top-errpair": 45, "test-top-timing_rule": 45, "test-top-safety_vec": 40,
+    "test-e2e-accuracy_detect": 40, "test-e2e-mimo_ddm_to_tdm": 40, "test-top-ecc_angle_acc": 40,
+    "test-top-abort_doppler": 40, "test-top-safety_band": 35, "test-top-abort_watchdog": 35,
+    "test-e2e-ring_overlap": 35, "test-e2e-mimo_ddm12_k16": 35, "test-top-ecc_dfft_delay": 35,
+    "test-top-ecc_dfft_delay_mid": 35, "test-top-inflight": 30, "test-e2e-axi_error": 30,
+    "test-e2e-mimo_ddm_arm_limit": 30, "test-top-capture_512": 30, "test-top-ecc_cfar": 30,
+    "test-top-ecc_absent": 30, "test-top-reset_edges": 30, "test-top-watchdog": 30, "test-e2e-ring_sizes": 25,
+    "test-e2e-mimo_tdm4_padded": 25, "test-top-resets": 25
 }
 
 
