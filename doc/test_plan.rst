@@ -396,7 +396,8 @@ small profile (128 range points, one transmitter, 17 loops, 32 Doppler
 points) and as few frames as their point needs, unless the point is a size.
 A case that sweeps instances, offsets or delays runs a sample of the sweep
 in CI, and ``--opt all=1`` runs the whole sweep. The make targets below run the long
-versions. Every check of a case runs in both versions, on fewer instances,
+versions, and ``make test-top-<case> TOP_OPTS="--opt all=1"`` runs the long
+version of one top-level case. Every check of a case runs in both versions, on fewer instances,
 offsets or frames in CI, except where the table says otherwise.
 
 Among the end-to-end cases, the MIMO cases of one profile run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
