@@ -22,8 +22,9 @@ LINT_FILELISTS :=
 
 all: lint test elab
 
-# The top-level model build starts at once, with lint and elaboration beside it. The mutants start as soon as
-# the suite leaves a core idle, and the formal proofs follow the coverage report, so that both cores stay busy.
+# The top-level model build starts at once, with lint and elaboration beside it. The mutants start once that
+# model is built, so that their own top-level build and long rows overlap the suite instead of running alone at
+# its end. The coverage report and the formal proofs follow the suite, because the proofs have wall-clock limits.
 CI_TAIL := $(BUILD)/ci_tail
 
 ci:
@@ -31,7 +32,7 @@ ci:
 	rm -f $(CI_TAIL) $(BUILD)/ci_lint.rc $(BUILD)/ci_elab.rc $(BUILD)/ci_mutants.rc
 	( $(MAKE) --no-print-directory lint > $(BUILD)/ci_lint.log 2>&1; echo $$? > $(BUILD)/ci_lint.rc; \
 	  $(MAKE) --no-print-directory elab > $(BUILD)/ci_elab.log 2>&1; echo $$? > $(BUILD)/ci_elab.rc ) & \
-	( while [ ! -e $(CI_TAIL) ]; do sleep 5; done; \
+	( while [ ! -e $(VTOP_STAMP) ] && [ ! -e $(CI_TAIL) ]; do sleep 5; done; \
 	  $(MAKE) --no-print-directory mutants COVERAGE=0 > $(BUILD)/ci_mutants.log 2>&1; \
 	  echo $$? > $(BUILD)/ci_mutants.rc ) & \
 	$(MAKE) --no-print-directory test COVERAGE=1 TEST_TAIL=$(CI_TAIL) | tee $(BUILD)/ci_test.log; \
@@ -42,7 +43,7 @@ ci:
 	echo "---- lint"; cat $(BUILD)/ci_lint.log; echo "---- elab"; tail -5 $(BUILD)/ci_elab.log; \
 	echo "---- coverage"; cat $(BUILD)/ci_coverage.log; \
 	echo "---- formal"; grep '^formal:' $(BUILD)/ci_formal.log; echo "---- mutants"; cat $(BUILD)/ci_mutants.log; \
-	echo "---- result"; tail -1 $(BUILD)/ci_test.log; \
+	echo "---- result"; grep -E '^cpu time:' $(BUILD)/ci_test.log; tail -1 $(BUILD)/ci_test.log; \
 	[ $$test_rc -eq 0 ] && [ $$coverage_rc -eq 0 ] && [ $$formal_rc -eq 0 ] \
 	  && [ "$$(cat $(BUILD)/ci_lint.rc)" = 0 ] && [ "$$(cat $(BUILD)/ci_elab.rc)" = 0 ] \
 	  && [ "$$(cat $(BUILD)/ci_mutants.rc)" = 0 ]
@@ -89,13 +90,15 @@ VTOP_SOURCES := $(shell find rtl -name '*.sv' -o -name '*.f') $(wildcard $(MODEL
 # capture_128 cases about a fifth slower with coverage, and its build took longer.
 TOP_CXX_OPT ?= -O2
 VTOP_OPT ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
-VTOP_SPLIT ?= --output-split 4000 --output-split-cfuncs 4000
+# With files of 20,000 statements make vtop COVERAGE=1 JOBS=1 took 325 CPU seconds, against 391 with files of
+# 4,000. The functions stay split at 4,000.
+VTOP_SPLIT ?= --output-split 20000 --output-split-cfuncs 4000
 VTOP_CXXFLAGS := -std=c++17 $(TOP_CXX_OPT) -faligned-new -I$(abspath $(VTOP_OBJ)) -I$(VERILATOR_ROOT_DIR)/include \
   -I$(VERILATOR_ROOT_DIR)/include/vltstd -DVERILATOR=1 -DVM_COVERAGE=$(COVERAGE) -DVM_SC=0 -DVM_TIMING=0 \
   -DVM_TRACE=0 -DVM_TRACE_FST=0 -DVM_TRACE_VCD=0 -DVM_TRACE_SAIF=0 -DVM_VPI=0
 VTOP_LDLIBS := -pthread -lpthread -latomic -ldl
 
-# small split files and light optimization keep the build of the large model short
+# split files and light optimization keep the build of the large model short
 $(VTOP_STAMP): $(VTOP_SOURCES)
 	mkdir -p $(VTOP_DIR)
 	rm -rf $(VTOP_OBJ)
@@ -139,7 +142,7 @@ elab:
 
 test:
 	$(PYTHON) dv/run_tests.py --build $(BUILD) $(if $(filter 1,$(COVERAGE)),--coverage $(COVERAGE_DATA)) \
-	  $(if $(TEST_TAIL),--tail-file $(TEST_TAIL)) $(TEST_TARGETS)
+	  $(if $(TEST_TAIL),--tail-file $(TEST_TAIL)) $(if $(TEST_PARALLEL),--parallel $(TEST_PARALLEL)) $(TEST_TARGETS)
 
 # unit builds follow the coverage setting
 $(DFE_SIM) $(RFFT_SIM) $(ANGLE_SIM) $(AXI_BUILD)/Vprs_axi_tb $(DFFT_BUILD)/Vprs_dfft_tb $(SEQ_BUILD)/Vseq_tb: \
