@@ -469,3 +469,14 @@ built. Each was fixed and has its test.
      - ``test-seq`` (release against the margin and the held offers), the
        ``prs_seq_frames`` proof, and the close checker of every top-level
        case (no cube request of a frame after its half is released)
+   * - 49
+     - A host write of RING_TAIL with an index at or above RING_SIZE, or a
+       tail past the head, was stored as written. The free space and the
+       unread count then came from that tail, so records were dropped while
+       the ring had room, or unread records were overwritten.
+     - serious
+     - Such a write gets ``PSLVERR`` and the tail keeps its value. The check
+       is made in the setup phase against the head of that cycle and
+       registered, so the compare of the written data stays out of the
+       address to ``PSLVERR`` path.
+     - ``test-top-ring_tail_check``

@@ -59,9 +59,11 @@ Reset of the core domain alone
 The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
 released. An APB access that starts earlier, including one in the first
 cycle after the release, is held with ``apb_pready`` low until then and
-completes normally. A beat offered in the first ``ing_clk`` cycle after
-``ing_rst_n`` is released is not accepted, because the handshake takes a few
-cycles of both clocks; ``s_axis_tready`` shows when it has completed.
+completes normally. A register write held this way completes one cycle
+after the core logic leaves reset (see APB4 slave). A beat offered in the
+first ``ing_clk`` cycle after ``ing_rst_n`` is released is not accepted,
+because the handshake takes a few cycles of both clocks; ``s_axis_tready``
+shows when it has completed.
 
 Ports
 -----
@@ -225,7 +227,10 @@ APB4 slave (``core_clk``)
 ``apb_paddr`` is a byte address. Bits 1:0 of the address are ignored. Byte strobes ``apb_pstrb`` other than 1111 on a register or shadow
 write are treated as 1111. ``apb_pprot`` is ignored. A register write
 completes with no wait state and takes effect at the end of its access
-phase. A register read takes one wait state (``apb_pready`` is low in the
+phase. The values of RING_SIZE and RING_TAIL writes are checked in the setup
+phase, so a register write whose setup phase falls before the core logic
+leaves reset takes one wait state, in which the check is made. A register
+read takes one wait state (``apb_pready`` is low in the
 first cycle of the access phase) because its data and ``apb_pslverr`` are
 registered before they reach the port. The data is the value that the
 register holds in the first cycle of the access phase, so a change in that
@@ -896,14 +901,28 @@ frame record does not fit, the frame is closed without a record and counted.
 The next frame record written carries that count and the first frame number
 that got no record. ``prs_post`` never waits for ring space.
 
-The host must write a tail whose index is below RING_SIZE and which does not
-pass the head. RING_TAIL is not checked: a tail that breaks this rule is
-stored as written, without ``PSLVERR``. Records are then still written only
-inside the ring, but the free space and the unread count are computed from
-the illegal tail, so records can be dropped while the ring has room or
-written over records that the host has not read, and ``irq_ring`` can be
-wrong, until a legal tail is written. A RING_THRESH above RING_SIZE is
-accepted and is never reached, so ``irq_ring`` stays low.
+A RING_TAIL write is refused with ``PSLVERR`` and the register keeps its
+value, with nothing logged (as for a refused RING_SIZE write), when the
+written index is at or above RING_SIZE or when the written tail lies past the
+head. With *S* the ring size, a position is *p* = wrap x *S* + index, modulo
+2 *S*. Counting forward from the current tail, the written tail must not lie
+beyond the head:
+
+   (*p*\ :sub:`new` - *p*\ :sub:`tail`) mod 2 *S* <= (*p*\ :sub:`head` - *p*\ :sub:`tail`) mod 2 *S*
+
+A write equal to the current tail or to the head is legal. The head compared
+is the value that RING_HEAD holds in the setup-phase cycle of the write (the
+cycle with ``apb_psel`` high and ``apb_penable`` low). The tail and
+RING_SIZE are those of the same cycle, and no other access can change them
+before the access phase. The head can move on before the access phase
+completes, but it only moves forward and never passes the tail, so a tail
+that is legal against an earlier head stays legal. A write whose setup phase
+falls before the core logic leaves reset is checked in the first cycle of its
+access phase, against the head of that cycle, and completes one cycle later.
+Bits 30:20 of the written value are ignored.
+
+A RING_THRESH above RING_SIZE is accepted and is never reached, so
+``irq_ring`` stays low.
 
 The cycle of a reservation is not visible at the ports. The frame record is
 reserved when the frame's start marker reaches ``prs_post``, and each
@@ -2453,8 +2472,11 @@ Where requests meet
        slot whose RAM a table repair reads
      - wait states until the slot's RAM is free (see Shadow window)
    * - ``RING_TAIL`` write at or above RING_SIZE, or past the head
-     - stored without ``PSLVERR``, the ring accounting is wrong until a
-       legal tail is written (see Detection ring)
+     - ``PSLVERR``, no change, nothing logged (see Detection ring)
+   * - ``RING_TAIL`` write and a head move between its setup and access
+       phases
+     - the write is checked against RING_HEAD of the setup-phase cycle, and
+       a tail legal then is stored
    * - armed slot and a frame start dropped with ``NO_HALF``
      - the slot takes effect with that frame
    * - ``CTRL.ENABLE`` written around a frame-start beat

@@ -63,7 +63,7 @@
 #define PRS_STATUS_RUN_SLOT_MASK  (3u << 5)
 #define PRS_STATUS_NEXT_FRAME_SHIFT 16
 
-/* RING_HEAD and RING_TAIL */
+/* RING_HEAD and RING_TAIL; a tail write past the head or at or above RING_SIZE gets PSLVERR */
 #define PRS_RING_INDEX_MASK     0x000FFFFFu
 #define PRS_RING_WRAP           (1u << 31)
 #define PRS_RING_MIN_RECORDS    64u

@@ -7,6 +7,7 @@ module prs_safe_regs_chk
     input logic                           apb_penable,
     input logic                           apb_pwrite,
     input logic          [APB_ADDR_W-1:0] apb_paddr,
+    input logic          [APB_DATA_W-1:0] apb_pwdata,
     input logic                           apb_pready,
     input logic                           apb_pslverr,
     input logic                           regs_seq_commit_valid,
@@ -15,6 +16,7 @@ module prs_safe_regs_chk
     input prs_ecc_inj_t                   regs_all_ecc_inj,
     input prs_regs_cfg_t                  regs_all_cfg,
     input prs_seq_stat_t                  seq_regs_stat,
+    input logic          [  RING_IDX_W:0] ring_head,
     input logic                           irq_frame,
     input logic                           irq_ring,
     input logic                           irq_profile,
@@ -49,8 +51,17 @@ module prs_safe_regs_chk
   ));
 
   a_register_write_no_wait :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n) $past(
+      apb_psel && !apb_penable
+  ) && apb_psel && apb_penable && apb_pwrite && !apb_paddr[APB_ADDR_W-1] |-> apb_pready);
+
+  a_register_error_completes :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
-      apb_psel && apb_penable && apb_pwrite && !apb_paddr[APB_ADDR_W-1] |-> apb_pready);
+      apb_pslverr && !apb_paddr[APB_ADDR_W-1] |-> apb_psel && apb_penable && apb_pready);
+
+  a_register_write_unseen_setup :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      apb_psel && apb_penable && apb_pwrite && !apb_paddr[APB_ADDR_W-1] && !apb_pready |=> apb_pready);
 
   a_register_read_one_wait :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)
@@ -183,6 +194,63 @@ module prs_safe_regs_chk
         regs_all_cfg.ring_size
       }
   ));
+
+  // ring tail rule in positions modulo twice the ring size, against the head of the setup phase
+  function automatic logic tail_rule(logic [31:0] data, logic [RING_IDX_W:0] tail,
+                                     logic [RING_IDX_W:0] head, logic [RING_IDX_W:0] size);
+    longint unsigned records;
+    longint unsigned span;
+    longint unsigned index;
+    longint unsigned p_new;
+    longint unsigned p_tail;
+    longint unsigned p_head;
+    records = longint'(size);
+    span = 2 * records;
+    index = longint'(data[RING_IDX_W-1:0]);
+    p_new = (data[31] ? records : 0) + index;
+    p_tail = (tail[RING_IDX_W] ? records : 0) + longint'(tail[RING_IDX_W-1:0]);
+    p_head = (head[RING_IDX_W] ? records : 0) + longint'(head[RING_IDX_W-1:0]);
+    return (index < records) && ((p_new + span - p_tail) % span <= (p_head + span - p_tail) % span);
+  endfunction
+
+  logic ring_tail_write;
+  logic tail_seen_q;
+  logic tail_ok_q;
+
+  assign ring_tail_write = apb_psel && apb_penable && apb_pready && apb_pwrite
+      && {apb_paddr[APB_ADDR_W-1:2], 2'b00} == 16'h0034;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      tail_seen_q <= 1'b0;
+      tail_ok_q   <= 1'b0;
+    end else begin
+      tail_seen_q <= apb_psel && !(apb_penable && apb_pready);
+      if (apb_psel && !tail_seen_q) begin
+        tail_ok_q <=
+            tail_rule(apb_pwdata, regs_all_cfg.ring_tail, ring_head, regs_all_cfg.ring_size);
+      end
+    end
+  end
+
+  a_ring_tail_refused :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ring_tail_write |-> apb_pslverr == !tail_ok_q);
+
+  a_ring_tail_kept :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ring_tail_write && apb_pslverr |=> $stable(
+      regs_all_cfg.ring_tail
+  ));
+
+  a_ring_tail_stored :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      ring_tail_write && !apb_pslverr |=> regs_all_cfg.ring_tail == {
+        $past(
+      apb_pwdata[31]
+  ), $past(
+      apb_pwdata[RING_IDX_W-1:0]
+  )});
 
   a_error_pair :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

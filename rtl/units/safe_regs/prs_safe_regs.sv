@@ -116,21 +116,32 @@ module prs_safe_regs
   logic                               access;
   logic                               shadow_hit;
   logic                               reg_access;
+  logic                               write_access;
   logic                               reg_write;
   logic                               reg_read;
   logic              [APB_ADDR_W-1:0] addr;
   logic                               mapped;
   logic                               settings_busy;
-  logic                               locked;
+  logic                               lockable;
   logic                               ring_write;
   logic              [  RING_IDX_W:0] ring_head;
   logic                               size_legal;
   logic              [RING_IDX_W-6:0] size_bits;
-  logic                               reg_err;
+  logic              [  RING_IDX_W:0] tail_new;
+  logic                               tail_in_range;
+  logic                               tail_from_tail;
+  logic                               tail_to_head;
+  logic                               tail_legal;
+  logic                               write_refused;
+  logic                               write_err;
   logic                               write_ok;
   logic              [          31:0] rdata;
 
   logic                               read_wait_q;
+  logic                               setup_seen_q;
+  logic                               unmapped_q;
+  logic                               lockable_q;
+  logic                               write_refused_q;
   logic              [          31:0] read_data_q;
   logic                               read_err_q;
   logic                               enable_q;
@@ -208,15 +219,51 @@ module prs_safe_regs
   // ring and cube settings are frozen while enabled or while any frame is captured or processed,
   // and the ring size must be a legal power of two
   assign settings_busy = enable_q | seq_regs_stat.capture_busy | seq_regs_stat.process_busy;
-  assign locked = settings_busy & (addr inside {A_CUBE0_LO, A_CUBE0_HI, A_CUBE1_LO, A_CUBE1_HI,
-                                                A_HALF_SIZE, A_RING_LO, A_RING_HI, A_RING_SIZE});
+  assign lockable = addr inside {A_CUBE0_LO, A_CUBE0_HI, A_CUBE1_LO, A_CUBE1_HI, A_HALF_SIZE,
+                                 A_RING_LO, A_RING_HI, A_RING_SIZE};
+  assign write_access = reg_access & apb_pwrite;
+  assign reg_write = write_access & setup_seen_q;
+  assign reg_read = reg_access & ~apb_pwrite;
+  assign write_err = unmapped_q || (lockable_q && settings_busy) || write_refused_q;
+  assign write_ok = reg_write & ~write_err;
+
+  // write checks
+  // The address decode and the RING_SIZE and RING_TAIL value checks of a write are made in the
+  // setup phase and registered, so the PADDR and PWDATA decode stays out of the PSLVERR path.
+  // Index and wrap compare as one number because both indices are below RING_SIZE.
   assign size_bits = apb_pwdata[RING_IDX_W:6];
   assign size_legal = (apb_pwdata[31:RING_IDX_W+1] == '0) && (apb_pwdata[5:0] == '0)
       && (size_bits != '0) && ((size_bits & (size_bits - 1'b1)) == '0);
-  assign reg_err = !mapped || (apb_pwrite && (locked || (addr == A_RING_SIZE && !size_legal)));
-  assign reg_write = reg_access & apb_pwrite;
-  assign reg_read = reg_access & ~apb_pwrite;
-  assign write_ok = reg_write & ~reg_err;
+
+  assign tail_new = {apb_pwdata[31], apb_pwdata[RING_IDX_W-1:0]};
+  assign tail_in_range = (apb_pwdata[RING_IDX_W-1:0] & ~(ring_size_q[RING_IDX_W-1:0] - 1'b1)) == '0;
+  assign tail_from_tail = tail_new >= ring_tail_q;
+  assign tail_to_head = tail_new <= ring_head;
+  assign tail_legal = tail_in_range && ((ring_tail_q <= ring_head) ? (tail_from_tail && tail_to_head)
+                                                                   : (tail_from_tail || tail_to_head));
+
+  assign write_refused = (addr == A_RING_SIZE && !size_legal) || (addr == A_RING_TAIL && !tail_legal);
+
+  // a write whose setup phase fell in reset waits one cycle for the checks
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= apb_psel & ~(apb_penable & apb_pready);
+    end
+  end
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      unmapped_q      <= 1'b0;
+      lockable_q      <= 1'b0;
+      write_refused_q <= 1'b0;
+    end else if (apb_psel && !setup_seen_q) begin
+      unmapped_q      <= !mapped;
+      lockable_q      <= lockable;
+      write_refused_q <= write_refused;
+    end
+  end
 
   // read data
   always_comb begin
@@ -318,15 +365,16 @@ module prs_safe_regs
       read_err_q  <= 1'b0;
     end else if (reg_read && !read_wait_q) begin
       read_data_q <= mapped ? rdata : '0;
-      read_err_q  <= reg_err;
+      read_err_q  <= !mapped;
     end
   end
 
   // the address is not decoded without PSEL, so PREADY and PSLVERR stay known while PADDR is not
-  assign apb_pready = (apb_psel && shadow_hit) ? seq_regs_shadow_ready : !(reg_read && !read_wait_q);
+  assign apb_pready = (apb_psel && shadow_hit) ? seq_regs_shadow_ready
+      : !(reg_read && !read_wait_q) && !(write_access && !setup_seen_q);
   assign apb_prdata = shadow_hit ? seq_regs_shadow_rsp.rdata : read_wait_q ? read_data_q : '0;
   assign apb_pslverr = (apb_psel && shadow_hit) ? (seq_regs_shadow_ready & seq_regs_shadow_rsp.err)
-      : read_wait_q ? read_err_q : (reg_write & reg_err);
+      : read_wait_q ? read_err_q : (reg_write & write_err);
 
   assign busy_slot_valid = access & shadow_hit & apb_pwrite & seq_regs_shadow_ready & seq_regs_shadow_rsp.err;
 
