@@ -113,8 +113,8 @@ void apb_case(Bench &b) {
     env.check(env.apb.write(PRS_RING_SIZE, size), "RING_SIZE " + hex(size) + " gets PSLVERR");
     b.check_reg(PRS_RING_SIZE, 4096, "RING_SIZE unchanged after illegal " + hex(size));
   }
-  env.apb.write(PRS_RING_TAIL, 0x80000005u);
-  b.check_reg(PRS_RING_TAIL, 0x80000005u, "RING_TAIL holds index and wrap");
+  env.check(env.apb.write(PRS_RING_TAIL, 0x80000005u), "RING_TAIL past the head gets PSLVERR");
+  b.check_reg(PRS_RING_TAIL, 0, "RING_TAIL unchanged after a refused write");
   env.apb.write(PRS_RING_SIZE, 256);
   b.check_reg(PRS_RING_TAIL, 0, "RING_TAIL reset by a RING_SIZE write");
   b.check_reg(PRS_RING_HEAD, 0, "RING_HEAD after a RING_SIZE write");
