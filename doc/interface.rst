@@ -1508,10 +1508,10 @@ Cube half state
    shown for at least two cycles before its half changes. Fewer than 64
    numbered frames can lie between the input of ``prs_angle`` and the
    newest frame start (the frame table of ``prs_seq``, one job in
-   ``prs_dfft`` and the markers in the detection FIFO of ``prs_cfar``), so a
-   record is never replaced before its start marker arrives. A frame aborted
-   after its start marker was taken is not recorded and follows the half
-   state.
+   ``prs_dfft``, and the markers in the two-beat input register and the
+   detection FIFO of ``prs_cfar``), so a record is never replaced before its
+   start marker arrives. A frame aborted after its start marker was taken is
+   not recorded and follows the half state.
 
 Frame watchdog
    With ``frame_watchdog`` not 0, a frame whose close has not been granted

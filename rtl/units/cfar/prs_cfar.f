@@ -1,4 +1,5 @@
 rtl/units/cfar/prs_cfar_pkg.sv
+rtl/units/cfar/prs_cfar_slice.sv
 rtl/units/cfar/prs_cfar_map.sv
 rtl/units/cfar/prs_cfar_fold.sv
 rtl/units/cfar/prs_cfar_store.sv

@@ -79,6 +79,9 @@ module prs_cfar
   logic drop_max_q;
   logic [3:0] drain_q;
 
+  logic in_valid;
+  logic in_ready;
+  prs_rd_t in_beat;
   logic in_sof;
   logic in_eof;
   logic in_data;
@@ -97,9 +100,21 @@ module prs_cfar
   logic band_idle;
   logic abort_hit;
 
-  assign in_sof = dfft_cfar_data.kind == KIND_SOF;
-  assign in_eof = dfft_cfar_data.kind == KIND_EOF;
-  assign in_data = dfft_cfar_data.kind == KIND_DATA;
+  // input slice, so that the map and the ready logic start from flops
+  prs_cfar_slice u_slice (
+      .clk      (core_clk),
+      .rst_n    (core_rst_n),
+      .in_valid (dfft_cfar_valid),
+      .in_ready (cfar_dfft_ready),
+      .in_data  (dfft_cfar_data),
+      .out_valid(in_valid),
+      .out_ready(in_ready),
+      .out_data (in_beat)
+  );
+
+  assign in_sof = in_beat.kind == KIND_SOF;
+  assign in_eof = in_beat.kind == KIND_EOF;
+  assign in_data = in_beat.kind == KIND_DATA;
   assign fifo_full = fifo_count >= ($clog2(FIFO_DEPTH) + 1)'(FIFO_DEPTH);
 
   // cfar line length, N_d / K in ddm
@@ -122,20 +137,20 @@ module prs_cfar
   assign range_reach = 5'(prof_q.rg_guard) + (5'd1 << prof_q.rg_train_log2);
   assign folded_limit = eval_line + (RANGE_W + 1)'(LINE_BANKS) - (RANGE_W + 1)'(range_reach);
   assign unfolded_limit = eval_line + (RANGE_W + 1)'(UNFOLDED_LINES);
-  assign folded_room = (RANGE_W + 1)'(dfft_cfar_data.range_bin) < folded_limit;
-  assign unfolded_room = !ddm || (RANGE_W + 1)'(dfft_cfar_data.range_bin) < unfolded_limit;
+  assign folded_room = (RANGE_W + 1)'(in_beat.range_bin) < folded_limit;
+  assign unfolded_room = !ddm || (RANGE_W + 1)'(in_beat.range_bin) < unfolded_limit;
   assign data_room = folded_room && unfolded_room;
 
   always_comb begin
-    cfar_dfft_ready = 1'b0;
+    in_ready = 1'b0;
     unique case (state_q)
-      ST_IDLE:  cfar_dfft_ready = in_sof && !fifo_full;
-      ST_FRAME: cfar_dfft_ready = in_data ? (aborted_q || data_room) : 1'b1;
-      default:  cfar_dfft_ready = 1'b0;
+      ST_IDLE:  in_ready = in_sof && !fifo_full;
+      ST_FRAME: in_ready = in_data ? (aborted_q || data_room) : 1'b1;
+      default:  in_ready = 1'b0;
     endcase
   end
 
-  assign in_fire = dfft_cfar_valid && cfar_dfft_ready;
+  assign in_fire = in_valid && in_ready;
   assign abort_hit = seq_cfar_abort.valid && seq_cfar_abort.frame == tag_q.frame &&
       state_q != ST_IDLE && state_q != ST_END;
 
@@ -162,11 +177,11 @@ module prs_cfar
         ST_IDLE: begin
           if (in_fire) begin
             state_q     <= ST_START;
-            tag_q       <= dfft_cfar_data.tag;
-            half_q      <= dfft_cfar_data.half;
-            prof_q      <= seq_cfar_prof[dfft_cfar_data.tag.slot];
-            in_status_q <= dfft_cfar_data.status;
-            in_reason_q <= dfft_cfar_data.reason;
+            tag_q       <= in_beat.tag;
+            half_q      <= in_beat.half;
+            prof_q      <= seq_cfar_prof[in_beat.tag.slot];
+            in_status_q <= in_beat.status;
+            in_reason_q <= in_beat.reason;
             aborted_q   <= 1'b0;
           end
         end
@@ -176,10 +191,10 @@ module prs_cfar
         ST_FRAME: begin
           if (in_fire && in_eof) begin
             state_q     <= ST_DRAIN;
-            in_status_q <= dfft_cfar_data.status;
-            in_reason_q <= dfft_cfar_data.reason;
-            max_exp_q   <= dfft_cfar_data.max_exp;
-            stats_q     <= dfft_cfar_data.stats;
+            in_status_q <= in_beat.status;
+            in_reason_q <= in_beat.reason;
+            max_exp_q   <= in_beat.max_exp;
+            stats_q     <= in_beat.stats;
             drain_q     <= 4'(MAP_LATENCY);
           end
         end
@@ -214,7 +229,7 @@ module prs_cfar
       .clk       (core_clk),
       .rst_n     (core_rst_n),
       .beat_valid(in_fire && in_data && state_q == ST_FRAME && !aborted_q),
-      .beat      (dfft_cfar_data),
+      .beat      (in_beat),
       .int_shift (prof_q.int_shift),
       .cell_valid(cell_valid),
       .cell_range(cell_range),
@@ -485,16 +500,10 @@ module prs_cfar
     fifo_in = '0;
     if (state_q == ST_IDLE) begin
       fifo_in.kind = KIND_SOF;
-      fifo_in.tag = dfft_cfar_data.tag;
-      fifo_in.half = dfft_cfar_data.half;
+      fifo_in.tag = in_beat.tag;
+      fifo_in.half = in_beat.half;
       fifo_in.payload = PAYLOAD_W'({
-        dfft_cfar_data.status,
-        dfft_cfar_data.reason,
-        DET_W'(0),
-        16'd0,
-        2'b00,
-        dfft_cfar_data.max_exp,
-        dfft_cfar_data.stats
+        in_beat.status, in_beat.reason, DET_W'(0), 16'd0, 2'b00, in_beat.max_exp, in_beat.stats
       });
     end else if (state_q == ST_END) begin
       fifo_in.kind    = KIND_EOF;

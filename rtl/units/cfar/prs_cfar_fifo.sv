@@ -27,6 +27,9 @@ module prs_cfar_fifo #(
   logic ram_read;
   logic ram_data_valid_q;
   logic [WIDTH-1:0] ram_rdata;
+  logic ram_ecc_corr;
+  logic ram_ecc_uncorr;
+  logic [PTR_W-1:0] ram_ecc_addr;
   logic [1:0] stage_count_q;
   logic stage_head_q;
   logic stage_tail_q;
@@ -63,13 +66,27 @@ module prs_cfar_fifo #(
       .re        (ram_read),
       .raddr     (read_ptr_q[PTR_W-1:0]),
       .rdata     (ram_rdata),
-      .ecc_corr  (ecc_corr),
-      .ecc_uncorr(ecc_uncorr),
-      .ecc_addr  (ecc_addr),
+      .ecc_corr  (ram_ecc_corr),
+      .ecc_uncorr(ram_ecc_uncorr),
+      .ecc_addr  (ram_ecc_addr),
       .inj_arm   (inj_arm),
       .inj_double(inj_double),
       .inj_done  (inj_done)
   );
+
+  // the ecc report is registered, because the decode of the wide word leaves no time for the
+  // report merge behind it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ecc_corr   <= 1'b0;
+      ecc_uncorr <= 1'b0;
+      ecc_addr   <= '0;
+    end else begin
+      ecc_corr   <= ram_ecc_corr;
+      ecc_uncorr <= ram_ecc_uncorr;
+      ecc_addr   <= ram_ecc_addr;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
