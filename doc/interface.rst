@@ -1395,9 +1395,10 @@ Abort broadcast
    cycle in which ``prs_seq`` would grant the close of the frame (see
    Detection ring) refuses the close, so the frame is recorded aborted with
    that reason. Every abort is logged.
-   ``prs_post`` itself takes a broadcast abort ahead of an uncorrectable
-   record-buffer read, and that ahead of a ring write error, when they name
-   its frame in one cycle.
+   ``prs_post`` registers the broadcast on entry and acts on it one cycle
+   after ``prs_seq`` sends it. It takes a broadcast abort ahead of an
+   uncorrectable record-buffer read, and that ahead of a ring write error,
+   when they name its frame in the cycle in which it acts on them.
 
    Every unit presents an abort request and its error report in the same
    cycle. This holds for the framing and ingress-reset aborts of

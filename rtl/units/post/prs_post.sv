@@ -157,6 +157,7 @@ module prs_post
   logic                          out_valid;
 
   // aborts: the broadcast, and an uncorrectable record read of the open frame
+  prs_abort_t                    seq_abort_q;
   logic                          aborted_q;
   prs_reason_e                   abort_reason_q;
   prs_abort_t                    pending_abort_q;
@@ -188,13 +189,23 @@ module prs_post
 
   assign frame_active = (state_q == FRM_OPEN) || (state_q == FRM_RECORD) || (state_q == FRM_DRAIN)
                         || (state_q == FRM_ASK);
-  assign seq_hit = seq_post_abort.valid && (seq_post_abort.frame == frame_tag_q.frame);
+  // the broadcast is registered on entry, because it reaches the record data and so the buffer's
+  // ecc encoder, which leaves no room for the port budget
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      seq_abort_q <= '0;
+    end else begin
+      seq_abort_q <= seq_post_abort;
+    end
+  end
+
+  assign seq_hit = seq_abort_q.valid && (seq_abort_q.frame == frame_tag_q.frame);
   assign ecc_hit = buf_ecc_evt.uncorr && buf_ecc_evt.tag_valid
                    && (buf_ecc_evt.tag.frame == frame_tag_q.frame);
   assign wr_err_hit = wr_err && (wr_err_frame == frame_tag_q.frame);
   assign local_hit = ecc_hit || wr_err_hit;
   assign abort_now = frame_active && !aborted_q && (seq_hit || local_hit);
-  assign abort_now_reason = seq_hit ? seq_post_abort.reason : ecc_hit ? RSN_ECC_DATA : RSN_AXI_RESP;
+  assign abort_now_reason = seq_hit ? seq_abort_q.reason : ecc_hit ? RSN_ECC_DATA : RSN_AXI_RESP;
   assign frame_aborted = aborted_q || abort_now;
 
   // answer of prs_seq to a close request, a reason other than NONE refuses it
@@ -209,8 +220,8 @@ module prs_post
   assign sof_fire = in_fire && in_sof && (state_q == FRM_IDLE) && !cfg_changed;
   assign sof_frame = angle_post_data.det.tag.frame;
   assign sof_pending_hit = pending_abort_q.valid && (pending_abort_q.frame == sof_frame);
-  assign sof_abort = sof_pending_hit || (seq_post_abort.valid && (seq_post_abort.frame == sof_frame));
-  assign sof_reason = sof_pending_hit ? pending_abort_q.reason : seq_post_abort.reason;
+  assign sof_abort = sof_pending_hit || (seq_abort_q.valid && (seq_abort_q.frame == sof_frame));
+  assign sof_reason = sof_pending_hit ? pending_abort_q.reason : seq_abort_q.reason;
   assign pending_keep = pending_abort_q.valid && !(sof_fire && !frame_after(
       pending_abort_q.frame, sof_frame
   ));
@@ -219,12 +230,12 @@ module prs_post
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
       pending_abort_q <= '0;
-    end else if (seq_post_abort.valid && frame_after(
-            seq_post_abort.frame, open_frame
+    end else if (seq_abort_q.valid && frame_after(
+            seq_abort_q.frame, open_frame
         ) && !(pending_keep && !frame_after(
-            pending_abort_q.frame, seq_post_abort.frame
+            pending_abort_q.frame, seq_abort_q.frame
         ))) begin
-      pending_abort_q <= seq_post_abort;
+      pending_abort_q <= seq_abort_q;
     end else if (!pending_keep) begin
       pending_abort_q.valid <= 1'b0;
     end
