@@ -21,6 +21,7 @@ module prs_cfar_fifo #(
   localparam int PTR_W = $clog2(DEPTH);
 
   // count covers the ram and the two-entry output stage
+  logic [PTR_W:0] count_q;
   logic [PTR_W:0] write_ptr_q;
   logic [PTR_W:0] read_ptr_q;
   logic [PTR_W:0] stored;
@@ -114,6 +115,17 @@ module prs_cfar_fifo #(
 
   assign out_valid = stage_count_q != '0;
   assign out_data  = stage_q[stage_head_q];
-  assign count     = stored + (PTR_W + 1)'(stage_count_q) + (PTR_W + 1)'(ram_data_valid_q);
+
+  // the count is kept in a register of its own, because the full flag behind it holds back the
+  // whole cfar evaluation in the same cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      count_q <= '0;
+    end else if (push != pop) begin
+      count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  assign count = count_q;
 
 endmodule
