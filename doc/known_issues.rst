@@ -45,18 +45,13 @@ Targets missed or not measured
      - Issue
      - Reason
    * - 575 MHz core clock
-     - ``prs_dfft`` fails by 213.0 ps before placement (TNS -18,396.0 ps, 95
-       endpoints, all in ``u_ecc_merge``).
-     - The RAM reports reach the hold and the merge without a register.
-       Registering the flags and their information ahead of the hold, as
-       ``prs_angle`` does, would leave the decoder path alone in its cycle
-       and delay the ECC event by one cycle. That RTL change has not been
-       made.
-   * - 575 MHz core clock
-     - ``prs_rfft`` has no cell count or slack on the current tree.
-     - Its synthesis stopped in technology mapping at the 9 GB cap of a
-       shared machine. The +80.2 ps is from the tree before the delay-line
-       change.
+     - ``prs_rfft`` has no cell count or slack on the current RTL, so its
+       100 ps margin before placement is not shown.
+     - Yosys ran out of the address-space cap in technology mapping at 9, 14
+       and 17 GB. Partial runs of the current RTL give +310.2 ps for the
+       unit without its pipelines and +490.5 ps for one lane's stages (see
+       ``doc/signoff.rst``); the +80.2 ps of the full unit is from an older
+       tree.
    * - 575 and 160 MHz, whole block
      - The whole block is neither synthesized nor timed on the current tree,
        so paths between units are timed only against the 35 % port
@@ -216,12 +211,6 @@ Weaknesses of the design
        checker does not check the frame's requests after its close.
      - Such a frame asks ``prs_seq`` for no grant. No record is published
        good in either case.
-   * - Ring tail
-     - RING_TAIL is stored as written, with no check against RING_SIZE or
-       the head and no ``PSLVERR``. A bad tail makes ``prs_post`` drop
-       records while the ring has room or overwrite unread ones, and the
-       unread count and ``irq_ring`` go wrong.
-     - Records stay inside the ring. No test writes such a tail.
    * - Abort records in ``prs_angle``
      - One record is kept per frame number modulo 64 for aborted owners
        whose start marker is still to come (design review, row 46). The
@@ -283,6 +272,15 @@ Weaknesses of the design
        overwrite the range FFT reorder buffer, which holds two.
      - The ports give at most about 0.56 vectors per cycle, so only the unit
        testbench could reach it.
+   * - Detection FIFO ECC frame
+     - An uncorrectable read of the CFAR detection FIFO is reported with the
+       frame that ``prs_cfar`` is processing, not the frame of the entry
+       read. A detection of frame *N* read while frame *N* + 1 is processed
+       aborts *N* + 1, and a read while ``prs_cfar`` is idle aborts no
+       frame, so frame *N* can be recorded good with a failed detection.
+     - Found by reading the RTL while the FIFO report was registered for
+       timing. No test places a failing FIFO read across a frame change.
+       This is a possible data-integrity fault, open for the release.
 
 Weaknesses of the verification
 -------------------------------
@@ -325,11 +323,13 @@ Weaknesses of the verification
      - No top-level case makes a unit offer a request of a frame at its
        ask or after its frame record.
    * - Half release check
-     - The close checker does not compare a release with its own count of
-       bursts in flight, and its release check has not been shown to fail.
-     - On a copy with an early release no top-level case offered a late
-       request, and the failing cases stopped on the sequencer assertions
-       first. A fault that makes a unit offer late was not built.
+     - The close checker's release check has been shown to fail only by
+       ``test-top-close_refused``, through a ring write offered in the cycle
+       before the release. The hold-end term was not faulted.
+     - On a copy that releases a half with an offer pending, twelve other
+       close and abort cases passed, because the units stop offering within
+       four cycles and the release waits five (test plan, deliberate test
+       bugs).
    * - Meetings of an AXI error with a close
      - No case makes an AXI error meet its own close grant.
      - The burst stays in flight until the error is reported, and the
@@ -481,23 +481,19 @@ Weaknesses of the verification
        queued, varying between trials. Searches of 2 to 12 and 2 to 18
        cycles missed the point.
    * - Lane count of ``ecc_same_cycle``
-     - The case keeps a good frame ahead of the injections.
-     - Without it, 16 of 32 lanes were armed in the second pass and
-       ``ECC_LAST`` named instance 2 at address 0x21. It was not found
-       whether lanes 0 and 1 took other words.
-   * - Coverage of ``prs_post``
-     - 97.4 % of lines and 96.4 % of branches in the CI run, below the
-       98.0 % and 97.2 % of the per-unit figures in the test plan, which
-       come from an older run.
-     - The suite misses the bodies of ``ring_used`` and ``ring_next``, a
-       refused close answer (``answer_refused``) in the abort flag and the
-       frame state, and a ``FRM_RECORD`` cycle without ``frame_we``. It was
-       not traced which of these the older run hit, or why.
+     - The case accepts an ``ECC_LAST`` that names any lane taken, not a
+       particular one.
+     - A lane armed late stores its error in a later word, and the ports do
+       not show which word each lane took. The naming rule itself (lowest
+       failing instance of the last report's cycle) held in a probe.
    * - Refused close answer
-     - No CI case has ``prs_post`` take a refusal from ``prs_seq``'s answer
-       while it waits.
-     - ``test-top-abort_at_close`` places the frame watchdog at the close
-       and checks the aborted record, but the refusal is not reached.
+     - ``test-top-close_refused`` reaches the refused answer of
+       ``prs_post`` once per run, but the ports do not show which frame
+       took it.
+     - The case sweeps a frame watchdog across the close request. Its
+       window depends on an 18,000-cycle watchdog against a record write
+       about 17,450 cycles after the capture, so a slower processing time
+       makes it fail loudly rather than pass.
    * - Cover points resting on one case
      - The 12-transmitter TDM and K = 16 DDM points each rest on one CI
        case, and the DROP point on ``test-top-cover_modes``, whose
@@ -569,3 +565,12 @@ Weaknesses of the verification
      - A proof that a frame with a burst in flight is always shown to
        ``prs_seq`` did not close with pdr, and a bounded run did not pass 5
        cycles within two minutes, even with three requesters.
+   * - ECC report cycle of ``prs_dfft``
+     - The three cycles from a failing read to its report are checked by
+       ``test-dfft`` only.
+     - No top-level case measures the cycle of an ECC event.
+   * - Ring tail in the model
+     - The reference model accepts any RING_TAIL value. The refusal is
+       checked by ``test-top-ring_tail_check`` against its own copy of the
+       rule and by the register checker's assertions.
+     - The model's ring accounting was not changed with the RTL.

@@ -94,33 +94,35 @@ that unit.
      - +192.2
      - range FFT data input to the exponent address
    * - ``prs_dfft``
-     - 1,411,464 (1,434,240 after ``repair_design``)
-     - 298,617
-     - -213.0 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
-       SYNTH_MEMORY=9`` (TNS -18,396.0, 95 endpoints, all in
-       ``u_ecc_merge``)
+     - 1,413,181 (1,436,014 after ``repair_design``)
+     - 298,921
+     - +189.3 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
+       SYNTH_MEMORY=9`` (-213.0 before the RAM read reports were registered
+       ahead of ``u_ecc_hold``)
      - read data of the write-buffer macro (218 ps) through its SECDED
-       decoder (about 840 ps) and the other-report test of ``u_ecc_hold``
-       (about 360 ps) into the stage 1 corrected information of
-       ``u_ecc_merge`` (``group_corr_info_q``), with no net above a fanout of 10
+       decoder (about 920 ps) and the OR of the 124 read flags into the
+       load enable of ``read_tag_q``
    * - ``prs_cfar``
-     - 344,747
-     - 88,838
-     - +10.2
-     - ``dfft_cfar_data`` input to the map's square register
+     - 345,528 (365,881 after ``repair_design``)
+     - 87,975
+     - +177.0 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
+       SYNTH_MEMORY=9`` (+10.2 before the input register slice)
+     - ``u_band`` detection valid register to the read enable of a band
+       line macro
    * - ``prs_angle``
-     - 1,476,969 (1,520,962 after ``repair_design``)
-     - 230,810
-     - +13.5 buffered, with ``SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle``
-       (-30.4 before the ECC reports were registered ahead of the merge)
-     - read register of the lane 0 calibration flop memory through its
-       SECDED correction (about 500 ps) and the calibration product into
-       ``cal_ii_l11``, with no net above a fanout of 10
+     - 1,475,639 (1,519,567 after ``repair_design``)
+     - 230,746
+     - +208.8 buffered, with ``SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle
+       SYNTH_MEMORY=9`` (+13.5 before the calibration gains were registered
+       ahead of the product), register to register +325.3
+     - ``cfar_angle_data`` input through the input ready logic to the
+       ``angle_cfar_ready`` output, 273 ps of logic between the two port
+       budgets
    * - ``prs_post``
-     - 69,990
-     - 10,765
-     - +3.2
-     - abort input to ring buffer write data
+     - 70,158
+     - 10,798
+     - +106.7 (+3.2 before the abort broadcast was registered on entry)
+     - ``axi_post_wrsp`` input to the write data of the record buffer macro
    * - ``prs_axi``
      - 46,367 (47,621 before the registered request stage)
      - 10,460
@@ -133,19 +135,27 @@ that unit.
      - frame-start request input through the commit accept to the band
        table check register
    * - ``prs_safe_regs``
-     - 10,892
-     - 1,481
-     - +28.1
-     - APB address to PSLVERR
+     - 11,258
+     - 1,506
+     - +195.2 (+28.1 before the APB checks moved to the setup phase)
+     - ``apb_paddr`` to ``apb_pslverr``
 
 The ``prs_rfft`` figures are from the tree before the delay lines dropped
-their stored valid, start and size bits. Its worst path is logic depth in
-the ECC report of a delay-line RAM, and the 8,573.6 ps it failed by with no
-net buffered was the missing buffer tree of one reorder-buffer read-address
-bit with 257 loads. On the current tree ``make synth-prs_rfft
-SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft SYNTH_MEMORY=9`` stopped after
-5.5 minutes in the Yosys technology mapping at the 9 GB address-space cap
-(8.9 GB peak) on a shared machine.
+their stored valid, start and size bits and before the delay lines read
+ahead into registers. On the current RTL the full unit has no figure.
+``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft`` stopped
+in the Yosys technology mapping at the address-space cap three times: at
+9 GB (8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes)
+and at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). The unit holds
+32 twiddle rotators of about 19,000 cells each, and the flow maps each of
+the four identical pipelines separately. Two partial runs of the current
+RTL with the same flow settings, constraints and buffered timing, which are
+not make targets, give the only figures: the unit with its four pipelines
+replaced by registers (97,409 cells) has +310.2 ps, worst on the reorder
+RAM row select through its SECDED decoder into ``ram_corr_q``, and one
+lane's stage 3 (a RAM line with its read-ahead buffer), stage 9 and twiddle
+9 have +490.5 ps register to register. Paths that cross between the
+pipelines and the rest of the unit are not covered by them.
 
 Before the corrected and uncorrectable flags of ``prs_angle`` and their
 information were registered ahead of the merge, the unit failed by 30.4 ps
@@ -156,19 +166,10 @@ has a register of its own at its end, and the worst path into
 with no net buffered was the missing buffer tree of one vector RAM
 read-address bit with 192 loads. The unbuffered timing was not run again.
 
-Every failing endpoint of ``prs_dfft`` is a register of ``u_ecc_merge``.
-The worst path crosses the write-buffer macro's read data (218 ps), its
-SECDED decoder (about 840 ps), the test in ``u_ecc_hold`` for a report from
-any of the 61 sources that it does not hold (about 360 ps) and the merge's
-first stage (about 375 ps). No net on it has a fanout above 10, so
-buffering cannot close it. ``repair_design`` added 22,776 buffers.
-
-With ``SYNTH_MEMORY=9`` and one core of a shared machine, synthesis of
-``prs_rfft`` took 38 minutes (2.1 GB peak) and its buffered timing 24
-minutes. Synthesis of ``prs_angle`` took 43 minutes (3.3 GB peak) and its
-buffered timing 28 minutes (6.7 GB resident). Synthesis of ``prs_dfft``
-took 38 minutes (2.9 GB peak) and its buffered timing 27 minutes (6.7 GB
-resident).
+On one core of the shared machine, synthesis of ``prs_angle`` took 35
+minutes (3.3 GB peak) and its buffered timing 20 minutes, and synthesis of
+``prs_dfft`` took 25 minutes (2.9 GB peak) and its buffered timing 19
+minutes.
 
 Whole block
 ~~~~~~~~~~~
