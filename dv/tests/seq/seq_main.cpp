@@ -617,6 +617,8 @@ int main(int argc, char **argv) {
   check(wr(PRS_RING_SIZE, 96), "RING_SIZE 96 refused");
   check(wr(PRS_RING_SIZE, 1u << 21), "RING_SIZE 2^21 refused");
   check(rd(PRS_RING_SIZE) == 64, "RING_SIZE unchanged after refusals");
+  // the head leads the tail, so that the tail written is not past it
+  top->ring_head = (1u << 20) | 5;
   wr(PRS_RING_TAIL, 0x80000005u);
   check(rd(PRS_RING_TAIL) == 0x80000005u, "RING_TAIL written");
   check(!wr(PRS_RING_SIZE, 1u << 20) && rd(PRS_RING_SIZE) == (1u << 20), "RING_SIZE 2^20 accepted");
@@ -634,6 +636,9 @@ int main(int argc, char **argv) {
   check(!wr(PRS_RING_TAIL, 3), "RING_TAIL writable while enabled");
   wr(PRS_CTRL, 0);
   wr(PRS_RING_TAIL, 0);
+  check(rd(PRS_RING_TAIL) == 3, "RING_TAIL 0 behind the tail 3 refused");
+  check(!wr(PRS_RING_SIZE, 64) && rd(PRS_RING_TAIL) == 0, "RING_SIZE write resets the tail to 0");
+  top->ring_head = 0;
   check(top->cfg_half_size == 0x100000, "half size fan-out");
 
   // slot images
