@@ -100,10 +100,12 @@ Targets missed or not measured
        Icarus run would need about 38 GB to compile and 27 GB to run, and
        a Verilator build about 130 GB.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 76.5 minutes against the half hour that the
-       requirements aim at (59.2 minutes at best, on an older tree).
-     - The suite with coverage alone took about 63 minutes on two cores of
-       a loaded shared machine.
+     - ``.ci/run`` took 41.6 minutes of wall time on two cores, against the
+       half hour that the requirements aim at.
+     - The suite with coverage is 68.3 CPU minutes, about 186 us per core
+       cycle with coverage, and its largest cases already run the smallest
+       frames that reach their points. The run was made on a shared
+       machine beside other simulations and layout runs.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 8-core machine
        (6.3 minutes).
