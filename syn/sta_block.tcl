@@ -9,7 +9,9 @@ if { $buffered } {
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
 if { $buffered } {
   link_design -hier $::env(DESIGN_NAME)
 } else {
@@ -79,12 +81,17 @@ proc unit_counts { masters } {
 # cells, area, flops and macros per unit
 set top [sta::top_instance]
 set units [list]
+set black_boxes [list]
 set unit_masters [dict create]
 set top_masters [dict create]
 set macro_insts [list]
 set children [$top child_iterator]
 while { [$children has_next] } {
   set child [$children next]
+  if { [$child is_leaf] && [$child liberty_cell] eq "NULL" } {
+    lappend black_boxes [get_full_name $child]
+    continue
+  }
   if { [$child is_leaf] } {
     dict incr top_masters [$child liberty_cell]
     if { [string match fake* [[$child liberty_cell] name]] } {
@@ -134,6 +141,9 @@ puts $report [unit_line top $::env(DESIGN_NAME) $counts [flop_count $flops top]]
 incr total_cells [lindex $counts 0]
 set total_area [expr { $total_area + [lindex $counts 1] }]
 puts $report [format "total cells %d area %.1f" $total_cells $total_area]
+foreach name $black_boxes {
+  puts $report "black box $name"
+}
 
 puts $report "section macros"
 foreach macro $macro_insts {

@@ -53,7 +53,7 @@ SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constra
 SYNTH_BUFFERED ?=
 OPENROAD ?= openroad
 SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
-  $(SYNTH_FLOW) PRS_UNIT=$* print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
+  $(SYNTH_FLOW) PRS_UNIT=$(or $*,prs_top) print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
 
 # flop memories, register arrays and macros per unit, written to doc/storage.rst
 STORAGE_LIBERTY = $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
@@ -65,3 +65,42 @@ storage: synth-flow-home
 	  $(YOSYS) -q -l $(BUILD)/storage/yosys.log -c syn/storage.tcl
 	$(PYTHON) syn/storage_list.py $(BUILD)/storage/storage.json rtl/prim/prs_ram_1p.sv \
 	  $(STORAGE_LIBERTY) doc/storage.rst
+
+# whole-block timing of the paths between units, from each unit's own netlist (another build's
+# with STITCH_NETLIST_<unit>) around the glue of prs_top synthesized with the units as black boxes.
+# The parameters that the black-box instances carry are dropped, because OpenSTA does not read them.
+# A unit left out of STITCH_UNITS is removed from the glue, and no path through it is timed.
+STITCH_WORK = $(SYNTH_WORK)/stitch
+STITCH_UNITS ?= $(SYNTH_UNITS)
+STITCH_CUT ?= 1
+STITCH_BUFFERED ?= 1
+STITCH_LEFT_OUT = $(filter-out $(STITCH_UNITS),$(SYNTH_UNITS))
+STITCH_NETLISTS = $(STITCH_WORK)/glue.v $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).v)
+STITCH_LIBS = $$($(SYNTH_FLOW) PRS_UNIT=prs_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+
+.PHONY: synth-prs_top-stitched stitch-glue $(addprefix stitch-,$(SYNTH_UNITS))
+
+synth-prs_top-stitched: $(addprefix stitch-,$(STITCH_UNITS)) stitch-glue
+	perl -0pe 's/ #\(\n(?:    \..*\n)*  \) / /g; $(foreach unit,$(STITCH_LEFT_OUT),s/(  \(\*[^\n]*\n)*  $(unit) [^\n]*\n.*?\n  \);\n//s;)' \
+	  $(SYNTH_RESULTS)/prs_top/glue/1_2_yosys.v > $(STITCH_WORK)/glue.v
+	$(SYNTH_LIMIT) DESIGN_NAME=prs_top SDC_FILE=$(abspath syn/constraints.sdc) CROSSINGS=1 \
+	  NETLIST="$(STITCH_NETLISTS)" REPORTS_DIR=$(STITCH_WORK) LIB_FILES="$(STITCH_LIBS)" \
+	  $(if $(filter 1,$(STITCH_BUFFERED)),$(SYNTH_BUFFERED_TOOL),$(STA)) \
+	  -no_init -no_splash -exit syn/sta_block.tcl > $(STITCH_WORK)/timing.log 2>&1 \
+	  || { tail -20 $(STITCH_WORK)/timing.log; exit 1; }
+	sed -n '/^section clocks/,$$p' $(STITCH_WORK)/synth_timing.rpt
+	$(if $(STITCH_LEFT_OUT),@echo "synth: left out $(STITCH_LEFT_OUT)")
+
+stitch-glue: synth-flow-home
+	mkdir -p $(STITCH_WORK)
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=prs_top FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES="$(SYNTH_UNITS)" $(abspath $(SYNTH_RESULTS))/prs_top/glue/1_2_yosys.v \
+	  > $(STITCH_WORK)/glue.log 2>&1 || { tail -20 $(STITCH_WORK)/glue.log; exit 1; }
+
+# each unit flattened, which leaves its own module alone and so no name shared with another unit
+$(addprefix stitch-,$(SYNTH_UNITS)): stitch-%: synth-flow-home
+	mkdir -p $(STITCH_WORK)
+	test -f $(or $(STITCH_NETLIST_$*),$(SYNTH_RESULTS)/$*/base/1_2_yosys.v)
+	$(SYNTH_LIMIT) TMPDIR=/tmp UNIT=$* CUT=$(STITCH_CUT) OUTPUT=$(STITCH_WORK)/$*.v LIB_FILES="$(STITCH_LIBS)" \
+	  NETLIST=$(or $(STITCH_NETLIST_$*),$(SYNTH_RESULTS)/$*/base/1_2_yosys.v) \
+	  $(YOSYS) -q -l $(STITCH_WORK)/$*.log -c syn/stitch_unit.tcl
