@@ -1,31 +1,75 @@
-yosys -import
-
-read_liberty -lib {*}$::env(LIB_FILES)
+foreach lib $::env(LIB_FILES) {
+  read_liberty $lib
+}
 read_verilog $::env(NETLIST)
-hierarchy -check -top $::env(UNIT)
-setattr -mod -unset keep_hierarchy
-flatten
-hierarchy -top $::env(UNIT)
-stat
+link_design $::env(UNIT)
+
+proc leaf_names { cells } {
+  set names [dict create]
+  foreach cell $cells {
+    if { [$cell is_leaf] } {
+      dict set names [get_full_name $cell] 1
+    }
+  }
+  return $names
+}
 
 # interface logic only: every cell from an input to its first register or macro and from the
 # last register or macro to an output. The whole fan-in of those cells back to registers and
-# every load of the nets kept are kept as well, because a missing side input or load would
+# every load of the nets they drive are kept as well, because a missing side input or load would
 # change the slews and delays of the kept paths.
 if { $::env(CUT) } {
-  set sequential {=t:*DFF* =t:DHL* =t:DLL* =t:SDF* =t:ICG* =t:fake* %u %u %u %u %u}
-  set types [join [tee -q -s result.string select -list-mod {*}$sequential %M] ,]
-  set clock_pins {CLK,RESETN,SETN,RESET,SET,clk,rclk,wclk}
-  select -set registers {*}[string map {= ""} $sequential]
+  # asynchronous set and clear arcs are not followed, so that every cone stops at a register
+  foreach lib_cell [get_lib_cells */*] {
+    foreach pin [get_lib_pins -of_objects $lib_cell] {
+      if { [get_name $pin] in {RESETN SETN RESET SET} } {
+        set_disable_timing -from [get_name $pin] $lib_cell
+      }
+    }
+  }
 
-  select -set front i:* i:*_clk %d %co*:-$types
-  select -set back o:* %ci*:-$types
-  select -set cone @front @back %u %ci*:-$types
-  select -set edge @cone %ci1 @registers %i
-  select -set loads @cone %co1:-$types\[$clock_pins\]
-  select -set keep @cone @edge @loads %u %u
-  delete c:* @keep %d
-  stat
+  set starts [get_ports -filter "direction == input" *]
+  set starts [lsearch -all -inline -not -glob [lmap port $starts { get_name $port }] *_clk]
+  set cone [concat \
+    [get_fanout -from [get_ports $starts] -flat -only_cells -trace_arcs enabled] \
+    [get_fanin -to [all_outputs] -flat -only_cells -trace_arcs enabled]]
+  set inputs [get_pins -quiet -of_objects $cone -filter "direction == input"]
+  set cone [concat $cone [get_fanin -to $inputs -flat -only_cells -trace_arcs enabled]]
+  set outputs [get_pins -quiet -of_objects $cone -filter "direction == output"]
+  set keep [leaf_names [concat $cone [get_fanout -from $outputs -levels 1 -flat -only_cells]]]
+
+  set cells 0
+  foreach cell [get_cells -hierarchical *] {
+    if { [$cell is_leaf] } {
+      incr cells
+      if { ![dict exists $keep [get_full_name $cell]] } {
+        delete_instance $cell
+      }
+    }
+  }
+  puts "cut $::env(UNIT) cells $cells kept [dict size $keep]"
 }
 
-write_verilog -noattr $::env(OUTPUT)
+write_verilog $::env(OUTPUT).flow
+
+# every module but the unit's own is prefixed with the unit's name, so that no two units share one
+set modules [dict create]
+set source [open $::env(OUTPUT).flow r]
+while { [gets $source line] >= 0 } {
+  if { [regexp {^module (\S+)} $line -> name] && $name ne $::env(UNIT) } {
+    dict set modules $name 1
+  }
+}
+close $source
+set source [open $::env(OUTPUT).flow r]
+set target [open $::env(OUTPUT) w]
+while { [gets $source line] >= 0 } {
+  if { [regexp {^(module |\s*)(\S+)( .*)$} $line -> head name tail] && [dict exists $modules $name] } {
+    set name [string trimleft $name \\]
+    set line "$head\\$::env(UNIT)__$name$tail"
+  }
+  puts $target $line
+}
+close $source
+close $target
+file delete $::env(OUTPUT).flow

@@ -75,16 +75,18 @@ STITCH_UNITS ?= $(SYNTH_UNITS)
 STITCH_CUT ?= 1
 STITCH_BUFFERED ?= 1
 STITCH_LEFT_OUT = $(filter-out $(STITCH_UNITS),$(SYNTH_UNITS))
-STITCH_NETLISTS = $(STITCH_WORK)/glue.v $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).v)
+STITCH_UNIT_NETLISTS = $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).v)
 STITCH_LIBS = $$($(SYNTH_FLOW) PRS_UNIT=prs_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
-.PHONY: synth-prs_top-stitched stitch-glue $(addprefix stitch-,$(SYNTH_UNITS))
+STITCH_NETLIST = $(or $(STITCH_NETLIST_$(1)),$(SYNTH_RESULTS)/$(1)/base/1_2_yosys.v)
 
-synth-prs_top-stitched: $(addprefix stitch-,$(STITCH_UNITS)) stitch-glue
+.PHONY: synth-prs_top-stitched stitch-glue stitch-force
+
+synth-prs_top-stitched: $(STITCH_UNIT_NETLISTS) stitch-glue
 	perl -0pe 's/ #\(\n(?:    \..*\n)*  \) / /g; $(foreach unit,$(STITCH_LEFT_OUT),s/(  \(\*[^\n]*\n)*  $(unit) [^\n]*\n.*?\n  \);\n//s;)' \
 	  $(SYNTH_RESULTS)/prs_top/glue/1_2_yosys.v > $(STITCH_WORK)/glue.v
 	$(SYNTH_LIMIT) DESIGN_NAME=prs_top SDC_FILE=$(abspath syn/constraints.sdc) CROSSINGS=1 \
-	  NETLIST="$(STITCH_NETLISTS)" REPORTS_DIR=$(STITCH_WORK) LIB_FILES="$(STITCH_LIBS)" \
+	  NETLIST="$(STITCH_WORK)/glue.v $(STITCH_UNIT_NETLISTS)" REPORTS_DIR=$(STITCH_WORK) LIB_FILES="$(STITCH_LIBS)" \
 	  $(if $(filter 1,$(STITCH_BUFFERED)),$(SYNTH_BUFFERED_TOOL),$(STA)) \
 	  -no_init -no_splash -exit syn/sta_block.tcl > $(STITCH_WORK)/timing.log 2>&1 \
 	  || { tail -20 $(STITCH_WORK)/timing.log; exit 1; }
@@ -97,10 +99,15 @@ stitch-glue: synth-flow-home
 	  SYNTH_BLACKBOXES="$(SYNTH_UNITS)" $(abspath $(SYNTH_RESULTS))/prs_top/glue/1_2_yosys.v \
 	  > $(STITCH_WORK)/glue.log 2>&1 || { tail -20 $(STITCH_WORK)/glue.log; exit 1; }
 
-# each unit flattened, which leaves its own module alone and so no name shared with another unit
-$(addprefix stitch-,$(SYNTH_UNITS)): stitch-%: synth-flow-home
+# a unit is cut again when its netlist, the netlist named for it or the cut changes
+$(STITCH_WORK)/%.source: stitch-force
 	mkdir -p $(STITCH_WORK)
-	test -f $(or $(STITCH_NETLIST_$*),$(SYNTH_RESULTS)/$*/base/1_2_yosys.v)
-	$(SYNTH_LIMIT) TMPDIR=/tmp UNIT=$* CUT=$(STITCH_CUT) OUTPUT=$(STITCH_WORK)/$*.v LIB_FILES="$(STITCH_LIBS)" \
-	  NETLIST=$(or $(STITCH_NETLIST_$*),$(SYNTH_RESULTS)/$*/base/1_2_yosys.v) \
-	  $(YOSYS) -q -l $(STITCH_WORK)/$*.log -c syn/stitch_unit.tcl
+	echo "$(call STITCH_NETLIST,$*) $(STITCH_CUT)" | cmp -s - $@ || echo "$(call STITCH_NETLIST,$*) $(STITCH_CUT)" > $@
+
+.PRECIOUS: $(STITCH_WORK)/%.source
+.SECONDEXPANSION:
+$(STITCH_WORK)/%.v: $(STITCH_WORK)/%.source $$(call STITCH_NETLIST,$$*) syn/stitch_unit.tcl | synth-flow-home
+	$(SYNTH_LIMIT) UNIT=$* CUT=$(STITCH_CUT) OUTPUT=$@.part LIB_FILES="$(STITCH_LIBS)" \
+	  NETLIST=$(call STITCH_NETLIST,$*) $(STA) -no_init -no_splash -exit syn/stitch_unit.tcl \
+	  > $(STITCH_WORK)/$*.log 2>&1 || { tail -20 $(STITCH_WORK)/$*.log; exit 1; }
+	mv $@.part $@
