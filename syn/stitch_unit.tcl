@@ -15,9 +15,9 @@ proc leaf_names { cells } {
 }
 
 # interface logic only: every cell from an input to its first register or macro and from the
-# last register or macro to an output. The whole fan-in of those cells back to registers and
-# every load of the nets they drive are kept as well, because a missing side input or load would
-# change the slews and delays of the kept paths.
+# last register or macro to an output. The cells two levels back from their side inputs and every
+# load of the nets kept are kept as well, because a missing driver or load changes the slews and
+# delays of the kept paths. Deeper fan-in changed no slack between units of the small units.
 if { $::env(CUT) } {
   # asynchronous set and clear arcs are not followed, so that every cone stops at a register
   foreach lib_cell [get_lib_cells */*] {
@@ -34,7 +34,7 @@ if { $::env(CUT) } {
     [get_fanout -from [get_ports $starts] -flat -only_cells -trace_arcs enabled] \
     [get_fanin -to [all_outputs] -flat -only_cells -trace_arcs enabled]]
   set inputs [get_pins -quiet -of_objects $cone -filter "direction == input"]
-  set cone [concat $cone [get_fanin -to $inputs -flat -only_cells -trace_arcs enabled]]
+  set cone [concat $cone [get_fanin -to $inputs -levels 2 -flat -only_cells -trace_arcs enabled]]
   set outputs [get_pins -quiet -of_objects $cone -filter "direction == output"]
   set keep [leaf_names [concat $cone [get_fanout -from $outputs -levels 1 -flat -only_cells]]]
 
