@@ -248,41 +248,51 @@ foreach unit [concat $units top] {
   set paths_file [open $paths_path a]
 }
 
-# paths between units, by the unit they enter, from a register or macro of another unit. A
+# paths between units, by the unit they end in, from a register or macro of another unit. A
 # unit run leaves them out, because each of its many levels takes a search of its own.
 puts $report "section crossings WC"
 set crossing_units [expr { $::env(CROSSINGS) ? $units : [list] }]
+set launches [dict create]
+set captures [dict create]
+if { [llength $crossing_units] > 0 } {
+  foreach pin $launch_pins {
+    dict lappend launches [unit_of [get_full_name $pin] $units] $pin
+  }
+  foreach pin $capture_pins {
+    dict lappend captures [unit_of [get_full_name $pin] $units] $pin
+  }
+}
 foreach unit $crossing_units {
-  set entries [get_pins -quiet $unit/* -filter "direction == input"]
-  if { [llength $entries] == 0 } {
+  set sources [list]
+  dict for { source pins } $launches {
+    if { $source ne $unit } {
+      lappend sources {*}$pins
+    }
+  }
+  if { ![dict exists $captures $unit] || [llength $sources] == 0 } {
+    puts $report "crossing none $unit"
     continue
   }
-  set worst [find_timing_paths -path_delay max -from $launch_pins -through $entries \
-    -to $capture_pins -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
-  set found [list]
-  foreach path_end $worst {
-    set start [[[$path_end path] start_path] pin]
-    set source [unit_of [get_full_name $start] $units]
-    if { $source ne $unit } {
-      lappend found [list $source [$path_end slack] $start [$path_end pin]]
-    }
-  }
-  set shown 0
-  foreach entry $found {
-    lassign $entry source slack start end
-    puts $report [format "crossing %s %s slack %.1f from %s to %s" $source $unit \
-      [expr { $slack * 1e12 }] [get_full_name $start] [get_full_name $end]]
-    if { $shown == 0 } {
-      puts $paths_file "crossing $source $unit"
-      close $paths_file
-      report_checks -path_delay max -from $start -through $entries -to $end -fields {fanout} \
-        -digits 1 >> $paths_path
-      set paths_file [open $paths_path a]
-    }
-    incr shown
-  }
-  if { $shown == 0 } {
+  set worst [find_timing_paths -path_delay max -from $sources -to [dict get $captures $unit] \
+    -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
+  set found [lmap path_end $worst {
+    list [[[$path_end path] start_path] pin] [$path_end pin] [$path_end slack]
+  }]
+  if { [llength $found] == 0 } {
     puts $report "crossing none $unit"
+  }
+  foreach entry $found {
+    lassign $entry start end slack
+    puts $report [format "crossing %s %s slack %.1f from %s to %s" \
+      [unit_of [get_full_name $start] $units] $unit [expr { $slack * 1e12 }] \
+      [get_full_name $start] [get_full_name $end]]
+  }
+  if { [llength $found] > 0 } {
+    lassign [lindex $found 0] start end
+    puts $paths_file "crossing [unit_of [get_full_name $start] $units] $unit"
+    close $paths_file
+    report_checks -path_delay max -from $start -to $end -fields {fanout} -digits 1 >> $paths_path
+    set paths_file [open $paths_path a]
   }
   flush $report
 }
