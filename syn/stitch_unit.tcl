@@ -37,18 +37,21 @@ if { $::env(CUT) } {
   set cone [concat $cone [get_fanin -to $inputs -levels 2 -flat -only_cells -trace_arcs enabled]]
   set outputs [get_pins -quiet -of_objects $cone -filter "direction == output"]
   set keep [leaf_names [concat $cone [get_fanout -from $outputs -levels 1 -flat -only_cells]]]
+}
 
-  set cells 0
-  foreach cell [get_cells -hierarchical *] {
-    if { [$cell is_leaf] } {
-      incr cells
-      if { ![dict exists $keep [get_full_name $cell]] } {
-        delete_instance $cell
-      }
+set cells 0
+set kept 0
+foreach cell [get_cells -hierarchical *] {
+  if { [$cell is_leaf] } {
+    incr cells
+    if { $::env(CUT) && ![dict exists $keep [get_full_name $cell]] } {
+      delete_instance $cell
+    } else {
+      incr kept
     }
   }
-  puts "cut $::env(UNIT) cells $cells kept [dict size $keep]"
 }
+puts "cut $::env(UNIT) cells $cells kept $kept"
 
 write_verilog $::env(OUTPUT).flow
 

@@ -90,6 +90,7 @@ synth-prs_top-stitched: $(STITCH_UNIT_NETLISTS) stitch-glue
 	  $(if $(filter 1,$(STITCH_BUFFERED)),$(SYNTH_BUFFERED_TOOL),$(STA)) \
 	  -no_init -no_splash -exit syn/sta_block.tcl > $(STITCH_WORK)/timing.log 2>&1 \
 	  || { tail -20 $(STITCH_WORK)/timing.log; exit 1; }
+	grep -h '^cut' $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).log)
 	sed -n '/^section clocks/,$$p' $(STITCH_WORK)/synth_timing.rpt
 	$(if $(STITCH_LEFT_OUT),@echo "synth: left out $(STITCH_LEFT_OUT)")
 
