@@ -9,7 +9,9 @@ if { $buffered } {
 foreach lib $::env(LIB_FILES) {
   read_liberty $lib
 }
-read_verilog $::env(NETLIST)
+foreach netlist $::env(NETLIST) {
+  read_verilog $netlist
+}
 if { $buffered } {
   link_design -hier $::env(DESIGN_NAME)
 } else {
@@ -79,12 +81,17 @@ proc unit_counts { masters } {
 # cells, area, flops and macros per unit
 set top [sta::top_instance]
 set units [list]
+set black_boxes [list]
 set unit_masters [dict create]
 set top_masters [dict create]
 set macro_insts [list]
 set children [$top child_iterator]
 while { [$children has_next] } {
   set child [$children next]
+  if { [$child is_leaf] && [$child liberty_cell] eq "NULL" } {
+    lappend black_boxes [get_full_name $child]
+    continue
+  }
   if { [$child is_leaf] } {
     dict incr top_masters [$child liberty_cell]
     if { [string match fake* [[$child liberty_cell] name]] } {
@@ -134,6 +141,9 @@ puts $report [unit_line top $::env(DESIGN_NAME) $counts [flop_count $flops top]]
 incr total_cells [lindex $counts 0]
 set total_area [expr { $total_area + [lindex $counts 1] }]
 puts $report [format "total cells %d area %.1f" $total_cells $total_area]
+foreach name $black_boxes {
+  puts $report "black box $name"
+}
 
 puts $report "section macros"
 foreach macro $macro_insts {
@@ -238,41 +248,51 @@ foreach unit [concat $units top] {
   set paths_file [open $paths_path a]
 }
 
-# paths between units, by the unit they enter, from a register or macro of another unit. A
+# paths between units, by the unit they end in, from a register or macro of another unit. A
 # unit run leaves them out, because each of its many levels takes a search of its own.
 puts $report "section crossings WC"
 set crossing_units [expr { $::env(CROSSINGS) ? $units : [list] }]
+set launches [dict create]
+set captures [dict create]
+if { [llength $crossing_units] > 0 } {
+  foreach pin $launch_pins {
+    dict lappend launches [unit_of [get_full_name $pin] $units] $pin
+  }
+  foreach pin $capture_pins {
+    dict lappend captures [unit_of [get_full_name $pin] $units] $pin
+  }
+}
 foreach unit $crossing_units {
-  set entries [get_pins -quiet $unit/* -filter "direction == input"]
-  if { [llength $entries] == 0 } {
+  set sources [list]
+  dict for { source pins } $launches {
+    if { $source ne $unit } {
+      lappend sources {*}$pins
+    }
+  }
+  if { ![dict exists $captures $unit] || [llength $sources] == 0 } {
+    puts $report "crossing none $unit"
     continue
   }
-  set worst [find_timing_paths -path_delay max -from $launch_pins -through $entries \
-    -to $capture_pins -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
-  set found [list]
-  foreach path_end $worst {
-    set start [[[$path_end path] start_path] pin]
-    set source [unit_of [get_full_name $start] $units]
-    if { $source ne $unit } {
-      lappend found [list $source [$path_end slack] $start [$path_end pin]]
-    }
-  }
-  set shown 0
-  foreach entry $found {
-    lassign $entry source slack start end
-    puts $report [format "crossing %s %s slack %.1f from %s to %s" $source $unit \
-      [expr { $slack * 1e12 }] [get_full_name $start] [get_full_name $end]]
-    if { $shown == 0 } {
-      puts $paths_file "crossing $source $unit"
-      close $paths_file
-      report_checks -path_delay max -from $start -through $entries -to $end -fields {fanout} \
-        -digits 1 >> $paths_path
-      set paths_file [open $paths_path a]
-    }
-    incr shown
-  }
-  if { $shown == 0 } {
+  set worst [find_timing_paths -path_delay max -from $sources -to [dict get $captures $unit] \
+    -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
+  set found [lmap path_end $worst {
+    list [[[$path_end path] start_path] pin] [$path_end pin] [$path_end slack]
+  }]
+  if { [llength $found] == 0 } {
     puts $report "crossing none $unit"
+  }
+  foreach entry $found {
+    lassign $entry start end slack
+    puts $report [format "crossing %s %s slack %.1f from %s to %s" \
+      [unit_of [get_full_name $start] $units] $unit [expr { $slack * 1e12 }] \
+      [get_full_name $start] [get_full_name $end]]
+  }
+  if { [llength $found] > 0 } {
+    lassign [lindex $found 0] start end
+    puts $paths_file "crossing [unit_of [get_full_name $start] $units] $unit"
+    close $paths_file
+    report_checks -path_delay max -from $start -to $end -fields {fanout} -digits 1 >> $paths_path
+    set paths_file [open $paths_path a]
   }
   flush $report
 }

@@ -53,7 +53,7 @@ SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constra
 SYNTH_BUFFERED ?=
 OPENROAD ?= openroad
 SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
-  $(SYNTH_FLOW) PRS_UNIT=$* print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
+  $(SYNTH_FLOW) PRS_UNIT=$(or $*,prs_top) print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
 
 # flop memories, register arrays and macros per unit, written to doc/storage.rst
 .PHONY: storage
@@ -62,3 +62,50 @@ storage:
 	$(SYNTH_LIMIT) TMPDIR=/tmp STORAGE_JSON=$(BUILD)/storage/storage.json \
 	  $(YOSYS) -q -l $(BUILD)/storage/yosys.log -c syn/storage.tcl
 	$(PYTHON) syn/storage_list.py $(BUILD)/storage/storage.json doc/storage.rst
+
+# whole-block timing of the paths between units, from each unit's own netlist (another build's
+# with STITCH_NETLIST_<unit>) around the glue of prs_top synthesized with the units as black boxes.
+# The parameters that the black-box instances carry are dropped, because OpenSTA does not read them.
+# A unit left out of STITCH_UNITS is removed from the glue, and no path through it is timed.
+STITCH_WORK = $(SYNTH_WORK)/stitch
+STITCH_UNITS ?= $(SYNTH_UNITS)
+STITCH_CUT ?= 1
+STITCH_BUFFERED ?= 1
+STITCH_LEFT_OUT = $(filter-out $(STITCH_UNITS),$(SYNTH_UNITS))
+STITCH_UNIT_NETLISTS = $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).v)
+STITCH_LIBS = $$($(SYNTH_FLOW) PRS_UNIT=prs_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
+
+STITCH_NETLIST = $(or $(STITCH_NETLIST_$(1)),$(SYNTH_RESULTS)/$(1)/base/1_2_yosys.v)
+
+.PHONY: synth-prs_top-stitched stitch-glue stitch-force
+
+synth-prs_top-stitched: $(STITCH_UNIT_NETLISTS) stitch-glue
+	perl -0pe 's/ #\(\n(?:    \..*\n)*  \) / /g; $(foreach unit,$(STITCH_LEFT_OUT),s/(  \(\*[^\n]*\n)*  $(unit) [^\n]*\n.*?\n  \);\n//s;)' \
+	  $(SYNTH_RESULTS)/prs_top/glue/1_2_yosys.v > $(STITCH_WORK)/glue.v
+	$(SYNTH_LIMIT) DESIGN_NAME=prs_top SDC_FILE=$(abspath syn/constraints.sdc) CROSSINGS=1 \
+	  NETLIST="$(STITCH_WORK)/glue.v $(STITCH_UNIT_NETLISTS)" REPORTS_DIR=$(STITCH_WORK) LIB_FILES="$(STITCH_LIBS)" \
+	  $(if $(filter 1,$(STITCH_BUFFERED)),$(SYNTH_BUFFERED_TOOL),$(STA)) \
+	  -no_init -no_splash -exit syn/sta_block.tcl > $(STITCH_WORK)/timing.log 2>&1 \
+	  || { tail -20 $(STITCH_WORK)/timing.log; exit 1; }
+	grep -h '^cut' $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).log)
+	sed -n '/^section clocks/,$$p' $(STITCH_WORK)/synth_timing.rpt
+	$(if $(STITCH_LEFT_OUT),@echo "synth: left out $(STITCH_LEFT_OUT)")
+
+stitch-glue: synth-flow-home
+	mkdir -p $(STITCH_WORK)
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=prs_top FLOW_VARIANT=glue SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES="$(SYNTH_UNITS)" $(abspath $(SYNTH_RESULTS))/prs_top/glue/1_2_yosys.v \
+	  > $(STITCH_WORK)/glue.log 2>&1 || { tail -20 $(STITCH_WORK)/glue.log; exit 1; }
+
+# a unit is cut again when its netlist, the netlist named for it or the cut changes
+$(STITCH_WORK)/%.source: stitch-force
+	mkdir -p $(STITCH_WORK)
+	echo "$(call STITCH_NETLIST,$*) $(STITCH_CUT)" | cmp -s - $@ || echo "$(call STITCH_NETLIST,$*) $(STITCH_CUT)" > $@
+
+.PRECIOUS: $(STITCH_WORK)/%.source
+.SECONDEXPANSION:
+$(STITCH_WORK)/%.v: $(STITCH_WORK)/%.source $$(call STITCH_NETLIST,$$*) syn/stitch_unit.tcl | synth-flow-home
+	$(SYNTH_LIMIT) UNIT=$* CUT=$(STITCH_CUT) OUTPUT=$@.part LIB_FILES="$(STITCH_LIBS)" \
+	  NETLIST=$(call STITCH_NETLIST,$*) $(STA) -no_init -no_splash -exit syn/stitch_unit.tcl \
+	  > $(STITCH_WORK)/$*.log 2>&1 || { tail -20 $(STITCH_WORK)/$*.log; exit 1; }
+	mv $@.part $@
