@@ -53,11 +53,11 @@ Targets missed or not measured
        ``doc/signoff.rst``); the +80.2 ps of the full unit is from an older
        tree.
    * - 575 and 160 MHz, whole block
-     - The whole block is neither synthesized nor timed on the current tree,
-       so paths between units are timed only against the 35 % port
-       budgets.
-     - Its synthesis did not finish within two hours under the 16 GB cap,
-       and on an earlier tree the flow's timing step ran out of 24 GB.
+     - The paths between units are timed only without ``prs_rfft``, and the
+       whole block is not synthesized as one design.
+     - ``make synth-prs_top-stitched`` times the other ten units' own
+       netlists cut to their interface logic (no failing path), but
+       ``prs_rfft`` has no netlist on its current RTL.
    * - Timing before placement
      - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
        has no wire delay and no timing repair, so its slack is not a placed
@@ -65,20 +65,18 @@ Targets missed or not measured
      - The flow's own timing step did not finish on these units in the time
        available.
    * - Layout (``make pnr``)
-     - Only ``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` are laid
-       out clean.
-     - The other runs failed, stopped or were not made (rows below).
-   * - Layout of ``prs_axi``
-     - Stopped unfinished in global routing with a minimum core input delay
-       of 30 %, and in clock-tree synthesis with RSZ-0060 at 10 %. Not run
-       again.
-     - At 10 % the clock tree's insertion delay (490 ps WC) exceeded the
-       174 ps minimum input delay, so 3,831 endpoints failed hold. The run
-       at 30 % was stopped unfinished and has not been repeated.
+     - Only ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr`` and
+       ``prs_axi`` are laid out clean.
+     - The other runs were not made (rows below).
+   * - Layout memory
+     - The detailed route of ``prs_axi`` (53,466 cells) peaked at 17.9 GB,
+       and two tries were ended by lack of memory beside other runs.
+     - A layout of a unit of this size needs most of a 24 GB machine to
+       itself.
    * - Layout of ``prs_post``
      - Not laid out.
-     - The flow needs about 18 GB for 60,000 cells, and at most 7 GB was
-       free on the shared machine.
+     - Its abort input was registered in this tree, and no layout run could
+       be given the memory it needs beside the syntheses.
    * - Layout of ``prs_seq``
      - Not laid out on the current RTL.
      - Its timing change came after its last layout run, and no run has
@@ -105,34 +103,32 @@ Targets missed or not measured
      - The suite with coverage is 68.3 CPU minutes, about 186 us per core
        cycle with coverage, and its largest cases already run the smallest
        frames that reach their points. The run was made on a shared
-       machine beside other simulations and layout runs.
+       machine beside other simulations and layout runs, on the tree before
+       two test fixes, so ``test-seq`` failed in it, its 7 mutant rows had
+       no control run and one proof did not elaborate. The final tree passed
+       ``.ci/run`` on four cores (22.6 minutes) and was not timed on two.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 8-core machine
        (6.3 minutes).
      - In the 2-core CI run it ran beside the mutants, and it was not run
        alone on a dedicated 2-core machine.
-   * - ``make ecc-sweep`` and ``make abort-sweep``
-     - No run on the release candidate's RTL.
-     - They passed on the tree before the last changes to ``prs_rfft``,
-       ``prs_angle``, ``prs_dfft`` and ``prs_seq`` and were not repeated.
-       ``ecc-sweep`` was run group by group, not as one target.
+   * - ``make ecc-sweep``
+     - No run on this tree.
+     - It passed on an older tree, before the last changes to ``prs_rfft``,
+       ``prs_dfft``, ``prs_cfar``, ``prs_angle``, ``prs_post`` and
+       ``prs_safe_regs``, and was not repeated for lack of time.
    * - ``make ecc-rfft-1024``
-     - Instances 5 to 19 of ``RFFT_DLY`` have no run on the release
-       candidate's RTL.
-     - The target arms instances 0 to 4. The other 15 were run on the tree
-       before the last delay-line change of ``prs_rfft``.
+     - No run on this tree.
+     - Its instances last ran before the delay lines read ahead into
+       registers.
    * - ``make top-long``
      - Never run whole.
      - Only some of its cases have been run, one at a time (see
        ``doc/signoff.rst``).
    * - ``make dfft-full``
-     - No recorded run on the release candidate's RTL.
-     - Not repeated after the last changes.
-   * - ``make accuracy``
-     - Not run as one target. Each of its two parts of three seeds fails
-       its own count of at least 500 targets, and the README figure sums
-       the six seed logs.
-     - Four cores were shared with the other runs.
+     - No run on this tree.
+     - It passed on the new ``prs_dfft`` RTL before the ``prs_cfar`` input
+       slice was merged, and was not repeated.
 
 Features not built
 ------------------

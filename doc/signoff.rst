@@ -57,9 +57,8 @@ default), so that a run which outgrows the machine is the one stopped.
 Results by unit
 ~~~~~~~~~~~~~~~
 
-The table gives each unit's figures from ``make synth-prs_<unit>``. Rows
-marked *earlier tree* were not synthesized again after the last changes to
-that unit.
+The table gives each unit's figures from ``make synth-prs_<unit>`` on the
+current RTL, except ``prs_rfft`` (see below).
 
 .. list-table::
    :header-rows: 1
@@ -75,8 +74,8 @@ that unit.
      - +766.0 (ing_clk +1,556.2)
      - abort input to the abort reason register
    * - ``prs_dfe``
-     - 324,689 (461,483 before the polyphase filters)
-     - 43,589 (60,883 before)
+     - 324,377 (461,483 before the polyphase filters)
+     - 43,553 (60,883 before)
      - +517.6
      - data input to the interference detector
    * - ``prs_rfft``
@@ -89,9 +88,9 @@ that unit.
        register ``ram_info_q``, about 45 cells deep with no net above a
        fanout of 21
    * - ``prs_cube_wr``
-     - 26,593
-     - 5,158
-     - +192.2
+     - 26,516
+     - 5,147
+     - +151.1
      - range FFT data input to the exponent address
    * - ``prs_dfft``
      - 1,413,181 (1,436,014 after ``repair_design``)
@@ -124,14 +123,14 @@ that unit.
      - +106.7 (+3.2 before the abort broadcast was registered on entry)
      - ``axi_post_wrsp`` input to the write data of the record buffer macro
    * - ``prs_axi``
-     - 46,367 (47,621 before the registered request stage)
-     - 10,460
-     - +41.9 (-45.4 before)
-     - read ID pending register to the in-flight count
+     - 45,432 (47,621 before the registered request stage)
+     - 10,380
+     - +19.6 (-45.4 before)
+     - write ID pending register to the in-flight count
    * - ``prs_seq``
-     - 61,462 (61,275 before the frame-start register)
-     - 22,837
-     - +106.2 (-53.5 before)
+     - 63,620 (61,275 before the frame-start register)
+     - 23,078
+     - +176.7 (-53.5 before)
      - frame-start request input through the commit accept to the band
        table check register
    * - ``prs_safe_regs``
@@ -174,15 +173,57 @@ minutes.
 Whole block
 ~~~~~~~~~~~
 
-The whole block (``make synth-prs_top``) is left out of ``make synth``. On
-an earlier tree, before the DFE and twiddle-table reductions, it
-synthesized to 4,728,649 cells and 933,658 µm\ :sup:`2` including macros,
-and the flow's timing step was stopped by lack of memory at 24 GB.
-Synthesis of the current tree under the 16 GB cap, to be timed by OpenSTA
-alone, was stopped unfinished in Yosys's coarse optimization after two
-hours on a shared machine, at 8.6 GB resident. Its cell count, its slack
-and every path between units are therefore missing, and the paths between
-units are timed only against the 35 % port budgets.
+The paths between units are timed by ``make synth-prs_top-stitched``. It
+synthesizes the glue of ``prs_top`` with the units as black boxes, takes
+each unit's own netlist from ``make synth-prs_<unit>`` (or the file named
+by ``STITCH_NETLIST_<unit>``), prefixes its module names with the unit
+name and cuts it in OpenSTA to its interface logic: every cone from an
+input port to the first register or macro and from the last register or
+macro to an output port, with two more cell levels of fan-in behind those
+cones and every load on a kept net. Every path between two units lies in
+that logic. The stitched block is buffered by ``repair_design
+-pre_placement`` as the unit runs are (``STITCH_BUFFERED=1``) and timed at
+the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
+untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
+and ``STITCH_CUT=0`` times the whole netlists.
+
+On the current RTL of every unit but ``prs_rfft``, which has no netlist,
+3,792,072 cells were cut to 870,836, and ``repair_design`` added 52,642
+buffers (12 minutes, 5.3 GB peak). The ``prs_safe_regs`` netlist of that
+run predates the APB check change, and its +28.1 ps port-to-port path
+(``apb_paddr`` to ``apb_pslverr``) is the worst of the block. No path
+between units fails.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Worst path from another unit, by the unit it ends in
+     - Slack (ps)
+   * - ``prs_cube_wr`` to ``prs_axi`` (``burst_req_q`` to the in-flight
+       offer match)
+     - +151.5
+   * - ``prs_angle`` to ``prs_post``
+     - +416.6
+   * - ``prs_cfar`` to ``prs_angle``
+     - +455.5
+   * - ``prs_seq`` to ``prs_safe_regs``
+     - +589.0
+   * - ``prs_ingress`` to ``prs_seq``
+     - +627.0
+   * - ``prs_angle`` to ``prs_cfar``
+     - +683.3
+   * - ``prs_seq`` to ``prs_cube_wr``
+     - +725.6
+   * - ``prs_axi`` to ``prs_dfft``
+     - +926.7
+   * - ``prs_ingress`` to ``prs_dfe``
+     - +1,033.7
+   * - ``prs_safe_regs`` to ``prs_ingress``
+     - +1,243.7
+
+The cut with two levels of side fan-in gave the same crossing slacks as the
+whole fan-in and as no cut on ``prs_ingress``, ``prs_cube_wr`` and
+``prs_safe_regs``. It was not compared on the large units.
 
 Storage
 ~~~~~~~
@@ -244,6 +285,13 @@ tree as slow as the unit's own.
      - +71.3 / +26.3
      - clean: every net routed, 0 DRC violations, TNS 0 at both corners,
        die 13,324 µm\ :sup:`2` at 42.1 % utilization with five macros
+   * - ``make pnr-prs_axi``
+     - 53,466
+     - 10,933
+     - +92.5 / +595.0
+     - +58.7 / +20.9
+     - clean: every net routed, 0 DRC violations, die 163 µm square at
+       40 % utilization with 15 macros
 
 Cells count everything placed but fill, tap and end cells.
 
@@ -270,15 +318,17 @@ cores of the shared machine, 2 hours 12 minutes of it in detailed routing.
 An earlier run with a minimum core input delay of 10 % was stopped
 unfinished in detailed routing.
 
-``make pnr-prs_axi`` with a minimum core input delay of 10 % stopped in
-clock-tree synthesis with RSZ-0060 after 11,372 hold buffers. The tree's
-insertion delay reached 490 ps at the WC corner (171 ps of it from the
-clock port to the first buffer), against a minimum input delay of 174 ps,
-so 3,831 endpoints failed hold: 880 reset removal checks on the unit's
-``core_rst_n`` and 2,951 input registers and macro inputs. With a minimum
-of 30 % the run passed clock-tree synthesis with 109 hold buffers on 97
-endpoints, but it was stopped unfinished in global routing. It has not been
-run again.
+The ``prs_axi`` run is of the current RTL with a minimum core input delay
+of 30 %. Global routing took 17 minutes, 11.6 of them in pin access, and
+ended with no overflow at 18.5 % usage (M2 31 %, M3 29 %), so the earlier
+run that was stopped in global routing was not stopped by congestion. The
+detailed router peaked at 17.9 GB and needed five iterations (10,872
+violations after the first, 0 after the fifth, 1 hour 13 minutes). Two
+earlier tries of the same run were ended by lack of memory in detailed
+routing, at 13.4 and 14.6 GB, while other runs held the rest of the
+machine. Before the input delay was raised, a run with a minimum of 10 %
+stopped in clock-tree synthesis with RSZ-0060, because the tree's insertion
+delay (490 ps WC) exceeded the 174 ps minimum input delay.
 
 ``prs_post`` (69,990 synthesized cells) was not laid out, because the flow
 needs about 18 GB for 60,000 cells and at most 7 GB was free on the shared
