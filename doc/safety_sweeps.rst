@@ -12,8 +12,8 @@ The table and commit groups also inject a single-bit error into each
 instance and require a corrected read and an armed commit. Every group ran
 on the RTL before the last changes to ``prs_rfft``, ``prs_angle``,
 ``prs_dfft`` and ``prs_seq`` with seed 1, using the command of the target
-with one group per process instead of the target's own loop. The sweeps
-have not been run on the release candidate.
+with one group per process instead of the target's own loop. The ECC
+sweep has not been run on the current tree.
 
 .. list-table::
    :header-rows: 1
@@ -213,10 +213,11 @@ cycles and ``safety_rfft_pair`` with its three instance pairs.
      - pass
 
 ``make abort-sweep`` runs the four abort cases with every cell of their
-matrices for seeds 2 to 9. They were run on the same RTL in the same way,
-one case and seed per process. Each cell aborts one frame from one source while
-the previous frame is in a given state, and requires the victim's record
-with its reason, the drain of its bursts and an exact next frame.
+matrices for seeds 2 to 9. They were run on the RTL of the current tree
+with the command of the target, one case and seed per process. Each cell
+aborts one frame from one source while the previous frame is in a given
+state, and requires the victim's record with its reason, the drain of its
+bursts and an exact next frame.
 
 .. list-table::
    :header-rows: 1
@@ -227,7 +228,7 @@ with its reason, the drain of its bursts and an exact next frame.
      - Result over seeds 2 to 9
    * - ``abort_capture``
      - 12
-     - 972,316 to 985,873
+     - 972,834 to 985,873
      - 96 of 96 cells pass
    * - ``abort_overrun``
      - 3
@@ -235,9 +236,9 @@ with its reason, the drain of its bursts and an exact next frame.
      - 24 of 24 cells pass
    * - ``abort_process``
      - 8
-     - 507,570 to 510,458
+     - 507,580 to 510,595
      - 64 of 64 cells pass
    * - ``abort_watchdog``
      - 4
-     - 448,529 to 450,104
+     - 448,568 to 448,624
      - 32 of 32 cells pass
