@@ -50,7 +50,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # detailed routing keeps the DRC data of a quarter of the die's routing tiles at once, about
 # 27 MB per tile of 16 um2, so its memory follows the die area rather than the cell count. A unit
-# whose area is mostly macros gets a denser core, so its die stays near that of prs_axi.
+# whose area is mostly macros gets a denser core, so its die stays near that of prs_axi, and
+# prs_post, larger than prs_axi in cells, is packed tighter to keep its die below that of prs_axi.
 PNR_UTILIZATION_prs_seq = 65
+PNR_UTILIZATION_prs_post = 55
+PNR_DENSITY_prs_post = 0.65
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PRS_UNIT)),40)
-export PLACE_DENSITY = 0.55
+export PLACE_DENSITY = $(or $(PNR_DENSITY_$(PRS_UNIT)),0.55)
