@@ -219,6 +219,48 @@ the outputs and places the sweep from there.
        ``ECC_DATA`` of the victim, ECC_LAST names ``CFAR_DET`` instance 0,
        FRAMES_ABORTED steps once, and the next frame, and the frame after
        the idle victim, equal the model's, detection records included
+   * - ``ecc_fifo_marker``, ``ecc_fifo_detection``
+     - an uncorrectable read of each kind of detection FIFO entry:
+       the start marker and the end marker of a frame with detections and
+       of a frame without, the first detection of a frame whose detections
+       start at range bin 60, and the last detection of a frame with a
+       group below bin 20 and one detection at bin 110. Every hit is armed
+       with no frame in flight. A start-marker hit is the first FIFO write
+       after the arm. For the other hits a single-bit injection first
+       marks the frame's start marker, and the double-bit injection is
+       armed after its corrected read, at once or once 60 % (end marker)
+       or 70 % (last detection) of the cube has been written back. Each hit
+       frame is sent with one good frame straight behind it, the last with
+       two
+     - the corrected read of a marked start marker counts once in
+       ECC_CORR_COUNT, ERR_LAST_MINOR names ``ECC_CORR`` of its frame and
+       ECC_LAST gives its slot. The uncorrectable read counts once in
+       ECC_UNCORR_COUNT and ERR_MAJOR_COUNT, ERR_FIRST_MAJOR and
+       ERR_LAST_MAJOR name ``ECC_DATA`` of the hit frame, and ECC_LAST
+       names ``CFAR_DET`` instance 0 and the slot of the planned entry,
+       counted one slot per entry in FIFO order from the marked start
+       marker or from a fully written earlier frame. The hit frame is
+       recorded aborted with ``ECC_DATA``, FRAMES_ABORTED steps once, and
+       every later frame equals the model's, detection records included,
+       with no record out of order or of an unexpected frame
+   * - ``fifo_queue``
+     - the detection FIFO holds entries of seven frames, so that the next
+       start marker must wait. A frame with 44 detections has its gathers answered 20,000
+       cycles late, one at a time, so its end marker stays in the FIFO.
+       The frame behind it takes the other cube half, and seven frames
+       sent back to back after it are dropped with ``NO_HALF``. Their
+       start and end markers follow in the FIFO, and the sixth dropped
+       frame is the eighth frame with entries. The gathers are answered on
+       time again 20,000 cycles after the last beat has entered, once the
+       second frame's cube has been answered and three CFAR terms have
+       passed
+     - while the gathers are held, STATUS names the next frame number,
+       fewer gathers of the held frame have been issued than it has
+       detections, and RING_HEAD and FRAMES_DROPPED stay unchanged. Then
+       the held frame and the one behind it equal the model's, the seven
+       dropped frames are recorded with ``NO_HALF`` in order,
+       FRAMES_DROPPED steps by seven, and two later frames equal the
+       model's. The waiting start marker itself is not seen at the ports
 
 ECC_INJECT arms one instance at a time, so reads of several RAMs of one unit
 cannot be made to fail in one cycle from the ports. ``test-dfft`` builds

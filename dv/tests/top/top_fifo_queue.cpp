@@ -1,0 +1,180 @@
+#include <algorithm>
+#include <cstdio>
+#include <deque>
+#include <map>
+
+#include "top_safety_inject.h"
+
+namespace prs_tb {
+
+namespace {
+
+// frames that pass through the detection FIFO while the held frame keeps its end marker there
+constexpr unsigned kDroppedFrames = 7;
+
+// rectangular windows and the narrowest CFAR window, so that targets on exact bins three cells apart are
+// each detected once
+prs::Profile queue_profile() {
+  prs::Profile p = base_profile(7, 0, 1, 32, 5);
+  for (unsigned n = 0; n < 128; ++n) p.range_window[n] = 32767;
+  for (unsigned n = 0; n < 32; ++n) p.doppler_window[n] = 32767;
+  p.rg_guard = 0;
+  p.rg_train_log2 = 1;
+  p.dp_guard = 0;
+  p.dp_train_log2 = 1;
+  p.alpha = 8 * 256;
+  return p;
+}
+
+// 40 targets in the first range bins, more than one batch, and four far out
+Scene held_scene(uint64_t seed) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  for (unsigned k = 0; k < 44; ++k) {
+    Target t;
+    t.range_bin = k < 40 ? 8.0 + 3.0 * (k / 10) : 100.0 + 3.0 * ((k - 40) / 3);
+    t.doppler_bin = k < 40 ? -15.0 + 3.0 * (k % 10) : -12.0 + 9.0 * ((k - 40) % 3);
+    t.sine_angle = -0.5 + 0.02 * k;
+    t.amplitude = 0.02;
+    s.targets.push_back(t);
+  }
+  return s;
+}
+
+Scene pair_scene(uint64_t seed) {
+  Scene s;
+  s.seed = seed;
+  s.noise_rms = 4.0;
+  const unsigned bins[2] = {20, 26};
+  for (unsigned k = 0; k < 2; ++k) {
+    Target t;
+    t.range_bin = bins[k] + 3.0 * (seed % 5);
+    t.doppler_bin = k ? 6.0 : -6.0;
+    t.sine_angle = k ? 0.2 : -0.3;
+    t.amplitude = 0.02;
+    s.targets.push_back(t);
+  }
+  return s;
+}
+
+struct QueueTrack {
+  uint64_t writeback_answered = 0;
+  uint64_t writeback_done = 0;
+  unsigned gathers = 0;
+};
+
+// Gathers of the held frame are answered hold_step cycles late, one at a time, so that prs_angle keeps its
+// first batch and the frame's end marker cannot be taken. Its cube half and that of the next frame stay
+// owned, every further frame start is dropped with NO_HALF, and the start and end markers of those frames
+// queue behind the next frame's entries in the detection FIFO.
+void fifo_queue_case(Bench &b) {
+  b.full = true;
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(queue_profile(), b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  const prs::Profile &p = setup.profile;
+  if (!b.bring_up(0, setup)) return;
+  env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
+
+  // port view
+  const uint64_t cube_beats = uint64_t(p.R) * p.N_d * p.C * 4 / 32;
+  auto in_rd_cube = [&](uint64_t addr) {
+    const Layout &l = b.host.layout;
+    for (int h = 0; h < 2; ++h)
+      if (addr >= l.half[h] + p.rd_base && addr < l.half[h] + p.footprint) return true;
+    return false;
+  };
+  std::map<uint16_t, QueueTrack> frames;
+  uint64_t frame_starts = 0, last_beat = 0;
+  bool holding = false;
+  uint16_t held = 0;
+  const uint64_t hold_step = 20000;
+  env.src.on_accept = [&](const Beat &beat) {
+    last_beat = env.core_cycle;
+    if (beat.user & TUSER_FRAME_START) frame_starts++;
+  };
+  env.axi.on_write_resp = [&](uint64_t addr, unsigned beats, uint32_t user, uint8_t) {
+    if (!in_rd_cube(addr)) return;
+    QueueTrack &f = frames[uint16_t(user)];
+    f.writeback_answered += beats;
+    if (f.writeback_answered >= cube_beats && !f.writeback_done) f.writeback_done = env.core_cycle;
+  };
+  env.axi.on_read_addr = [&](uint64_t addr, unsigned, uint32_t user) {
+    if (in_rd_cube(addr)) frames[uint16_t(user)].gathers++;
+  };
+  env.axi.read_due = [&](uint64_t addr, unsigned, uint32_t user, uint64_t due) -> uint64_t {
+    if (holding && uint16_t(user) == held && in_rd_cube(addr)) return std::max(due, env.core_cycle + hold_step);
+    return 0;
+  };
+
+  // frame 0 first, then the held frame, the next one and the dropped ones back to back
+  b.push_good(0, setup, pair_scene(801), "leading frame");
+  env.check(b.wait_frames(400000), "leading frame recorded");
+  const uint32_t dropped_before = b.reg(PRS_FRAMES_DROPPED);
+  const uint32_t head_before = b.reg(PRS_RING_HEAD);
+
+  const Scene scene = held_scene(802);
+  const FrameSamples held_samples = make_frame(p, scene);
+  const prs::FrameOutput held_out = prs::run_frame(p, setup.steer, frame_chirps(held_samples), 0, 0);
+  const unsigned held_detections = held_out.cfar.detections.size();
+  env.check(held_detections > 32 && held_out.cfar.over_max == 0,
+            "held frame: model gives " + std::to_string(held_detections) + " detections, more than one batch, none over max_dets");
+  held = b.next_frame;
+  holding = true;
+  b.push_good(0, setup, scene, "held frame");
+  const uint16_t next = b.push_good(0, setup, pair_scene(803), "frame behind the held one");
+  const uint64_t starts_before = frame_starts;
+  std::vector<uint16_t> dropped;
+  for (unsigned k = 0; k < kDroppedFrames; ++k) {
+    push_frame(env.src, make_frame(p, pair_scene(810 + k)));
+    dropped.push_back(b.next_frame);
+    b.expect_closed(b.next_frame++, 0, prs::kDropped, PRS_RSN_NO_HALF, "queued frame " + std::to_string(k));
+  }
+
+  // Hold until every frame has entered and the markers have had time to reach the FIFO: the next frame's
+  // cube answered, then three CFAR terms, and 20,000 cycles after the last beat.
+  const uint64_t cfar_term = uint64_t(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
+  const uint64_t all_starts = starts_before + 2 + kDroppedFrames;
+  const bool queued = env.run_until([&] {
+    return frame_starts >= all_starts && env.src.queue.empty() && frames[next].writeback_done &&
+           env.core_cycle >= frames[next].writeback_done + 3 * cfar_term && env.core_cycle >= last_beat + 20000;
+  }, 1200000);
+  env.check(queued, "every frame start taken and the next frame's cube answered while the gathers are held (" +
+                        std::to_string(frame_starts - starts_before) + " starts)");
+  const uint32_t status = b.reg(PRS_STATUS);
+  const unsigned next_number = status >> PRS_STATUS_NEXT_FRAME_SHIFT;
+  env.check(next_number == b.next_frame, "STATUS names frame " + std::to_string(b.next_frame) + " next (seen " +
+                                             std::to_string(next_number) + ")");
+  env.check(frames[held].gathers < held_detections,
+            "held frame: " + std::to_string(frames[held].gathers) + " gathers issued of " + std::to_string(held_detections));
+  env.check(b.reg(PRS_RING_HEAD) == head_before, "no frame record published while the held frame waits");
+  env.check(b.reg(PRS_FRAMES_DROPPED) == dropped_before, "no queued frame closed while the held frame waits");
+  std::printf("  hold lifted at %llu: %u gathers of the held frame, next frame's cube answered at %llu, last beat %llu\n",
+              (unsigned long long)env.core_cycle, frames[held].gathers, (unsigned long long)frames[next].writeback_done,
+              (unsigned long long)last_beat);
+  holding = false;
+
+  // every frame in order, then two more on free halves
+  env.check(b.wait_frames(1200000), "held, next and queued frames recorded");
+  b.check_reg(PRS_FRAMES_DROPPED, dropped_before + kDroppedFrames, "FRAMES_DROPPED");
+  b.push_good(0, setup, pair_scene(830), "frame after the queue");
+  b.push_good(0, setup, held_scene(831), "second frame after the queue");
+  env.check(b.wait_frames(600000), "frames after the queue recorded");
+  b.check_reg(PRS_FRAMES_ABORTED, 0, "FRAMES_ABORTED");
+  env.check(!env.top->err_major, "err_major low");
+  b.check_src_ready("detection FIFO frame queue");
+  std::printf("  %u frame records checked, %llu core cycles\n", b.frames_checked, (unsigned long long)env.core_cycle);
+
+  env.src.on_accept = nullptr;
+  env.axi.on_write_resp = nullptr;
+  env.axi.on_read_addr = nullptr;
+  env.axi.read_due = nullptr;
+}
+
+CaseRegistration registration("fifo_queue", named_case("fifo_queue", fifo_queue_case), Layout(), 4000000);
+
+}  // namespace
+
+}  // namespace prs_tb
