@@ -243,24 +243,34 @@ the outputs and places the sweep from there.
        recorded aborted with ``ECC_DATA``, FRAMES_ABORTED steps once, and
        every later frame equals the model's, detection records included,
        with no record out of order or of an unexpected frame
-   * - ``fifo_queue``
+   * - ``fifo_queue``, ``ecc_fifo_queue``
      - the detection FIFO holds entries of seven frames, so that the next
-       start marker must wait. A frame with 44 detections has its gathers answered 20,000
-       cycles late, one at a time, so its end marker stays in the FIFO.
+       start marker must wait. A frame with 44 detections has its gathers
+       answered 20,000 cycles late, one at a time, so its end marker stays
+       in the FIFO.
        The frame behind it takes the other cube half, and seven frames
        sent back to back after it are dropped with ``NO_HALF``. Their
        start and end markers follow in the FIFO, and the sixth dropped
        frame is the eighth frame with entries. The gathers are answered on
        time again 20,000 cycles after the last beat has entered, once the
        second frame's cube has been answered and three CFAR terms have
-       passed
+       passed. In ``ecc_fifo_queue`` the second frame is sent once every
+       entry of the held frame has been written, and its start marker
+       takes a double-bit injection, placed by a single-bit mark on the
+       held frame's start marker
      - while the gathers are held, STATUS names the next frame number,
        fewer gathers of the held frame have been issued than it has
        detections, and RING_HEAD and FRAMES_DROPPED stay unchanged. Then
        the held frame and the one behind it equal the model's, the seven
        dropped frames are recorded with ``NO_HALF`` in order,
        FRAMES_DROPPED steps by seven, and two later frames equal the
-       model's. The waiting start marker itself is not seen at the ports
+       model's. The waiting start marker itself is not seen at the ports.
+       In ``ecc_fifo_queue`` the second frame is instead recorded aborted
+       with ``ECC_DATA``, ERR_FIRST_MAJOR and ERR_LAST_MAJOR name it,
+       ECC_UNCORR_COUNT is 1 and ECC_LAST names the planned slot. The FIFO
+       may read one entry ahead of the entry waiting to leave it, so the
+       failing read can fall before the gathers are released. The case
+       prints the cycle at which ``err_major`` rises and does not check it
 
 ECC_INJECT arms one instance at a time, so reads of several RAMs of one unit
 cannot be made to fail in one cycle from the ports. ``test-dfft`` builds

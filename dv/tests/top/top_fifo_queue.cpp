@@ -67,8 +67,9 @@ struct QueueTrack {
 // Gathers of the held frame are answered hold_step cycles late, one at a time, so that prs_angle keeps its
 // first batch and the frame's end marker cannot be taken. Its cube half and that of the next frame stay
 // owned, every further frame start is dropped with NO_HALF, and the start and end markers of those frames
-// queue behind the next frame's entries in the detection FIFO.
-void fifo_queue_case(Bench &b) {
+// queue behind the next frame's entries in the detection FIFO. With hit set, the next frame's start marker
+// takes a double-bit injection, and its read falls behind the held frame's entries.
+void fifo_queue_run(Bench &b, bool hit) {
   b.full = true;
   Env &env = b.env;
   static std::deque<SlotSetup> setups;
@@ -123,8 +124,38 @@ void fifo_queue_case(Bench &b) {
             "held frame: model gives " + std::to_string(held_detections) + " detections, more than one batch, none over max_dets");
   held = b.next_frame;
   holding = true;
-  b.push_good(0, setup, scene, "held frame");
-  const uint16_t next = b.push_good(0, setup, pair_scene(803), "frame behind the held one");
+  size_t hook = 0;
+  const uint64_t cfar_term = uint64_t(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
+  uint16_t next = 0;
+  unsigned hit_slot = 0;
+  uint64_t hit_armed = 0, hit_rise = 0;
+  if (hit) {
+    // the held frame's start marker marks the slots, and every entry of it is written before the arm
+    clear_errors(b);
+    env.apb.write(PRS_ECC_INJECT, arm_word(PRS_RAM_CFAR_DET, 0, false));
+    b.push_good(0, setup, scene, "held frame");
+    env.check(wait_taken(b, 200000), "held frame: single-bit injection stored");
+    env.check(env.run_until([&] { return b.reg(PRS_ECC_CORR_COUNT) != 0; }, 100000), "held frame: corrected read");
+    uint32_t last = 0;
+    env.check(ecc_last_is(b, PRS_RAM_CFAR_DET, 0, false, last), "held frame: ECC_LAST names CFAR_DET, corrected (" + hex(last) + ")");
+    hit_slot = (last >> PRS_ECC_ADDR_SHIFT) + held_detections + 2;
+    env.check(env.run_until([&] {
+      return frames[held].writeback_done && env.core_cycle >= frames[held].writeback_done + 3 * cfar_term;
+    }, 400000), "held frame: cube answered and three CFAR terms passed");
+    clear_errors(b);
+    env.apb.write(PRS_ECC_INJECT, arm_word(PRS_RAM_CFAR_DET, 0, true));
+    hit_armed = env.core_cycle;
+    hook = env.core_hooks.size();
+    env.core_hooks.push_back([&] {
+      if (env.top->err_major && !hit_rise) hit_rise = env.core_cycle;
+    });
+    next = b.next_frame++;
+    push_frame(env.src, make_frame(p, pair_scene(803)));
+    b.expect_closed(next, 0, prs::kAborted, PRS_RSN_ECC_DATA, "frame behind the held one, start marker hit");
+  } else {
+    b.push_good(0, setup, scene, "held frame");
+    next = b.push_good(0, setup, pair_scene(803), "frame behind the held one");
+  }
   const uint64_t starts_before = frame_starts;
   std::vector<uint16_t> dropped;
   for (unsigned k = 0; k < kDroppedFrames; ++k) {
@@ -135,8 +166,7 @@ void fifo_queue_case(Bench &b) {
 
   // Hold until every frame has entered and the markers have had time to reach the FIFO: the next frame's
   // cube answered, then three CFAR terms, and 20,000 cycles after the last beat.
-  const uint64_t cfar_term = uint64_t(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
-  const uint64_t all_starts = starts_before + 2 + kDroppedFrames;
+  const uint64_t all_starts = starts_before + (hit ? 1 : 2) + kDroppedFrames;
   const bool queued = env.run_until([&] {
     return frame_starts >= all_starts && env.src.queue.empty() && frames[next].writeback_done &&
            env.core_cycle >= frames[next].writeback_done + 3 * cfar_term && env.core_cycle >= last_beat + 20000;
@@ -151,6 +181,7 @@ void fifo_queue_case(Bench &b) {
             "held frame: " + std::to_string(frames[held].gathers) + " gathers issued of " + std::to_string(held_detections));
   env.check(b.reg(PRS_RING_HEAD) == head_before, "no frame record published while the held frame waits");
   env.check(b.reg(PRS_FRAMES_DROPPED) == dropped_before, "no queued frame closed while the held frame waits");
+  const uint64_t lifted = env.core_cycle;
   std::printf("  hold lifted at %llu: %u gathers of the held frame, next frame's cube answered at %llu, last beat %llu\n",
               (unsigned long long)env.core_cycle, frames[held].gathers, (unsigned long long)frames[next].writeback_done,
               (unsigned long long)last_beat);
@@ -159,11 +190,29 @@ void fifo_queue_case(Bench &b) {
   // every frame in order, then two more on free halves
   env.check(b.wait_frames(1200000), "held, next and queued frames recorded");
   b.check_reg(PRS_FRAMES_DROPPED, dropped_before + kDroppedFrames, "FRAMES_DROPPED");
+  if (hit) {
+    env.core_hooks[hook] = [] {};
+    uint32_t uncorr = 0, major = 0;
+    read_counts(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+    env.check(uncorr == 1 && major == 1, "start marker hit: ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                             " and ERR_MAJOR_COUNT " + std::to_string(major) + ", 1 each");
+    uint32_t last = 0;
+    env.check(ecc_last_is(b, PRS_RAM_CFAR_DET, 0, true, last), "start marker hit: ECC_LAST names CFAR_DET, uncorrectable (" +
+                                                                   hex(last) + ")");
+    env.check((last >> PRS_ECC_ADDR_SHIFT) == hit_slot % 64, "start marker hit: ECC_LAST slot " + std::to_string(hit_slot % 64) +
+                                                                 " (seen " + std::to_string(last >> PRS_ECC_ADDR_SHIFT) + ")");
+    const uint32_t first_major = b.reg(PRS_ERR_FIRST_MAJOR), last_major = b.reg(PRS_ERR_LAST_MAJOR);
+    env.check(first_major == log_word(PRS_RSN_ECC_DATA, next) && last_major == first_major,
+              "start marker hit: ERR_FIRST_MAJOR and ERR_LAST_MAJOR " + error_word(PRS_RSN_ECC_DATA, next) + " (" +
+                  hex(first_major) + ", " + hex(last_major) + ")");
+    std::printf("  start marker of frame %u hit in slot %u: armed %llu, err_major %llu, hold lifted %llu\n", next, hit_slot % 64,
+                (unsigned long long)hit_armed, (unsigned long long)hit_rise, (unsigned long long)lifted);
+  }
   b.push_good(0, setup, pair_scene(830), "frame after the queue");
   b.push_good(0, setup, held_scene(831), "second frame after the queue");
   env.check(b.wait_frames(600000), "frames after the queue recorded");
-  b.check_reg(PRS_FRAMES_ABORTED, 0, "FRAMES_ABORTED");
-  env.check(!env.top->err_major, "err_major low");
+  b.check_reg(PRS_FRAMES_ABORTED, hit ? 1 : 0, "FRAMES_ABORTED");
+  if (!hit) env.check(!env.top->err_major, "err_major low");
   b.check_src_ready("detection FIFO frame queue");
   std::printf("  %u frame records checked, %llu core cycles\n", b.frames_checked, (unsigned long long)env.core_cycle);
 
@@ -173,7 +222,10 @@ void fifo_queue_case(Bench &b) {
   env.axi.read_due = nullptr;
 }
 
-CaseRegistration registration("fifo_queue", named_case("fifo_queue", fifo_queue_case), Layout(), 4000000);
+CaseRegistration queue_registration("fifo_queue", named_case("fifo_queue", [](Bench &b) { fifo_queue_run(b, false); }),
+                                    Layout(), 4000000);
+CaseRegistration hit_registration("ecc_fifo_queue", named_case("ecc_fifo_queue", [](Bench &b) { fifo_queue_run(b, true); }),
+                                  Layout(), 4000000);
 
 }  // namespace
 
