@@ -13,6 +13,7 @@ module prs_cfar_policy_fv
     input logic                   marker_push,
     input logic                   fifo_push,
     input logic                   fifo_full,
+    input logic                   frames_full,
     input logic [      COUNT_W-1:0] fifo_count,
     input prs_policy_e            policy,
     input logic [DET_COUNT_W-1:0] max_dets,
@@ -66,6 +67,17 @@ module prs_cfar_policy_fv
     end
   end
 
+  // a frame start is the first push into the fifo of its frame, so it opens a queue segment
+  logic opened_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      opened_q <= 1'b0;
+    end else if (frame_clear) begin
+      opened_q <= 1'b1;
+    end
+  end
+
   // properties
   always_comb begin
     if (started_q && core_rst_n) begin
@@ -74,6 +86,8 @@ module prs_cfar_policy_fv
       a_one_entry_per_push : assert (!(hit_push && marker_push));
       a_stall_holds : assert (!(policy == POLICY_STALL && hit_valid && !eval_stop && fifo_full && kept_q < max_dets) || !hit_ready);
       a_kept_counts_push : assert (clear_last_q || kept_q == kept_last_q + DET_COUNT_W'(pushed_last_q));
+      a_start_waits_queue : assert (!frame_clear || !frames_full);
+      a_push_in_frame : assert (!fifo_push || frame_clear || opened_q);
       a_drop_counted : assert (clear_last_q || dropped_q == ((taken_last_q && !pushed_last_q && dropped_last_q != '1) ? dropped_last_q + 16'd1 : dropped_last_q));
     end
   end
@@ -93,6 +107,7 @@ bind prs_cfar prs_cfar_policy_fv #(
     .marker_push (marker_push),
     .fifo_push   (fifo_push),
     .fifo_full   (fifo_full),
+    .frames_full (fifo_frames_full),
     .fifo_count  (fifo_count),
     .policy      (prof_q.policy),
     .max_dets    (prof_q.max_dets),
