@@ -33,6 +33,22 @@ bind prs_cfar_fifo prs_cfar_fifo_prop #(
     .ecc_uncorr(ecc_uncorr)
 );
 
+bind prs_cfar_fifo prs_cfar_fifo_frame_chk #(
+    .DEPTH (DEPTH),
+    .TAG_W (TAG_W),
+    .FRAMES(FRAMES)
+) u_prs_cfar_fifo_frame_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push        (push),
+    .push_first  (push_first),
+    .push_tag    (push_tag),
+    .ram_read    (ram_read),
+    .ecc_tag     (ecc_tag),
+    .frame_count (frame_count_q),
+    .read_segment(frame_reached ? frame_next : frame_head_q)
+);
+
 bind prs_cfar prs_cfar_prop #(
     .DET_COUNT_W($bits(kept_q))
 ) u_prs_cfar_prop (

@@ -5,7 +5,8 @@ DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl
   dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
   dv/checkers/prs_dfft_chk.sv dv/checkers/prs_dfft_bind.sv \
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/checkers/prs_cfar_prop.sv \
-  dv/checkers/prs_cfar_fifo_prop.sv dv/checkers/prs_prop_binds.sv dv/tests/dfft/prs_dfft_tb.sv
+  dv/checkers/prs_cfar_fifo_prop.sv dv/checkers/prs_cfar_fifo_frame_chk.sv dv/checkers/prs_prop_binds.sv \
+  dv/tests/dfft/prs_dfft_tb.sv
 
 .PHONY: test-dfft test-dfft-abort_next dfft-build dfft-full dfft-same-cycle dfft-band-sweep test-dfft-reduced
 
