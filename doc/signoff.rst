@@ -597,8 +597,23 @@ fails the target.
    * - ``prs_cfar_fifo/bmc``
      - detection FIFO order and count (4 entries)
      - bounded, 24 cycles
+   * - ``prs_cfar_fifo_frame/prove``
+     - every RAM read of the detection FIFO names the queue segment of its
+       own entry, and ``ecc_tag`` two cycles later, in the cycle of its ECC
+       report, names the frame of that entry. The frame queue holds exactly the segment of the last
+       read and every segment with an unread entry, so it never exceeds
+       its four slots and is never empty while an entry is stored (8
+       entries, queue of 4, frames of one entry and ECC faults allowed)
+     - unbounded (k-induction, depth 1)
+   * - ``prs_cfar_fifo_frame/cover``
+     - frames of one entry back to back, a full queue in reused slots with
+       the FIFO below full, a read past the pointer wrap, reports of a
+       frame before the open one and of a frame with no entry left to read
+     - all reached within 26 cycles (limit 30)
    * - ``prs_cfar_policy/prove``
-     - STALL and DROP lose or duplicate nothing they do not count
+     - STALL and DROP lose or duplicate nothing they do not count, a start
+       marker waits while the frame queue is full, and the first push after
+       reset is a start marker
      - unbounded (PDR)
    * - ``prs_post_ring/bmc``
      - ring head never passes the tail, every record written or counted
@@ -624,10 +639,73 @@ fails the target.
        top priority
      - unbounded (PDR)
 
-On the shared 8-core machine the target took 6.3 minutes of wall time and
-3.5 minutes of processor time. It was not run on a dedicated 2-core
-machine. An earlier run under heavier load timed out in the FIFO and ring
-tasks, whose limits were then raised to 600 and 480 seconds.
+The frame-queue proof assumes what ``prs_cfar`` does at the FIFO inputs:
+no push at the full mark, a start marker as the first push after reset, and
+no start marker while ``frames_full`` is asserted. All three are asserted
+in ``prs_cfar_policy/prove``, where the FIFO is cut, and in simulation by
+the ``prs_cfar`` checker. A segment is opened by the push of its first
+entry, so a frame without entries cannot reach the FIFO. A frame without
+detections holds its start and end markers, and the proof also allows frames
+of one entry. The induction is closed by invariants on the FIFO state (the
+pointers, the queue position of every unread first entry and the segment of
+the watched entry). They are proved with the properties but are not
+repeated in simulation, where ``prs_cfar_fifo_frame_chk`` checks every read
+against a model of all entries instead.
+
+.. list-table:: Frame-queue properties on deliberate test bugs
+   :header-rows: 1
+
+   * - Test bug in a copy of the RTL
+     - Properties that fail
+   * - queue advanced with one segment held (``>= 2`` made ``>= 1``)
+     - ``a_queue_count``, ``a_queue_held``, ``a_read_segment``,
+       ``a_report_frame``
+   * - ``frames_full`` never asserted
+     - ``a_queue_bound``, ``a_queue_count``, ``a_queue_held``,
+       ``a_read_segment``, ``a_report_frame``
+   * - read frame always taken from the head slot
+     - ``a_report_frame``
+   * - next segment matched one entry late
+     - ``a_queue_count``, ``a_read_segment``, ``a_report_frame``
+   * - segment start stored one entry late
+     - ``a_queue_count``, ``a_read_segment``, ``a_report_frame``
+   * - queue advanced without a RAM read
+     - ``a_queue_count``
+   * - queue count never decremented
+     - ``a_queue_bound``, ``a_queue_count``, ``a_queue_held``,
+       ``a_read_segment``, ``a_report_frame``
+   * - ECC report frame taken one cycle early
+     - ``a_report_frame``
+   * - new segment written into the head slot
+     - ``a_queue_count``, ``a_read_segment``, ``a_report_frame``
+   * - RAM read with nothing stored
+     - ``a_read_after_push``, ``a_queue_count``, ``a_queue_held``,
+       ``a_read_segment``, ``a_report_frame``
+   * - ``prs_cfar`` takes a start marker while the frame queue is full
+     - ``a_start_waits_queue``
+   * - ``prs_cfar`` pushes a start marker that it does not take
+     - ``a_push_in_frame``
+
+Each bug was applied to a copy and never to the product RTL. With each FIFO
+bug ``prs_cfar_fifo_frame/prove`` ends UNKNOWN, because its induction step
+fails, and so fails the target. The table lists the properties that a
+bounded copy of the task (20 cycles) fails with a trace from reset.
+The ``prs_cfar`` bugs were run in ``prs_cfar_policy/prove``.
+Four of the FIFO bugs were also run in ``test-cfar-fifo_frame``, which
+stops at the first failing assertion, each time one of
+``prs_cfar_fifo_frame_chk``: ``a_read_segment`` in cycle 12 (queue advanced
+with one segment held), ``a_report_frame`` in cycle 6,941 (read frame from
+the head slot), ``a_queue_count`` in cycle 6,940 (count never decremented)
+and ``a_queue_bound`` in cycle 14,396 (``frames_full`` never asserted).
+
+With the frame-queue tasks the target passed 13 of 13 tasks in 308 seconds
+of wall time and 233 seconds of processor time on the shared machine, at a
+load average of about 14 on its six cores. The longest task was
+``prs_cfar_fifo/bmc`` (236 seconds of wall time). Run alone, the two
+frame-queue tasks took 3.1 and 8.2 processor seconds (6.8 and 15.9 seconds
+of wall time). The target was not run on a dedicated 2-core machine. An
+earlier run under heavier load timed out in the FIFO and ring tasks, whose
+limits were then raised to 600 and 480 seconds.
 
 Mutants
 -------
