@@ -495,3 +495,21 @@ built. Each was fixed and has its test.
      - ``test-cfar-fifo_frame`` (reads during a later frame, while idle,
        among queued frames and past the pointer wrap, and a full queue), and
        the frame checker of ``prs_cfar`` in every simulation with it
+   * - 51
+     - An uncorrectable word of the detection FIFO was passed to
+       ``prs_angle`` as read, and its kind, tag and half bits can be
+       corrupt. A failing start marker read as a detection lost the frame
+       in ``prs_angle``, whose detections and end marker then arrived
+       outside a frame. A failing detection read as a start marker added a
+       frame, read as an end marker ended its frame early, and a failing end
+       marker read as a detection left its frame open into the next one. A
+       failing tag named another frame and slot.
+     - serious
+     - The frame queue also keeps the half of each frame and the position
+       of its end marker, so the kind, tag and half of every read come from
+       the queue. A failing marker leaves with those fields rebuilt, and a
+       failing detection is dropped.
+     - ``test-cfar-fifo_fail`` (two bits inverted among the kind, tag and
+       half of each entry kind, nine cases), the ``prs_cfar_fifo`` bounded
+       proof, and the entry checker of ``prs_cfar`` in every simulation
+       with it

@@ -2348,8 +2348,18 @@ failing word, because its tag bits may be corrupt. ``prs_cfar`` keeps the
 tag of each frame with entries in the FIFO in a queue of eight, so a start
 marker can wait while the FIFO holds entries of seven or more frames. The
 report is presented three cycles after the data
-of the failing read leaves the RAM. The entry is still passed to
-``prs_angle`` as it was read.
+of the failing read leaves the RAM.
+
+The kind, tag and half of a failing word never reach ``prs_angle``. The
+queue also keeps the half of each frame and the positions of its start and
+end markers, so the kind, tag and half of every entry are known without its
+word. A failing start or end marker leaves with its kind, tag and half taken
+from the queue and its other fields as read. A failing detection is dropped.
+Its cycle at the head of the FIFO passes with ``cfar_angle_valid`` low, and
+the end marker of its frame still counts it in its detection count. Every
+other entry, of that frame and of later ones, leaves as it would without the
+failure, so no frame start or end is lost or added and no record names
+another frame.
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window

@@ -52,6 +52,15 @@ Tests
        read of an entry of frame *N* while frame *N* + 1 runs, while idle,
        among six queued frames and past the pointer wrap; the second at
        ``MAX_DOP_LOG2`` = 5, outside ``make test``
+   * - ``test-cfar-fifo_fail``
+     - ``cfar_fifo_fail_tb``
+     - ``prs_cfar`` detection FIFO: a start marker, a detection and an end
+       marker that fail with two of their kind, tag and half bits inverted in
+       the RAM, three cases of each, between a dropped frame and a good one
+       with three targets each. A monitor takes the records as the input of
+       ``prs_angle`` does, and every frame must be seen once with its own
+       tag and half, one detection fewer for a failing detection, and the
+       report must name the failing frame
    * - ``test-angle``
      - ``prs_angle_tb``
      - ``prs_angle`` and ``prs_post``: gather, TDM compensation,

@@ -22,7 +22,12 @@ module prs_cfar_chk
 
     // frame of the fifo reads
     input logic           fifo_push_first,
+    input prs_kind_e      fifo_push_kind,
     input prs_tag_t       fifo_push_tag,
+    input logic           fifo_push_half,
+    input logic           fifo_pop,
+    input logic           fifo_drop,
+    input logic           out_failed,
     input logic           fifo_frames_full,
     input logic     [3:0] fifo_frame_count,
     input logic           fifo_ram_read,
@@ -160,13 +165,27 @@ module prs_cfar_chk
       out_valid && out_data.kind == KIND_DATA |->
       (out_data.dop_bin >> out_line_log2_q) == DOP_W'(out_data.band_shift));
 
+  // the payload of a failed marker is passed as read, and a failed detection is dropped
+  logic out_lost_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_lost_q <= 1'b0;
+    end else if (out_valid && out_ready && out_data.kind == KIND_SOF) begin
+      out_lost_q <= 1'b0;
+    end else if (fifo_drop) begin
+      out_lost_q <= 1'b1;
+    end
+  end
+
   a_out_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.kind == KIND_EOF |-> (DET_W + 1)'(out_data.det_count) == out_dets_q);
+      out_valid && out_data.kind == KIND_EOF && !out_failed && !out_lost_q |->
+      (DET_W + 1)'(out_data.det_count) == out_dets_q);
 
   a_out_status :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && out_data.kind == KIND_EOF && (out_data.drop_fifo || out_data.drop_max) &&
+      out_valid && out_data.kind == KIND_EOF && !out_failed && (out_data.drop_fifo || out_data.drop_max) &&
       out_data.status != FST_ABORTED && out_data.status != FST_DROPPED |-> out_data.status == FST_TRUNCATED);
 
   // fifo and limits
@@ -245,6 +264,42 @@ module prs_cfar_chk
 
   a_fifo_report_frame :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_ecc_valid |-> fifo_ecc_tag == model_report_tag_q);
+
+  // every record leaves with the kind, tag and half pushed with its entry, failed or not, and
+  // only a failed detection is dropped
+  typedef struct packed {
+    prs_kind_e kind;
+    prs_tag_t  tag;
+    logic      half;
+  } model_entry_t;
+
+  logic [6:0] model_popped_q;
+  model_entry_t model_entries_q[128];
+  model_entry_t model_out;
+
+  assign model_out = model_entries_q[model_popped_q];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_popped_q <= '0;
+    end else if (fifo_pop) begin
+      model_popped_q <= model_popped_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fifo_push) begin
+      model_entries_q[model_pushed_q] <= '{kind: fifo_push_kind, tag: fifo_push_tag, half: fifo_push_half};
+    end
+  end
+
+  a_out_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid |-> out_data.kind == model_out.kind && out_data.tag == model_out.tag &&
+      out_data.half == model_out.half);
+
+  a_out_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) fifo_drop |-> model_out.kind == KIND_DATA);
 
   a_fifo_frame_room :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_push_first |-> !fifo_frames_full);

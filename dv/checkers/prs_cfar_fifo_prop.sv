@@ -10,6 +10,7 @@ module prs_cfar_fifo_prop #(
     input logic                   out_valid,
     input logic                   out_ready,
     input logic [      WIDTH-1:0] out_data,
+    input logic                   pop,
     input logic [$clog2(DEPTH):0] count,
     input logic                   ecc_uncorr
 );
@@ -32,7 +33,7 @@ module prs_cfar_fifo_prop #(
       if (push) begin
         pushed_q <= pushed_q + 1'b1;
       end
-      if (out_valid && out_ready) begin
+      if (pop) begin
         popped_q <= popped_q + 1'b1;
       end
     end

@@ -29,6 +29,7 @@ bind prs_cfar_fifo prs_cfar_fifo_prop #(
     .out_valid (out_valid),
     .out_ready (out_ready),
     .out_data  (out_data),
+    .pop       (pop),
     .count     (count),
     .ecc_uncorr(ecc_uncorr)
 );

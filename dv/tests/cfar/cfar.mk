@@ -10,7 +10,7 @@ CFAR_VFLAGS := --binary --timing --no-sched-zero-delay --timescale 1ns/1ps --ass
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) -j $(JOBS) \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
-.PHONY: test-cfar test-cfar-fifo_frame test-cfar-fifo_frame_reduced
+.PHONY: test-cfar test-cfar-fifo_frame test-cfar-fifo_frame_reduced test-cfar-fifo_fail
 
 $(CFAR_BUILD)/fifo_frame/Vcfar_fifo_frame_tb: $(CFAR_SOURCES) dv/tests/cfar/cfar_fifo_frame_tb.sv \
   $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
@@ -33,6 +33,17 @@ $(CFAR_BUILD)/fifo_frame_reduced/Vcfar_fifo_frame_tb: $(CFAR_SOURCES) dv/tests/c
 test-cfar-fifo_frame_reduced: $(CFAR_BUILD)/fifo_frame_reduced/Vcfar_fifo_frame_tb
 	timeout 300 $< +verilator+rand+reset+2 +verilator+seed+$(CFAR_SEED) $(COVERAGE_PLUSARGS)
 
-test-cfar: test-cfar-fifo_frame
+# failed words of every kind in the detection FIFO, with a corrupt kind, tag or half
+$(CFAR_BUILD)/fifo_fail/Vcfar_fifo_fail_tb: $(CFAR_SOURCES) dv/tests/cfar/cfar_fifo_fail_tb.sv \
+  $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(CFAR_VFLAGS) --top-module cfar_fifo_fail_tb -Mdir $(@D) -o Vcfar_fifo_fail_tb \
+	  $(CFAR_SOURCES) $(call coverage_points,cfar) dv/tests/cfar/cfar_fifo_fail_tb.sv \
+	  > $(@D)/build.log 2>&1 || (tail -40 $(@D)/build.log; exit 1)
 
-TEST_TARGETS += test-cfar-fifo_frame
+test-cfar-fifo_fail: $(CFAR_BUILD)/fifo_fail/Vcfar_fifo_fail_tb
+	timeout 300 $< +verilator+rand+reset+2 +verilator+seed+$(CFAR_SEED) $(COVERAGE_PLUSARGS)
+
+test-cfar: test-cfar-fifo_frame test-cfar-fifo_fail
+
+TEST_TARGETS += test-cfar-fifo_frame test-cfar-fifo_fail

@@ -293,6 +293,7 @@ module cfar_fifo_frame_tb
     int corrupt_late;
     bit long_done;
     int compared;
+    entry_t kept[$];
 
     profile               = '0;
     profile.range_log2    = 4'(RANGE_LOG2);
@@ -444,20 +445,23 @@ module cfar_fifo_frame_tb
                 "long run: entry %0d past the pointer wrap", corrupt_late));
     expect_report("long run", 1'b1, corrupt_late, make_tag(145 % 4, 145));
 
-    // every record in push order, corrupted words aside
-    expect_true(records.size() == expected.size(), $sformatf(
-                "records: %0d leave the unit, %0d pushed", records.size(), expected.size()));
+    // every record in push order, failed markers included and failed detections dropped
+    foreach (expected[entry]) begin
+      if (!(expected[entry].corrupt && expected[entry].kind == KIND_DATA)) begin
+        kept.push_back(expected[entry]);
+      end
+    end
+    expect_true(records.size() == kept.size(), $sformatf(
+                "records: %0d leave the unit, %0d pushed and kept", records.size(), kept.size()));
     mismatches = 0;
     compared   = 0;
-    for (int entry = 0; entry < expected.size() && entry < records.size(); entry++) begin
-      if (!expected[entry].corrupt) begin
-        compared++;
-        if (records[entry].kind != expected[entry].kind || records[entry].tag != expected[entry].tag) begin
-          mismatches++;
-          $display("  record %0d: kind %0d slot %0d frame %0d, expected %0d %0d %0d", entry,
-                   records[entry].kind, records[entry].tag.slot, records[entry].tag.frame,
-                   expected[entry].kind, expected[entry].tag.slot, expected[entry].tag.frame);
-        end
+    for (int entry = 0; entry < kept.size() && entry < records.size(); entry++) begin
+      compared++;
+      if (records[entry].kind != kept[entry].kind || records[entry].tag != kept[entry].tag) begin
+        mismatches++;
+        $display("  record %0d: kind %0d slot %0d frame %0d, expected %0d %0d %0d", entry,
+                 records[entry].kind, records[entry].tag.slot, records[entry].tag.frame,
+                 kept[entry].kind, kept[entry].tag.slot, kept[entry].tag.frame);
       end
     end
     expect_true(mismatches == 0 && compared >= 30, $sformatf(

@@ -119,6 +119,11 @@ module prs_cfar
   entry_t fifo_in;
   logic fifo_out_valid;
   entry_t fifo_out;
+  logic fifo_out_failed;
+  logic fifo_out_first;
+  logic fifo_out_last;
+  prs_tag_t fifo_out_tag;
+  logic fifo_out_half;
   logic [$clog2(FIFO_DEPTH):0] fifo_count;
   logic fifo_full;
   logic fifo_frames_full;
@@ -578,11 +583,18 @@ module prs_cfar
       .push       (fifo_push),
       .push_data  (fifo_in),
       .push_first (state_q == ST_IDLE && in_fire),
+      .push_last  (state_q == ST_END),
       .push_tag   (fifo_in.tag),
+      .push_half  (fifo_in.half),
       .frames_full(fifo_frames_full),
       .out_valid  (fifo_out_valid),
       .out_ready  (angle_cfar_ready),
       .out_data   (fifo_out),
+      .out_failed (fifo_out_failed),
+      .out_first  (fifo_out_first),
+      .out_last   (fifo_out_last),
+      .out_tag    (fifo_out_tag),
+      .out_half   (fifo_out_half),
       .count      (fifo_count),
       .ecc_corr   (fifo_ecc_corr),
       .ecc_uncorr (fifo_ecc_uncorr),
@@ -593,19 +605,27 @@ module prs_cfar
       .inj_done   (fifo_inj_done)
   );
 
-  // output record
+  // output record, with the kind and frame of a failed marker rebuilt from the frame queue
   marker_t out_marker;
   prs_cfar_hit_t out_hit;
+  prs_kind_e out_kind;
 
   assign out_marker = marker_t'(fifo_out.payload[$bits(marker_t)-1:0]);
   assign out_hit = prs_cfar_hit_t'(fifo_out.payload);
 
   always_comb begin
+    out_kind = fifo_out.kind;
+    if (fifo_out_failed) begin
+      out_kind = fifo_out_first ? KIND_SOF : fifo_out_last ? KIND_EOF : KIND_DATA;
+    end
+  end
+
+  always_comb begin
     cfar_angle_data      = '0;
-    cfar_angle_data.kind = fifo_out.kind;
-    cfar_angle_data.tag  = fifo_out.tag;
-    cfar_angle_data.half = fifo_out.half;
-    if (fifo_out.kind == KIND_DATA) begin
+    cfar_angle_data.kind = out_kind;
+    cfar_angle_data.tag  = fifo_out_failed ? fifo_out_tag : fifo_out.tag;
+    cfar_angle_data.half = fifo_out_failed ? fifo_out_half : fifo_out.half;
+    if (out_kind == KIND_DATA) begin
       cfar_angle_data.status     = FST_GOOD;
       cfar_angle_data.reason     = RSN_NONE;
       cfar_angle_data.range_bin  = out_hit.range_bin;

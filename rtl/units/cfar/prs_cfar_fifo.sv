@@ -9,11 +9,18 @@ module prs_cfar_fifo #(
     input  logic                     push,
     input  logic [        WIDTH-1:0] push_data,
     input  logic                     push_first,
+    input  logic                     push_last,
     input  logic [        TAG_W-1:0] push_tag,
+    input  logic                     push_half,
     output logic                     frames_full,
     output logic                     out_valid,
     input  logic                     out_ready,
     output logic [        WIDTH-1:0] out_data,
+    output logic                     out_failed,
+    output logic                     out_first,
+    output logic                     out_last,
+    output logic [        TAG_W-1:0] out_tag,
+    output logic                     out_half,
     output logic [  $clog2(DEPTH):0] count,
     output logic                     ecc_corr,
     output logic                     ecc_uncorr,
@@ -33,8 +40,19 @@ module prs_cfar_fifo #(
 
   typedef struct packed {
     logic [TAG_W-1:0] tag;
+    logic             half;
     logic [PTR_W:0]   first;
+    logic [PTR_W:0]   last;
+    logic             closed;
   } frame_t;
+
+  // what the frame queue says of an entry
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             half;
+    logic             first;
+    logic             last;
+  } place_t;
 
   // count covers the ram and the two-entry output stage
   logic [PTR_W:0] count_q;
@@ -51,11 +69,14 @@ module prs_cfar_fifo #(
   logic stage_head_q;
   logic stage_tail_q;
   logic [1:0][WIDTH-1:0] stage_q;
+  logic [1:0] stage_failed_q;
+  place_t [1:0] stage_place_q;
+  logic drop;
   logic pop;
 
   assign stored   = write_ptr_q - read_ptr_q;
   assign ram_read = stored != '0 && (2'(stage_count_q) + 2'(ram_data_valid_q) < 2'd2);
-  assign pop      = out_valid && out_ready;
+  assign pop      = (out_valid && out_ready) || drop;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -91,32 +112,62 @@ module prs_cfar_fifo #(
       .inj_done  (inj_done)
   );
 
-  // The frame of a read is taken from a queue of frame segments, one per first entry, and never
-  // from the entry itself, because the tag bits of an uncorrectable word cannot be trusted.
+  // The frame and the place of a read in it are taken from a queue of frame segments, one per
+  // first entry, and never from the entry itself, because the kind and tag bits of an
+  // uncorrectable word cannot be trusted.
   frame_t [FRAMES-1:0] frames_q;
   logic [FRAME_INDEX_W-1:0] frame_head_q;
   logic [FRAME_INDEX_W-1:0] frame_tail_q;
+  logic [FRAME_INDEX_W-1:0] frame_open;
   logic [FRAME_INDEX_W:0] frame_count_q;
   logic [FRAME_INDEX_W-1:0] frame_next;
   logic frame_push;
+  logic frame_close;
   logic frame_reached;
   logic frame_advance;
-  logic [TAG_W-1:0] read_tag;
-  logic [TAG_W-1:0] read_tag_q;
+  logic read_started_q;
+  logic [FRAME_INDEX_W-1:0] read_index;
+  logic read_last;
+  place_t read_place;
+  place_t read_place_q;
 
   assign frame_next = frame_head_q + 1'b1;
+  assign frame_open = frame_tail_q - 1'b1;
   assign frame_push = push && push_first;
+  assign frame_close = push && push_last;
   assign frame_reached = frame_count_q >= (FRAME_INDEX_W + 1)'(2) &&
       frames_q[frame_next].first == read_ptr_q;
   assign frame_advance = ram_read && frame_reached;
-  assign read_tag = frame_reached ? frames_q[frame_next].tag : frames_q[frame_head_q].tag;
   assign frames_full = frame_count_q == (FRAME_INDEX_W + 1)'(FRAMES);
+
+  // the very first read after reset opens the head segment, every later one is reached
+  assign read_index = frame_reached ? frame_next : frame_head_q;
+  assign read_last = !frame_reached && frames_q[read_index].closed &&
+      frames_q[read_index].last == read_ptr_q;
+  assign read_place = '{
+          tag: frames_q[read_index].tag,
+          half: frames_q[read_index].half,
+          first: frame_reached || !read_started_q,
+          last: read_last
+      };
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frames_q <= '0;
-    end else if (frame_push) begin
-      frames_q[frame_tail_q] <= '{tag: push_tag, first: write_ptr_q};
+    end else begin
+      if (frame_push) begin
+        frames_q[frame_tail_q] <= '{
+            tag: push_tag,
+            half: push_half,
+            first: write_ptr_q,
+            last: '0,
+            closed: 1'b0
+        };
+      end
+      if (frame_close) begin
+        frames_q[frame_open].last   <= write_ptr_q;
+        frames_q[frame_open].closed <= 1'b1;
+      end
     end
   end
 
@@ -140,9 +191,11 @@ module prs_cfar_fifo #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_tag_q <= '0;
+      read_started_q <= 1'b0;
+      read_place_q   <= '0;
     end else if (ram_read) begin
-      read_tag_q <= read_tag;
+      read_started_q <= 1'b1;
+      read_place_q   <= read_place;
     end
   end
 
@@ -158,7 +211,7 @@ module prs_cfar_fifo #(
       ecc_corr   <= ram_ecc_corr;
       ecc_uncorr <= ram_ecc_uncorr;
       ecc_addr   <= ram_ecc_addr;
-      ecc_tag    <= read_tag_q;
+      ecc_tag    <= read_place_q.tag;
     end
   end
 
@@ -186,8 +239,28 @@ module prs_cfar_fifo #(
     end
   end
 
-  assign out_valid = stage_count_q != '0;
-  assign out_data  = stage_q[stage_head_q];
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_failed_q <= '0;
+      stage_place_q  <= '0;
+    end else if (ram_data_valid_q) begin
+      stage_failed_q[stage_tail_q] <= ram_ecc_uncorr;
+      stage_place_q[stage_tail_q]  <= read_place_q;
+    end
+  end
+
+  // A failed entry that neither opens nor closes its frame leaves without being offered, because
+  // nothing in it can be trusted and its frame is aborted by the report.
+  assign drop = stage_count_q != '0 && stage_failed_q[stage_head_q] &&
+      !stage_place_q[stage_head_q].first && !stage_place_q[stage_head_q].last;
+
+  assign out_valid = stage_count_q != '0 && !drop;
+  assign out_data = stage_q[stage_head_q];
+  assign out_failed = stage_failed_q[stage_head_q];
+  assign out_first = stage_place_q[stage_head_q].first;
+  assign out_last = stage_place_q[stage_head_q].last;
+  assign out_tag = stage_place_q[stage_head_q].tag;
+  assign out_half = stage_place_q[stage_head_q].half;
 
   // the count is kept in a register of its own, because the full flag behind it holds back the
   // whole cfar evaluation in the same cycle
