@@ -597,6 +597,11 @@ fails the target.
    * - ``prs_cfar_fifo/bmc``
      - detection FIFO order and count (4 entries)
      - bounded, 24 cycles
+   * - ``prs_cfar_fifo_place/bmc``
+     - every detection FIFO read gets from the frame queue the start, end,
+       tag and half that its entry was pushed with (4 entries, a queue of
+       2 frames)
+     - bounded, 16 cycles
    * - ``prs_cfar_policy/prove``
      - STALL and DROP lose or duplicate nothing they do not count
      - unbounded (PDR)

@@ -84,40 +84,12 @@ module prs_cfar_fifo_fv #(
     assume (!push_first || !frames_full);
   end
 
-  // entries come as prs_cfar pushes them: a first entry opens a frame, a last one closes it
-  logic open_q;
-  logic [1:0] open_tag_q;
-  logic open_half_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      open_q      <= 1'b0;
-      open_tag_q  <= '0;
-      open_half_q <= 1'b0;
-    end else if (push) begin
-      open_q <= push_first || (open_q && !push_last);
-      if (push_first) begin
-        open_tag_q  <= push_tag;
-        open_half_q <= push_half;
-      end
-    end
-  end
-
-  always_comb begin
-    assume (!push_first || (push && !push_last && !open_q));
-    assume (!push || push_first || open_q);
-  end
-
   // reference counts and the watched entry
   logic [COUNT_W-1:0] pushed_q;
   logic [COUNT_W-1:0] popped_q;
   logic [COUNT_W-1:0] held;
   logic               watch_written_q;
   logic [  WIDTH-1:0] watch_data_q;
-  logic               watch_first_q;
-  logic               watch_last_q;
-  logic [        1:0] watch_tag_q;
-  logic               watch_half_q;
 
   assign held = pushed_q - popped_q;
 
@@ -127,10 +99,6 @@ module prs_cfar_fifo_fv #(
       popped_q        <= '0;
       watch_written_q <= 1'b0;
       watch_data_q    <= '0;
-      watch_first_q   <= 1'b0;
-      watch_last_q    <= 1'b0;
-      watch_tag_q     <= '0;
-      watch_half_q    <= 1'b0;
     end else begin
       if (push) begin
         pushed_q <= pushed_q + 1'b1;
@@ -141,10 +109,6 @@ module prs_cfar_fifo_fv #(
       if (push && pushed_q == watch_index) begin
         watch_written_q <= 1'b1;
         watch_data_q    <= push_data;
-        watch_first_q   <= push_first;
-        watch_last_q    <= push_last;
-        watch_tag_q     <= push_first ? push_tag : open_tag_q;
-        watch_half_q    <= push_first ? push_half : open_half_q;
       end
     end
   end
@@ -157,9 +121,6 @@ module prs_cfar_fifo_fv #(
       a_no_read_empty : assert (!out_valid || held != '0);
       a_order : assert (!out_valid || popped_q != watch_index || (watch_written_q && out_data == watch_data_q));
       a_no_ecc_event : assert (!ecc_corr && !ecc_uncorr);
-      a_place : assert (!out_valid || popped_q != watch_index || (out_first == watch_first_q &&
-          out_last == watch_last_q && out_tag == watch_tag_q && out_half == watch_half_q));
-      a_no_failed : assert (!out_valid || !out_failed);
     end
   end
 
