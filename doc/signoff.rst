@@ -102,11 +102,13 @@ current RTL, except ``prs_rfft`` (see below).
        decoder (about 920 ps) and the OR of the 124 read flags into the
        load enable of ``read_tag_q``
    * - ``prs_cfar``
-     - 347,309 (368,047 after ``repair_design``)
-     - 88,102
-     - +111.4 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
-       SYNTH_MEMORY=9`` (+177.0 before the detection FIFO frame queue,
-       +10.2 before the input register slice)
+     - 348,489 (369,800 after ``repair_design``)
+     - 88,287
+     - +105.1 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
+       SYNTH_MEMORY=9`` (+111.4 on the same path before failed detection
+       FIFO entries were rebuilt from the frame queue, +177.0 before the
+       frame queue, +10.2 before the input register slice), worst path in
+       ``u_fifo`` +304.3
      - ``u_band`` detection valid register to the read enable of a band
        line macro
    * - ``prs_angle``
