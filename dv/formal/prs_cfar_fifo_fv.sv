@@ -7,7 +7,9 @@ module prs_cfar_fifo_fv #(
     input logic             push,
     input logic [WIDTH-1:0] push_data,
     input logic             push_first,
+    input logic             push_last,
     input logic [      1:0] push_tag,
+    input logic             push_half,
     input logic             out_ready
 );
 
@@ -22,6 +24,11 @@ module prs_cfar_fifo_fv #(
   logic                     frames_full;
   logic [              1:0] ecc_tag;
   logic                     inj_done;
+  logic                     out_failed;
+  logic                     out_first;
+  logic                     out_last;
+  logic [              1:0] out_tag;
+  logic                     out_half;
 
   prs_cfar_fifo #(
       .DEPTH (DEPTH),
@@ -34,11 +41,18 @@ module prs_cfar_fifo_fv #(
       .push       (push),
       .push_data  (push_data),
       .push_first (push_first),
+      .push_last  (push_last),
       .push_tag   (push_tag),
+      .push_half  (push_half),
       .frames_full(frames_full),
       .out_valid  (out_valid),
       .out_ready  (out_ready),
       .out_data   (out_data),
+      .out_failed (out_failed),
+      .out_first  (out_first),
+      .out_last   (out_last),
+      .out_tag    (out_tag),
+      .out_half   (out_half),
       .count      (count),
       .ecc_corr   (ecc_corr),
       .ecc_uncorr (ecc_uncorr),
