@@ -150,6 +150,16 @@ bool PortWatch::in_ring(uint64_t addr) const {
   return addr >= l.ring_base && addr < l.ring_base + uint64_t(l.ring_size) * 32;
 }
 
+void check_crowded(Bench &bench, const SlotSetup &setup, const std::vector<Scene> &scenes, unsigned count) {
+  for (const Scene &scene : scenes) {
+    const prs::FrameOutput model = prs::run_frame(setup.profile, setup.steer, frame_chirps(make_frame(setup.profile, scene)), 0, 0);
+    const size_t kept = model.cfar.detections.size();
+    bench.env.check(kept >= count && model.cfar.over_max == 0,
+                    "scene " + std::to_string(scene.seed) + ": model keeps " + std::to_string(kept) + " detections, at least " +
+                        std::to_string(count) + ", and drops " + std::to_string(model.cfar.over_max) + " by max_dets");
+  }
+}
+
 void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
                          uint64_t site_limit) {
   Env &env = b.env;
@@ -666,13 +676,14 @@ void ecc_cfar_buffers_case(Bench &b) {
   run_data_group(b, cfar_profile(), Group(), sampled(cfar_sites(), 26, 99, {0}), target_scenes(6, 375), 120000);
 }
 
-// 48 targets on exact bins in 13 range bins, with rectangular windows and the narrowest CFAR window, so
-// all are queued while the first 256-beam batch runs and the second batch fills 32 lanes
+// 64 targets on exact bins in 19 range bins, with rectangular windows and the narrowest CFAR window.
+// However many detections the first batch takes, 32 or more are left, and they are all queued while the
+// first batch computes, so the second batch fills 32 lanes.
 Scene crowded_scene(uint64_t seed) {
   Scene s;
   s.seed = seed;
   s.noise_rms = 4.0;
-  for (unsigned k = 0; k < 48; ++k) {
+  for (unsigned k = 0; k < 64; ++k) {
     Target t;
     t.range_bin = 8.0 + 3.0 * (k / 10);
     t.doppler_bin = -15.0 + 3.0 * (k % 10);
@@ -694,6 +705,8 @@ prs::Profile angle_profile() {
   p.alpha = 8 * 256;
   p.n_az = 16;
   p.n_el = 16;
+  // room above the 64 targets, because a spurious detection would truncate the frame and log a minor error
+  p.max_dets = 128;
   return p;
 }
 
@@ -709,6 +722,7 @@ void run_angle_group(Bench &b, const Group &lanes, const Group &singles, const G
   static std::deque<SlotSetup> setups;
   setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
   const SlotSetup &setup = setups.back();
+  check_crowded(b, setup, scenes, 64);
   if (!b.bring_up(0, setup)) return;
   // one gather read at a time, so the lane vectors of a batch are written far enough apart to arm each
   if (lanes.sites[0].ram == PRS_RAM_ANGLE_VEC)
@@ -1190,6 +1204,9 @@ void ecc_same_cycle_case(Bench &b) {
   for (unsigned s = 0; s < 2; ++s) setups.push_back(prepare_slot(p, b.host.layout.steer(s)));
   const SlotSetup &plain = setups[setups.size() - 2];
   const SlotSetup &tables = setups.back();
+  std::vector<Scene> scenes;
+  for (unsigned k = 0; k < 6; ++k) scenes.push_back(crowded_scene(391 + k));
+  check_crowded(b, plain, scenes, 64);
   if (!b.bring_up(0, plain)) return;
   env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
   PortWatch watch(b, plain);
@@ -1244,9 +1261,8 @@ void ecc_same_cycle_case(Bench &b) {
     lane_last[pass] = b.reg(PRS_ECC_LAST);
     std::printf("  %s: %u corrected reads, ECC_LAST %s\n", who.c_str(), lane_count[pass], hex(lane_last[pass]).c_str());
   }
-  // how many lanes the second batch fills depends on when its detections are ready
-  env.check(lanes_taken[0] == 1 && lanes_taken[1] >= 8, "one lane, then " + std::to_string(lanes_taken[1]) +
-                                                            " lanes of at most 32, taken by the second batch");
+  env.check(lanes_taken[0] == 1 && lanes_taken[1] == 32,
+            "one lane, then 32 lanes, taken by the second batch (" + std::to_string(lanes_taken[1]) + ")");
   env.check(lane_count[0] >= 1 && lane_count[1] == lanes_taken[1] * lane_count[0],
             std::to_string(lanes_taken[1]) + " lanes give " + std::to_string(lane_count[1]) + " corrected reads, " +
                 std::to_string(lanes_taken[1]) + " times the " + std::to_string(lane_count[0]) + " of one lane");
@@ -1286,14 +1302,13 @@ void ecc_same_cycle_case(Bench &b) {
   const uint32_t table_count = counted("tables alone");
   env.check(table_count >= 4, "tables alone: " + std::to_string(table_count) + " corrected reads in one frame");
 
-  // Three frames back to back, lanes armed in the second. Its second batch can be short here, and lanes
-  // that it leaves unwritten are not armed, so the lanes taken set the expected count.
+  // three frames back to back, lanes armed in the second
   clear_log(b);
   b.push_good(1, tables, crowded_scene(seed++), "first of three, tables");
   const uint16_t middle = b.push_good(1, tables, crowded_scene(seed++), "second of three, tables and 32 lanes");
   b.push_good(1, tables, crowded_scene(seed++), "third of three, tables");
   const unsigned middle_lanes = arm_lanes(middle, 32, "second of three");
-  env.check(middle_lanes >= 8, "second of three: at least 8 lanes taken (" + std::to_string(middle_lanes) + ")");
+  env.check(middle_lanes == 32, "second of three: 32 lanes taken (" + std::to_string(middle_lanes) + ")");
   b.wait_frames(1500000);
   const uint32_t together = counted("three frames");
   env.check(together == 3 * table_count + middle_lanes * lane_count[0],

@@ -53,6 +53,9 @@ struct RamSite {
 
 std::string site_name(const RamSite &site);
 
+// the model must keep at least count detections of every scene and drop none by max_dets
+void check_crowded(Bench &bench, const SlotSetup &setup, const std::vector<Scene> &scenes, unsigned count);
+
 // every site with --opt all=1, otherwise only those at the given positions
 inline std::vector<RamSite> sample_sites(const std::vector<RamSite> &sites, std::initializer_list<size_t> positions) {
   if (case_option("all", 0)) return sites;

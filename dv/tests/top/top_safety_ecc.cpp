@@ -107,10 +107,13 @@ void data_doubles(Bench &b, const prs::Profile &p, const Sites &sites, const std
 // high lanes unwritten in both batches of a 48-target frame. With 64 targets the second batch always
 // fills all 32 lanes, because its detections are in well before the 256 beams of the first are done.
 // Accumulators need three beams with the targets on the middle one, because only the peak beam and its
-// neighbours are read back; steering reads answer late so the second batch fills every lane.
+// neighbours are read back. They are armed as the second batch starts, and steering reads answer late,
+// so that batch holds 32 of the 64 detections whatever the size of the first. max_dets is raised to 128,
+// so that a spurious detection beside the targets is kept rather than truncating the frame.
 void lane_doubles(Bench &b, unsigned ram, const std::vector<unsigned> &lanes) {
   b.full = true;
   prs::Profile p = lane_profile();
+  p.max_dets = 128;
   const bool accumulators = ram == PRS_RAM_ANGLE_ACC;
   if (accumulators) {
     p.n_az = 3;
@@ -122,8 +125,9 @@ void lane_doubles(Bench &b, unsigned ram, const std::vector<unsigned> &lanes) {
   }
   std::vector<Scene> scenes;
   for (unsigned k = 0; k < 4; ++k)
-    scenes.push_back(accumulators ? lane_scene(1300 + k, 0.0) : lane_scene(1300 + k, -2.0, 64));
+    scenes.push_back(lane_scene(1300 + k, accumulators ? 0.0 : -2.0, 64));
   const SlotSetup &setup = keep(p, b.host.layout.steer(0));
+  check_crowded(b, setup, scenes, 64);
   if (!b.bring_up(0, setup)) return;
   if (!accumulators) b.env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
   PortWatch watch(b, setup);
