@@ -95,8 +95,8 @@ instance and require a corrected read and an armed commit.
 
    * - ``acc``
      - ``ANGLE_ACC`` 0 to 31 (32)
-     - 2,826,351
-     - 965
+     - 2,817,925
+     - 969
      - pass
 
    * - ``angle_buffers``
@@ -131,6 +131,20 @@ and the gather has run dry, so the split depends on timing and the
 specification allows it. The case now gives the lane-vector victims 64
 targets, so that the second batch fills all 32 lanes after the arm, and the
 group passed on commit 688d92a (965 checks, 2,689,663 core cycles).
+
+The ``acc`` group and the ``ecc_angle``, ``ecc_angle_acc`` and
+``ecc_same_cycle`` cases had 48 targets, so a first batch of more than 16
+detections left the high lanes of the second batch unwritten. Every case
+but ``ecc_same_cycle`` requires each armed lane to take its injection and
+fails otherwise. ``ecc_same_cycle`` accepted 8 or more of its 32 armed
+lanes, and with 48 targets only 16 were taken in each of its two frames
+with 32 lanes armed. Since commit 099d6d7 every lane case runs 64 targets
+with ``max_dets`` = 128, and ``ecc_same_cycle`` requires all 32 lanes to
+take their injection, which they did. The ``acc`` row and the rows of
+``ecc_angle`` and ``ecc_angle_acc`` below were measured on that commit,
+whose RTL is that of commit 204556f. ``make ecc-sweep
+ECC_SWEEP_GROUPS=acc`` spent about 420 CPU seconds on the group, in a build
+without coverage.
 
 ``make ecc-rfft-1024`` injects into each ``RFFT_DLY`` instance at 1,024
 points, where every delay line holds samples. The 20 instances ran as four
@@ -215,13 +229,13 @@ cycles and ``safety_rfft_pair`` with its three instance pairs.
      - pass
 
    * - ``ecc_angle``
-     - 628,822
-     - 284
+     - 516,022
+     - 220
      - pass
 
    * - ``ecc_angle_acc``
-     - 531,237
-     - 257
+     - 475,155
+     - 227
      - pass
 
    * - ``ecc_table_iq``

@@ -249,14 +249,25 @@ into the vector RAMs of several MAC lanes of ``prs_angle`` while a batch
 gathers, one gather read at a time, so that lanes read together fail
 together. The ports do not show which reads share a cycle. With lane 0
 armed alone, ECC_LAST must name
-``ANGLE_VEC`` instance 0, corrected. With up to 32 lanes armed, the
-corrected count must be the lanes taken times the count of one lane. In
+``ANGLE_VEC`` instance 0, corrected. With 32 lanes armed, every lane must
+take its injection and the corrected count must be 32 times the count of
+one lane. In
 both runs ERR_FIRST_MINOR and ERR_LAST_MINOR must show ``ECC_CORR`` with
 the frame's number. With several lanes, ECC_LAST need only name one of the
 lanes taken. The naming rule picks the lowest lane failing in the cycle of
 the last report, but which lanes fail together depends on the word that
 each lane took and on the order of the beamformer's reads, and the
 specification gives neither.
+
+The lane cases (``ecc_angle``, ``ecc_angle_acc``, ``ecc_same_cycle``,
+``safety_vec``, ``safety_acc`` and the ``vec`` and ``acc`` groups of
+``make ecc-sweep``) run frames of 64 targets on exact bins with
+``max_dets`` = 128. Each first requires the model to keep at least 64
+detections of every scene and to drop none. The specification leaves the
+size of a batch free, and the first batch of a frame takes at most 32
+detections, so the batch that follows it can still fill all 32 lanes. An
+armed lane that no later write reaches keeps bit 31 of ECC_INJECT set, and
+every case requires that bit to clear, so an unwritten lane fails the case.
 
 Specified timing
 ~~~~~~~~~~~~~~~~
