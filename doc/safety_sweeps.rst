@@ -144,7 +144,11 @@ take their injection, which they did. The ``acc`` row and the rows of
 ``ecc_angle`` and ``ecc_angle_acc`` below were measured on that commit,
 whose RTL is that of commit 204556f. ``make ecc-sweep
 ECC_SWEEP_GROUPS=acc`` spent about 420 CPU seconds on the group, in a build
-without coverage.
+without coverage. The ``vec`` group, whose victims now also have
+``max_dets`` = 128, passed again on that commit with 969 checks in
+2,689,663 core cycles. The CI versions of ``ecc_angle``,
+``ecc_angle_acc``, ``ecc_same_cycle`` and ``safety_acc`` passed on seeds 1,
+2 and 3, every armed lane taken.
 
 ``make ecc-rfft-1024`` injects into each ``RFFT_DLY`` instance at 1,024
 points, where every delay line holds samples. The 20 instances ran as four
