@@ -364,8 +364,8 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``safety_vec``
-     - 260,228
-     - 95
+     - 258,463
+     - 99
      - pass
 
    * - ``capture_1024``
@@ -427,6 +427,9 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - 1,137,757
      - 329
      - pass
+
+The ``safety_vec`` row was measured on commit 099d6d7 (``make
+test-top-safety_vec TOP_OPTS="--opt all=1"``).
 
 ``make dfft-full`` ran the Doppler FFT unit testbench with every case at
 its full size: 36,115,847 checks, no failure.
