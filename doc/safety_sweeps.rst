@@ -146,7 +146,8 @@ whose RTL is that of commit 204556f. ``make ecc-sweep
 ECC_SWEEP_GROUPS=acc`` spent about 420 CPU seconds on the group, in a build
 without coverage. The ``vec`` group, whose victims now also have
 ``max_dets`` = 128, passed again on that commit with 969 checks in
-2,689,663 core cycles. The CI versions of ``ecc_angle``,
+2,689,663 core cycles (``make ecc-sweep ECC_SWEEP_GROUPS=vec``, about 370
+CPU seconds). The CI versions of ``ecc_angle``,
 ``ecc_angle_acc``, ``ecc_same_cycle`` and ``safety_acc`` passed on seeds 1,
 2 and 3, every armed lane taken.
 
