@@ -149,7 +149,7 @@ without coverage. The ``vec`` group, whose victims now also have
 2,689,663 core cycles (``make ecc-sweep ECC_SWEEP_GROUPS=vec``, about 370
 CPU seconds). The CI versions of ``ecc_angle``,
 ``ecc_angle_acc``, ``ecc_same_cycle`` and ``safety_acc`` passed on seeds 1,
-2 and 3, every armed lane taken.
+2 and 3 (``TOP_SEED``), every armed lane taken.
 
 ``make ecc-rfft-1024`` injects into each ``RFFT_DLY`` instance at 1,024
 points, where every delay line holds samples. The 20 instances ran as four
