@@ -140,7 +140,7 @@ fails otherwise. ``ecc_same_cycle`` accepted 8 or more of its 32 armed
 lanes, and with 48 targets only 16 were taken in each of its two frames
 with 32 lanes armed. Since commit 099d6d7 every lane case runs 64 targets
 with ``max_dets`` = 128, and ``ecc_same_cycle`` requires all 32 lanes to
-take their injection, which they did. The ``acc`` row and the rows of
+take their injection, which they did. The ``acc`` row above and the rows of
 ``ecc_angle`` and ``ecc_angle_acc`` below were measured on that commit,
 whose RTL is that of commit 204556f. ``make ecc-sweep
 ECC_SWEEP_GROUPS=acc`` spent about 420 CPU seconds on the group, in a build
