@@ -2288,7 +2288,8 @@ ERR_LAST_*, ECC_LAST and AXI_ERRORS are not cleared.
 ECC and error injection
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every RAM word carries a SECDED code. A read with one bit in error returns
+Every RAM word carries a SECDED code, stored as the data word in the low
+bits with the check bits above it. A read with one bit in error returns
 corrected data and counts as a corrected read. A read with two bits in
 error is uncorrectable:
 
@@ -2400,7 +2401,8 @@ queue never overflows.
 Each RAM instance is named by its RAM identifier and instance number. Writing
 ECC_INJECT with bit 31 set arms an injection into that instance: its first
 write from the second cycle after the access phase stores the word with code
-bit 0 inverted, or bits 0 and 1 with bit 8 set, and bit 31 reads 0 from the
+bit 0 inverted, or bits 0 and 1 with bit 8 set (data bits 0 and 1 of the
+stored word), and bit 31 reads 0 from the
 second cycle after that write. An instance that is not written keeps the
 injection armed. Bits 30:0 of ECC_INJECT keep the written RAM, two-bit and
 instance fields after the injection is stored, and only bit 31 clears. A new

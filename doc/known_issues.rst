@@ -276,16 +276,18 @@ Weaknesses of the design
      - The ports give at most about 0.56 vectors per cycle, so only the unit
        testbench could reach it.
    * - Failed detection FIFO entry
-     - An uncorrectable entry of the ``prs_cfar`` detection FIFO is passed
-       to ``prs_angle`` as read, so corrupt kind or tag bits could cost
-       ``prs_angle`` a frame boundary.
-     - The frame is aborted through its half state, but no test corrupts
-       those bits.
+     - A failed marker of the ``prs_cfar`` detection FIFO leaves with its
+       kind, tag and half rebuilt from the frame queue, but its status,
+       reason, counts and statistics are passed as read.
+     - Its frame is aborted with ``ECC_DATA``, so those fields reach no
+       record, but no test corrupts them.
    * - Detection FIFO frame queue
      - A start marker waits while the detection FIFO holds entries of seven
        or more frames.
-     - The specification states it, and no top-level case queues that many
-       frames.
+     - The specification states it. ``test-top-fifo_queue`` and
+       ``test-top-ecc_fifo_queue`` build the condition and
+       ``prs_cfar_policy/prove`` proves the wait, but the wait itself is
+       not visible at the ports and no cover point counts it.
    * - Reduced range FFT rate
      - At ``MAX_RANGE_LOG2`` = 7 ``prs_rfft`` keeps up only at the port
        rate (at most about 0.56 vectors per cycle), where the product at
@@ -549,8 +551,9 @@ Weaknesses of the verification
        at most eight of the 16 IDs are taken.
    * - Formal sizes
      - The asynchronous FIFO is proved with two entries, the ring pointers
-       with a four-record ring (the registers allow 64 and up) and the write
-       ID pool with a 16-beat buffer.
+       with a four-record ring (the registers allow 64 and up), the write
+       ID pool with a 16-beat buffer and the detection FIFO frame queue
+       with 8 entries and 4 frames (64 and 8 in the product).
      - The proofs are run at small sizes to keep them tractable.
    * - Formal cut points
      - The band search, map, evaluation and FIFO of ``prs_cfar``, the
@@ -591,12 +594,21 @@ Weaknesses of the verification
        running frame moves the design's head earlier, so the case compares
        against the design's head.
    * - Lane coverage of the angle ECC cases
-     - The ``acc`` sweep group (48 targets) and the ``crowded_scene`` cases
-       (48 targets, one gather read at a time) rely on the second batch
-       filling every lane.
+     - Every lane case runs 64 targets (``max_dets`` 128), so any first
+       batch leaves a full second one, and ``ecc_same_cycle`` requires all
+       32 lanes. The lanes still fill only because detections arrive in
+       time, and the ``angle_buffers`` group keeps 48 targets.
      - A batch closes when the engine is idle and the gather has run dry,
-       so its size depends on timing. The ``vec`` group missed lane 29 for
-       this reason until its victims got 64 targets.
+       and the ports do not show batch boundaries. An unwritten lane keeps
+       its injection armed, which fails the case.
+   * - Failed FIFO entries at the top level
+     - ECC_INJECT inverts data bits 0 and 1 of the stored word, so no
+       top-level case can corrupt the kind or tag bits of a detection FIFO
+       entry. ``test-cfar-fifo_fail`` does so by changing the RAM model's
+       memory.
+     - That unit test assumes the FIFO word is tiled over four 64 x 64
+       macros, builds only at the product size and decodes the output as
+       ``prs_angle`` does without running ``prs_angle``.
    * - Reduced-size unit tests
      - ``test-cfar-fifo_frame_reduced`` runs CA-CFAR only, so the 8-tap
        Doppler order statistic is built but not checked, and
