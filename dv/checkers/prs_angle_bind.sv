@@ -1,4 +1,7 @@
-bind prs_angle prs_angle_chk u_prs_angle_chk (
+bind prs_angle prs_angle_chk #(
+    .LANES(MAC_LANES),
+    .BEAMS(MAX_BEAMS)
+) u_prs_angle_chk (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
     .in_valid    (cfar_angle_valid),
@@ -15,6 +18,7 @@ bind prs_angle prs_angle_chk u_prs_angle_chk (
     .steer_req   (steer_axi_rd),
     .mark        (dfft_angle_mark),
     .batch_count (batch_count),
+    .batch_beams (batch_prof.beams),
     .engine_idle (engine_idle),
     .engine_done (engine_done),
     .half_in     (seq_angle_half),
@@ -46,7 +50,9 @@ bind prs_angle_emit prs_angle_emit_chk u_prs_angle_emit_chk (
     .out_count  (out_count_q)
 );
 
-bind prs_angle_gather prs_angle_gather_chk u_prs_angle_gather_chk (
+bind prs_angle_gather prs_angle_gather_chk #(
+    .LANES(LANES)
+) u_prs_angle_gather_chk (
     .clk         (core_clk),
     .rst_n       (core_rst_n),
     .ddm         (ddm),

@@ -1,24 +1,29 @@
 module prs_angle_chk
   import prs_pkg::*;
-(
-    input logic              clk,
-    input logic              rst_n,
-    input logic              in_valid,
-    input logic              in_ready,
-    input prs_det_t          in_data,
-    input logic              out_valid,
-    input logic              out_ready,
-    input prs_beam_t         out_data,
-    input logic              gather_valid,
-    input logic              gather_ready,
-    input prs_rd_req_t       gather_req,
-    input logic              steer_valid,
-    input logic              steer_ready,
-    input prs_rd_req_t       steer_req,
-    input prs_mark_t         mark,
-    input logic        [5:0] batch_count,
-    input logic              engine_idle,
-    input logic              engine_done,
+#(
+    parameter  int LANES  = prs_angle_pkg::ANGLE_LANES,
+    parameter  int BEAMS  = BEAM_MAX,
+    localparam int LANE_W = $clog2(LANES)
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     in_valid,
+    input logic                     in_ready,
+    input prs_det_t                 in_data,
+    input logic                     out_valid,
+    input logic                     out_ready,
+    input prs_beam_t                out_data,
+    input logic                     gather_valid,
+    input logic                     gather_ready,
+    input prs_rd_req_t              gather_req,
+    input logic                     steer_valid,
+    input logic                     steer_ready,
+    input prs_rd_req_t              steer_req,
+    input prs_mark_t                mark,
+    input logic        [  LANE_W:0] batch_count,
+    input logic        [BEAM_W-1:0] batch_beams,
+    input logic                     engine_idle,
+    input logic                     engine_done,
 
     // cube half state from the sequencer and the abort state of the input frame
     input prs_half_t [NUM_HALVES-1:0] half_in,
@@ -115,8 +120,13 @@ module prs_angle_chk
       mark.frame, gather_req.tag.frame
   ) || (mark.frame == gather_req.tag.frame)));
 
+  // sizes of this build, not of the product
   batch_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) batch_count <= 6'd32);
+  assert property (@(posedge clk) disable iff (!rst_n) batch_count <= (LANE_W + 1)'(LANES));
+
+  batch_beams_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_count != '0 |-> batch_beams != '0 && 32'(batch_beams) <= BEAMS);
 
   engine_state :
   assert property (@(posedge clk) disable iff (!rst_n) !(engine_idle && engine_done));

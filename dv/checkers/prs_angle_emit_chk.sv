@@ -1,4 +1,6 @@
-module prs_angle_emit_chk (
+module prs_angle_emit_chk
+  import prs_angle_pkg::*;
+(
     input logic       clk,
     input logic       rst_n,
     input logic [2:0] token_count,
@@ -6,9 +8,9 @@ module prs_angle_emit_chk (
 );
 
   token_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) token_count <= 3'd4);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(token_count) <= ANGLE_TOKENS);
 
   out_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) out_count <= 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(out_count) <= ANGLE_OUT_DEPTH);
 
 endmodule

@@ -1,34 +1,39 @@
 module prs_angle_gather_chk
   import prs_pkg::*;
-(
-    input logic               clk,
-    input logic               rst_n,
-    input logic               ddm,
-    input logic        [ 3:0] n_tx,
-    input logic        [ 5:0] count,
-    input logic               flush,
-    input logic               reset,
-    input logic               a_valid,
-    input logic               a_taken,
-    input logic        [18:0] a_cell,
-    input logic               b_valid,
-    input logic               b_taken,
-    input logic        [28:0] b_offset,
-    input logic               c_valid,
-    input logic               c_taken,
-    input logic        [39:0] c_addr,
-    input logic               gather_valid,
-    input prs_rd_req_t        gather_req,
-    input logic        [ 9:0] issued,
-    input logic        [ 9:0] landed,
-    input logic               idle
+  import prs_angle_pkg::*;
+#(
+    parameter  int LANES  = ANGLE_LANES,
+    localparam int LANE_W = $clog2(LANES)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ddm,
+    input logic        [     3:0] n_tx,
+    input logic        [LANE_W:0] count,
+    input logic                   flush,
+    input logic                   reset,
+    input logic                   a_valid,
+    input logic                   a_taken,
+    input logic        [    18:0] a_cell,
+    input logic                   b_valid,
+    input logic                   b_taken,
+    input logic        [    28:0] b_offset,
+    input logic                   c_valid,
+    input logic                   c_taken,
+    input logic        [    39:0] c_addr,
+    input logic                   gather_valid,
+    input prs_rd_req_t            gather_req,
+    input logic        [     9:0] issued,
+    input logic        [     9:0] landed,
+    input logic                   idle
 );
 
-  logic [4:0] req_lane;
-  logic [4:0] req_word;
+  // the lane field keeps its 32-lane width in every build
+  logic [ANGLE_LANE_W-1:0] req_lane;
+  logic [ANGLE_WORD_W-1:0] req_word;
 
-  assign req_lane = gather_req.offset[9:5];
-  assign req_word = gather_req.offset[4:0];
+  assign req_lane = gather_req.offset[ANGLE_WORD_W+:ANGLE_LANE_W];
+  assign req_word = gather_req.offset[ANGLE_WORD_W-1:0];
 
   // a block waits in its stage until the next one takes it
   stage_a_hold :
@@ -58,8 +63,17 @@ module prs_angle_gather_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       gather_valid |-> 6'(req_word) + 6'(gather_req.len) + 6'd1 <= {1'b0, n_tx, 1'b0});
 
+  // batch and lane bounds of this build
+  count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= (LANE_W + 1)'(LANES));
+
   burst_lane_in_batch :
-  assert property (@(posedge clk) disable iff (!rst_n) gather_valid |-> 6'(req_lane) < count);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gather_valid |-> 32'(req_lane) < LANES && 32'(req_lane) < 32'(count));
+
+  // two beats of eight channels per transmitter and lane
+  issued_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(issued) <= LANES * 2 * MAX_TX);
 
   landed_within_issued :
   assert property (@(posedge clk) disable iff (!rst_n) landed <= issued);
