@@ -46,9 +46,11 @@ $(ANGLE_REDUCED_SIM): $(ANGLE_DEPS) $(ANGLE_REDUCED_BUILD)/size $(COVERAGE_MODE)
 test-angle: $(ANGLE_SIM)
 	timeout 600 $(ANGLE_SIM) +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED)
 
-# the frame list of test-angle with the profiles cut to the beam count, then the ecc cases
+# the frame list of test-angle with the profiles cut to the beam count, every beam count of the build,
+# then the ecc cases
 test-angle-reduced: $(ANGLE_REDUCED_SIM)
-	timeout 600 $(ANGLE_REDUCED_SIM) +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED) +ecc
+	timeout 600 $(ANGLE_REDUCED_SIM) +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED) \
+	  +beam_sweep +ecc
 
 TEST_TARGETS += test-angle test-angle-reduced
 LINT_FILELISTS += rtl/units/angle/prs_angle.f rtl/units/post/prs_post.f

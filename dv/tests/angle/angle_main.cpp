@@ -1047,6 +1047,7 @@ int main(int argc, char **argv) {
   rng.seed(seed);
   dut = std::make_unique<Vprs_angle_tb>();
   const bool ecc_cases = Verilated::commandArgsPlusMatch("ecc")[0] != 0;
+  const bool beam_sweep = Verilated::commandArgsPlusMatch("beam_sweep")[0] != 0;
 
   // reset
   dut->rst_n = 0;
@@ -1216,6 +1217,41 @@ int main(int argc, char **argv) {
   { Frame &f = add(0, 5); f.wait_before = false; }
   { Frame &f = add(1, 20); f.mark_step = 30; }            // DDM blocks behind a slow watermark
   run_frames(first);
+
+  // every beam count of the build as a row, a column or a grid of two rows, on TDM profiles of 1 to 12
+  // transmitters and DDM profiles of 1 to 3, each frame two or more full batches
+  if (beam_sweep) {
+    unsigned tdm_profiles = 0;
+    for (unsigned low = 1; low <= max_beams; low += 4) {
+      first = frames.size();
+      for (unsigned s = 0; s < 4 && low + s <= max_beams; ++s) {
+        const unsigned beams = low + s;
+        unsigned n_az = beams, n_el = 1;
+        if (beams % 3 == 1) {
+          n_az = 1;
+          n_el = beams;
+        } else if (beams % 4 == 0) {
+          n_az = beams / 2;
+          n_el = 2;
+        }
+        const unsigned shift = 2 + beams % 4;
+        if (s == 3) {
+          program_slot(s, make_profile(7, 1 + beams % 3, 32, 5, n_az, n_el, shift, steer_base[s], 2), false);
+        } else {
+          const unsigned n_tx = 1 + tdm_profiles++ % 12;
+          program_slot(s, make_profile(7, n_tx, 20 + beams % 12, 5, n_az, n_el, shift, steer_base[s]), false);
+        }
+        const prs::Profile &p = slots[s].profile;
+        check(p.n_az * p.n_el == beams, "sweep profile of " + std::to_string(beams) + " beams");
+      }
+      for (unsigned s = 0; s < 4 && low + s <= max_beams; ++s) {
+        Frame &f = add(s, 2 * mac_lanes + 1 + s);
+        f.wait_before = s == 0;
+      }
+      run_frames(first);
+    }
+    std::printf("angle: beam counts 1 to %u run\n", max_beams);
+  }
 
   // ecc: one-bit errors in the last lane's vectors, the steering buffer, the descriptors and a calibration
   // bank, a two-bit error in lane 0's vectors, which aborts its frame, and an arm of the first lane that
