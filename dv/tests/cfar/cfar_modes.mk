@@ -1,7 +1,7 @@
 # every CFAR mode against the reference model, on prs_cfar at the reduced size of its layout
 CFAR_MODES_REDUCED_BUILD := $(CFAR_BUILD)/modes_reduced
 CFAR_MODES_SOURCES = $(CFAR_SOURCES) dv/tests/cfar/cfar_modes_tb.sv
-CFAR_MODES_CPP = $(CURDIR)/dv/tests/cfar/cfar_modes_model.cpp $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES))
+CFAR_MODES_CPP = $(addprefix $(CURDIR)/,dv/tests/cfar/cfar_modes_model.cpp $(PRS_MODEL_SOURCES))
 
 # name and value pairs of syn/reduced.mk as parameter overrides
 cfar_modes_gflags = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) $(call cfar_modes_gflags,$(wordlist 3,$(words $(1)),$(1))))

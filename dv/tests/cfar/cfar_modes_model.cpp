@@ -11,6 +11,7 @@
 namespace {
 
 prs::Profile profile;
+std::vector<unsigned> band_shift;
 prs::RdCube cube;
 prs::CfarResult result;
 std::mt19937 rng;
@@ -29,8 +30,13 @@ void make_scene(const prs::Profile &p) {
       if (d <= 1 || d == p.N_d - 1) a *= 6;
       level[size_t(r) * p.N_d + d] = a;
     }
+  // in DDM a target shows in the band of every transmitter
   auto target = [&](unsigned r, unsigned d, int amplitude) {
-    if (r < p.R) level[size_t(r) * p.N_d + (d % p.N_d)] = std::max(level[size_t(r) * p.N_d + (d % p.N_d)], amplitude);
+    if (r >= p.R) return;
+    for (unsigned t = 0; t < (p.mimo ? p.n_tx : 1u); ++t) {
+      int &cell = level[size_t(r) * p.N_d + (d + (p.mimo ? p.band_shift[t] : 0)) % p.N_d];
+      cell = std::max(cell, amplitude);
+    }
   };
   for (int k = 0; k < 30; ++k) target(unsigned(uniform(0, int(p.R) - 1)), unsigned(uniform(0, int(p.N_d) - 1)),
                                      uniform(1500, 12000));
@@ -65,17 +71,25 @@ std::set<std::pair<unsigned, unsigned>> cells_of(const prs::CfarResult &cfar) {
 
 }  // namespace
 
-// profile and scene of the next frame; the count of model detections, or -1 for a profile that a
-// commit would refuse
-int model_frame(int seed, int range_log2, int n_tx, int dop_log2, int cfar0, int cfar1) {
+// band table of the next DDM frame, one entry per transmitter
+void model_band(int transmitter, int shift) {
+  if (band_shift.size() <= size_t(transmitter)) band_shift.resize(size_t(transmitter) + 1, 0);
+  band_shift[size_t(transmitter)] = unsigned(shift);
+}
+
+// profile and scene of the next frame, DDM with bands_log2 above 0; the count of model detections, or -1
+// for a profile that a commit would refuse
+int model_frame(int seed, int range_log2, int n_tx, int dop_log2, int bands_log2, int cfar0, int cfar1) {
   rng.seed(unsigned(seed));
   prs::Image image(prs::kImageWords, 0);
   const unsigned loops = 1u << dop_log2;
-  image[0] = unsigned(range_log2) | (unsigned(n_tx) << 12) | (loops << 16);
-  image[4] = unsigned(dop_log2);
+  const unsigned mimo = bands_log2 > 0 ? 1 : 0;
+  image[0] = unsigned(range_log2) | (mimo << 8) | (unsigned(n_tx) << 12) | (loops << 16);
+  image[4] = unsigned(dop_log2) | (unsigned(bands_log2) << 8);
   image[5] = unsigned(cfar0);
   image[6] = unsigned(cfar1);
   image[7] = 1u | (1u << 16);
+  for (unsigned t = 0; mimo && t < unsigned(n_tx) && t < band_shift.size(); ++t) image[1040 + t] = band_shift[t];
   profile = prs::decode_profile(image);
   if (!prs::ranges_legal(profile)) return -1;
   make_scene(profile);
@@ -87,11 +101,12 @@ int model_sample(int r, int d, int v) {
   return int(prs::unpack_sample(cube.at(unsigned(r), unsigned(d), unsigned(v))));
 }
 
-void model_detection(int index, int *r, int *d, int *power, int *noise, int *range_lo, int *range_hi, int *dop_lo,
-                     int *dop_hi) {
+void model_detection(int index, int *r, int *d, int *shift, int *power, int *noise, int *range_lo, int *range_hi,
+                     int *dop_lo, int *dop_hi) {
   const prs::Detection &x = result.detections[size_t(index)];
   *r = int(x.r);
   *d = int(x.d);
+  *shift = int(x.band_shift);
   *power = int(x.m);
   *noise = int(x.z);
   *range_lo = int(x.range_lo);

@@ -8,11 +8,16 @@ module cfar_modes_tb
   localparam int WATCHDOG_CYCLES = 400000;
 
   // model of the frame: scene, profile check and detection list
+  import "DPI-C" function void model_band(
+    input int transmitter,
+    input int shift
+  );
   import "DPI-C" function int model_frame(
     input int seed,
     input int range_log2,
     input int n_tx,
     input int dop_log2,
+    input int bands_log2,
     input int cfar0,
     input int cfar1
   );
@@ -25,6 +30,7 @@ module cfar_modes_tb
     input  int index,
     output int r,
     output int d,
+    output int shift,
     output int power,
     output int noise,
     output int range_lo,
@@ -41,6 +47,7 @@ module cfar_modes_tb
   prs_rd_t in_beat;
   prs_prof_t [NUM_SLOTS-1:0] profiles;
   prs_abort_t abort;
+  logic cfg_valid;
   prs_cfg_wr_t cfg;
   logic out_valid;
   logic out_ready;
@@ -60,7 +67,7 @@ module cfar_modes_tb
       .cfar_dfft_ready       (in_ready),
       .dfft_cfar_data        (in_beat),
       .seq_cfar_prof         (profiles),
-      .seq_cfar_cfg_valid    (1'b0),
+      .seq_cfar_cfg_valid    (cfg_valid),
       .seq_cfar_cfg          (cfg),
       .seq_cfar_abort        (abort),
       .cfar_angle_valid      (out_valid),
@@ -158,15 +165,16 @@ module cfar_modes_tb
   endfunction
 
   function automatic prs_prof_t profile_of(input int range_log2, input int n_tx, input int dop_log2,
-                                           input int word5, input int word6);
+                                           input int bands_log2, input int word5, input int word6);
     prs_prof_t profile;
     profile               = '0;
     profile.range_log2    = 4'(range_log2);
-    profile.mimo          = MIMO_TDM;
+    profile.mimo          = bands_log2 > 0 ? MIMO_DDM : MIMO_TDM;
     profile.n_tx          = 4'(n_tx);
     profile.loops         = LOOP_W'(1 << dop_log2);
-    profile.chirps        = CHIRP_W'(n_tx << dop_log2);
+    profile.chirps        = CHIRP_W'((bands_log2 > 0 ? 1 : n_tx) << dop_log2);
     profile.dop_log2      = 4'(dop_log2);
+    profile.bands_log2    = 3'(bands_log2);
     profile.vch           = 9'(16 * n_tx);
     profile.cfar_mode     = prs_cfar_mode_e'(word5[1:0]);
     profile.cfar_comb     = prs_comb_e'(word5[3:2]);
@@ -186,8 +194,20 @@ module cfar_modes_tb
   int frame_number = 0;
 
   // one frame of the largest map this build takes, every record against the model
-  task automatic run_frame(input string name, input int n_tx, input int word5, input int word6,
-                           input bit other_mode);
+  task automatic write_band(input int slot, input int transmitter, input int shift);
+    cfg          = '0;
+    cfg.table_id = TBL_BAND;
+    cfg.slot     = SLOT_W'(slot);
+    cfg.addr     = 9'(transmitter);
+    cfg.data     = 32'(shift);
+    cfg_valid    = 1'b1;
+    tick();
+    cfg_valid = 1'b0;
+  endtask
+
+  // DDM with bands_log2 above 0, the transmitters on distinct bands
+  task automatic run_frame(input string name, input int n_tx, input int bands_log2, input int word5,
+                           input int word6, input bit other_mode);
     prs_tag_t tag;
     int expected;
     int range_log2;
@@ -204,8 +224,15 @@ module cfar_modes_tb
     failures_before = failures;
     range_log2 = MAX_RANGE_LOG2 < 8 ? MAX_RANGE_LOG2 : 8;
     dop_log2 = MAX_DOP_LOG2 < 6 ? MAX_DOP_LOG2 : 6;
-    channels = 16 * n_tx;
-    expected = model_frame(seed * 1000 + frame_number, range_log2, n_tx, dop_log2, word5, word6);
+    channels = bands_log2 > 0 ? 16 : 16 * n_tx;
+    for (int t = 0; t < n_tx; t++) begin
+      int shift;
+      shift = ((3 * t + 1) % (1 << bands_log2)) << (dop_log2 - bands_log2);
+      model_band(t, shift);
+      if (bands_log2 > 0) write_band(frame_number % NUM_SLOTS, t, shift);
+    end
+    expected = model_frame(seed * 1000 + frame_number, range_log2, n_tx, dop_log2, bands_log2,
+                           word5, word6);
     expect_true(expected >= 0, {name, ": profile within the range checks"});
     if (expected < 0) return;
     differ = other_mode ? model_differ_from_ca() : 0;
@@ -223,7 +250,7 @@ module cfar_modes_tb
     tag.slot  = SLOT_W'(frame_number % NUM_SLOTS);
     tag.frame = FRAME_W'(frame_number);
     frame_number++;
-    profiles[tag.slot] = profile_of(range_log2, n_tx, dop_log2, word5, word6);
+    profiles[tag.slot] = profile_of(range_log2, n_tx, dop_log2, bands_log2, word5, word6);
     first = records.size();
 
     // a cell is C / 4 beats of four channels
@@ -271,17 +298,18 @@ module cfar_modes_tb
     data_seen = 0;
     for (int k = first + 1; k < records.size(); k++) begin
       prs_det_t got;
-      int r, d, power, noise, range_lo, range_hi, dop_lo, dop_hi;
+      int r, d, shift, power, noise, range_lo, range_hi, dop_lo, dop_hi;
       got = records[k];
       if (got.kind != KIND_DATA) break;
       expect_true(got.tag == tag, $sformatf("%s: record %0d tag", name, data_seen));
       if (data_seen < expected) begin
         string where;
-        model_detection(data_seen, r, d, power, noise, range_lo, range_hi, dop_lo, dop_hi);
+        model_detection(data_seen, r, d, shift, power, noise, range_lo, range_hi, dop_lo, dop_hi);
         where = $sformatf("%s: detection %0d", name, data_seen);
-        expect_true(int'(got.range_bin) == r && int'(got.dop_bin) == d && got.band_shift == '0,
-                    $sformatf(
+        expect_true(int'(got.range_bin) == r && int'(got.dop_bin) == d, $sformatf(
                     "%s at (%0d, %0d), model (%0d, %0d)", where, got.range_bin, got.dop_bin, r, d));
+        expect_true(int'(got.band_shift) == shift, $sformatf(
+                    "%s band shift %0d, model %0d", where, got.band_shift, shift));
         expect_true(
             got.power == power && got.noise == noise, $sformatf(
             "%s power %0d noise %0d, model %0d %0d", where, got.power, got.noise, power, noise));
@@ -306,28 +334,33 @@ module cfar_modes_tb
   initial begin
     void'($value$plusargs("seed=%d", seed));
     for (int slot = 0; slot < NUM_SLOTS; slot++) profiles[slot] = '0;
-    rst_n    = 1'b0;
-    in_valid = 1'b0;
-    in_beat  = '0;
-    abort    = '0;
-    cfg      = '0;
-    inj      = '0;
+    rst_n     = 1'b0;
+    in_valid  = 1'b0;
+    in_beat   = '0;
+    abort     = '0;
+    cfg       = '0;
+    cfg_valid = 1'b0;
+    inj       = '0;
     tick(5);
     rst_n = 1'b1;
     tick(5);
 
     // cell averaging and its two variants
-    run_frame("ca", 1, cfar0(0, 0, 1, 1, 1, 2), cfar1(1200, 4), 1'b0);
-    run_frame("go", 1, cfar0(1, 1, 2, 2, 2, 2), cfar1(900, 4), 1'b1);
-    run_frame("so", 1, cfar0(2, 2, 1, 1, 0, 3), cfar1(1500, 4), 1'b1);
+    run_frame("ca", 1, 0, cfar0(0, 0, 1, 1, 1, 2), cfar1(1200, 4), 1'b0);
+    run_frame("go", 1, 0, cfar0(1, 1, 2, 2, 2, 2), cfar1(900, 4), 1'b1);
+    run_frame("so", 1, 0, cfar0(2, 2, 1, 1, 0, 3), cfar1(1500, 4), 1'b1);
 
     // the order statistic with every Doppler tap of a side in use, the lowest and highest ranks,
     // the range arm alone with one side at the frame edges, and a narrow window
-    run_frame("os_wide", 1, cfar0(3, 0, 2, 3, 4, 3, 12, 12), cfar1(700, 4), 1'b1);
-    run_frame("os_k1", 1, cfar0(3, 1, 0, 3, 0, 3, 1, 1), cfar1(2000, 4), 1'b1);
-    run_frame("os_k_top", 1, cfar0(3, 2, 3, 3, 3, 3, 15, 16), cfar1(400, 4), 1'b1);
-    run_frame("os_range_only", 1, cfar0(3, 3, 1, 2, 1, 1, 7, 1), cfar1(900, 4), 1'b1);
-    run_frame("os_narrow_tx2", 2, cfar0(3, 0, 4, 1, 4, 1, 3, 3), cfar1(900, 5), 1'b1);
+    run_frame("os_wide", 1, 0, cfar0(3, 0, 2, 3, 4, 3, 12, 12), cfar1(700, 4), 1'b1);
+    run_frame("os_k1", 1, 0, cfar0(3, 1, 0, 3, 0, 3, 1, 1), cfar1(2000, 4), 1'b1);
+    run_frame("os_k_top", 1, 0, cfar0(3, 2, 3, 3, 3, 3, 15, 16), cfar1(400, 4), 1'b1);
+    run_frame("os_range_only", 1, 0, cfar0(3, 3, 1, 2, 1, 1, 7, 1), cfar1(900, 4), 1'b1);
+    run_frame("os_narrow_tx2", 2, 0, cfar0(3, 0, 4, 1, 4, 1, 3, 3), cfar1(900, 5), 1'b1);
+
+    // the order statistic on folded DDM lines of 16 and 8 cells
+    run_frame("os_ddm_k2", 1, 1, cfar0(3, 0, 1, 2, 3, 2, 6, 5), cfar1(800, 4), 1'b1);
+    run_frame("os_ddm_k4_tx3", 3, 2, cfar0(3, 2, 2, 1, 1, 1, 3, 4), cfar1(700, 4), 1'b1);
 
     tick(20);
     $display("cfar modes: %0d frames, %0d cycles, %0d checks, %0d failures", frame_number, cycle,
