@@ -52,6 +52,15 @@ Tests
        read of an entry of frame *N* while frame *N* + 1 runs, while idle,
        among six queued frames and past the pointer wrap; the second at
        ``MAX_DOP_LOG2`` = 5, outside ``make test``
+   * - ``test-cfar-modes_reduced``
+     - ``cfar_modes_tb``
+     - ``prs_cfar`` built at its reduced sizes (``MAX_RANGE_LOG2`` = 7,
+       ``MAX_DOP_LOG2`` = 5): one 128 x 32 frame each of CA, GO and SO,
+       five TDM OS frames (all eight Doppler training cells a side, rank 1
+       and the highest rank of each field, the range arm alone, two
+       transmitters) and two DDM OS frames on folded lines of 16 and 8
+       cells, every detection and end marker against the reference model,
+       with the output ready three cycles in four
    * - ``test-angle``
      - ``prs_angle_tb``
      - ``prs_angle`` and ``prs_post``: gather, TDM compensation,
@@ -62,9 +71,11 @@ Tests
    * - ``test-angle-reduced``
      - ``prs_angle_tb``
      - ``prs_angle`` built with ``MAC_LANES`` = 2 and ``MAX_BEAMS`` = 16,
-       every frame of ``test-angle`` with its beam grid halved to fit, and
-       the ECC cases, among them an arm on an absent lane that must never
-       be taken
+       every frame of ``test-angle`` with its beam grid halved to fit,
+       every beam count from 1 to 16 (as a row, a column or two rows, on
+       TDM profiles of 1 to 12 transmitters and DDM profiles of 1 to 3, at
+       least two full batches a frame), and the ECC cases, among them an arm
+       on an absent lane that must never be taken
    * - ``test-axi``
      - ``prs_axi_tb``
      - ``prs_axi``: arbitration, IDs, in-flight table, QoS, errors
@@ -531,6 +542,47 @@ the seven checks of the case on release and hold cycles fail and the other
 fails ``a_hold_release_stopped`` at step 7, and ``test-seq`` with the
 simulation properties stops on ``a_release_stopped`` in the first release
 of the case.
+
+Checks at the reduced sizes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The checkers of ``prs_angle`` take their bounds from the parameters of the
+unit they are bound into, so a reduced build is checked against its own
+sizes. The batch count must not exceed ``MAC_LANES`` (``batch_bound`` and
+``count_bound``), a gather burst must name a lane below both ``MAC_LANES``
+and the batch count, a batch must not request more than 24 beats a lane,
+and a batch in work must belong to a profile of 1 to ``MAX_BEAMS`` beams.
+
+These bounds were run on a copy of the RTL whose batch closes at
+``MAC_LANES`` + 1 detections instead of ``MAC_LANES``, and the OS check of
+``test-cfar-modes_reduced`` on a copy whose Doppler order statistic takes
+the cells of its lower side one bin nearer the cell under test. Both are
+deliberate test bugs, applied to the copy only and not part of the
+repository.
+
+.. list-table:: Reduced-size checks on the deliberate test bugs
+   :header-rows: 1
+
+   * - Bug
+     - Target
+     - Result
+   * - batch of ``MAC_LANES`` + 1
+     - ``test-angle-reduced``
+     - ``batch_bound`` and ``count_bound`` fail in frame 1, the first frame
+       with more than two detections, before any model check fails
+   * - batch of ``MAC_LANES`` + 1
+     - ``test-angle-reduced`` with the earlier checkers, which bound a
+       batch by 32
+     - no assertion fails, and 1,710 model checks fail, the first at cycle
+       2,841 (beam cell order in frame 1)
+   * - Doppler order statistic one bin near
+     - ``test-cfar-modes_reduced``
+     - 1,180 of 4,671 checks fail, in the six OS frames with a Doppler arm
+       (TDM and DDM). The CA, GO and SO frames and the OS frame on the
+       range arm alone pass
+   * - Doppler order statistic one bin near
+     - ``test-cfar-fifo_frame_reduced``
+     - passes, with its 31 checks on CA frames only
 
 CI and long versions
 --------------------
