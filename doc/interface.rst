@@ -820,11 +820,11 @@ Slot image
    * -
      - 23:20
      - ``os_k_range``
-     - 1 to 2 *t*\ :sub:`r` (OS only)
+     - 1 to 2 *t*\ :sub:`r`, at most 15 (OS only)
    * -
      - 28:24
      - ``os_k_dop``
-     - 1 to 2 *t*\ :sub:`d` (OS only)
+     - 1 to 2 *t*\ :sub:`d`, at most 31 (OS only)
    * -
      - 31
      - ``policy``, 0 STALL, 1 DROP

@@ -288,6 +288,11 @@ Weaknesses of the design
        ``test-top-ecc_fifo_queue`` build the condition and
        ``prs_cfar_policy/prove`` proves the wait, but the wait itself is
        not visible at the ports and no cover point counts it.
+   * - OS rank at the largest training size
+     - ``os_k_range`` holds at most 15 and ``os_k_dop`` at most 31, so the
+       largest of 16 range or 32 Doppler training cells cannot be chosen
+       as the OS estimate.
+     - The fields are 4 and 5 bits wide in CFAR0.
    * - Reduced range FFT rate
      - At ``MAX_RANGE_LOG2`` = 7 ``prs_rfft`` keeps up only at the port
        rate (at most about 0.56 vectors per cycle), where the product at
@@ -610,10 +615,12 @@ Weaknesses of the verification
        macros, builds only at the product size and decodes the output as
        ``prs_angle`` does without running ``prs_angle``.
    * - Reduced-size unit tests
-     - ``test-cfar-fifo_frame_reduced`` runs CA-CFAR only, so the 8-tap
-       Doppler order statistic is built but not checked, and
-       ``test-angle-reduced`` covers 2 lanes and 16 beams only. The angle
-       checkers bound a batch by 32, not by ``MAC_LANES``.
+     - ``test-cfar-fifo_frame_reduced`` is built with ``MAX_DOP_LOG2`` = 5
+       only and runs CA-CFAR. ``test-cfar-modes_reduced`` checks every
+       CFAR mode at both reduced sizes against the model, and
+       ``test-angle-reduced`` covers 2 lanes and beam counts 1 to 16. Of the
+       angle checkers' size bounds only the batch bound was shown to fire
+       on a planted fault.
      - The reduced builds serve the layout runs, which were not made.
    * - ``test-top-reduced`` outside CI
      - The reduced block is simulated only by this target.
