@@ -413,7 +413,10 @@ Env::Env(uint64_t seed, int argc, char** argv)
   auto* root = top->rootp;
   root->prs_top__DOT__u_core_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
   root->prs_top__DOT__u_ing_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
+  // A gate model of prs_ingress has no such register. Its flops take the reset at the first ing_clk edge.
+#ifndef PRS_GATE_INGRESS
   root->prs_top__DOT__u_ingress__DOT__u_ing_rst_sync__DOT__u_sync__DOT__stage2_q = 1;
+#endif
 
   // both resets fall before the first clock edge
   top->core_rst_n = 1;
