@@ -94,14 +94,16 @@ endef
 
 SEQ_GATE_UNITS ?= prs_seq prs_safe_regs
 SEQ_GATE_BUILD := $(BUILD)/seq_gate
-SEQ_GATE_CFLAGS = -std=c++17 -I$(abspath dv/model) -I$(abspath include)
+ANGLE_GATE_BUILD := $(BUILD)/angle_gate
+DFE_GATE_BUILD := $(BUILD)/dfe_gate
+GATE_MODEL_CFLAGS = -std=c++17 -I$(abspath dv/model) -I$(abspath include)
 AXI_GATE_BUILD := $(BUILD)/axi_gate
 
-.PHONY: test-seq-gate test-axi-gate
+.PHONY: test-seq-gate test-axi-gate test-angle-gate test-dfe-gate
 
 $(SEQ_GATE_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) dv/model/prs_model.h include/prs_regs.h \
   $(call gate_unit_stamps,$(SEQ_GATE_UNITS)) dv/gate/gate_binds.py
-	$(call gate_unit_build,$(SEQ_GATE_BUILD),$(SEQ_GATE_UNITS),$(SEQ_SOURCES) $(SEQ_CPP),seq_tb,$(SEQ_GATE_CFLAGS))
+	$(call gate_unit_build,$(SEQ_GATE_BUILD),$(SEQ_GATE_UNITS),$(SEQ_SOURCES) $(SEQ_CPP),seq_tb,$(GATE_MODEL_CFLAGS))
 
 test-seq-gate:
 	$(MAKE) --no-print-directory $(addprefix gate-model-,$(SEQ_GATE_UNITS))
@@ -118,3 +120,24 @@ test-axi-gate:
 	$(MAKE) --no-print-directory $(AXI_GATE_BUILD)/Vprs_axi_tb
 	@echo "axi-gate: gate model prs_axi"
 	timeout 3600 $(AXI_GATE_BUILD)/Vprs_axi_tb +verilator+rand+reset+2 +verilator+seed+$(AXI_SEED) +seed=$(AXI_SEED)
+
+# prs_post inside the prs_angle testbench, and prs_ingress inside the prs_dfe testbench
+$(ANGLE_GATE_BUILD)/Vprs_angle_tb: $(ANGLE_DEPS) $(call gate_unit_stamps,prs_post) dv/gate/gate_binds.py
+	$(call gate_unit_build,$(ANGLE_GATE_BUILD),prs_post,$(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp \
+	  $(PRS_MODEL_SOURCES),prs_angle_tb,$(GATE_MODEL_CFLAGS))
+
+test-angle-gate:
+	$(MAKE) --no-print-directory gate-model-prs_post
+	$(MAKE) --no-print-directory $(ANGLE_GATE_BUILD)/Vprs_angle_tb
+	@echo "angle-gate: gate model prs_post"
+	timeout 3600 $(ANGLE_GATE_BUILD)/Vprs_angle_tb +verilator+rand+reset+2 +verilator+seed+$(ANGLE_SEED) +seed=$(ANGLE_SEED)
+
+$(DFE_GATE_BUILD)/Vprs_dfe_tb: $(DFE_SOURCES) $(call gate_unit_stamps,prs_ingress) dv/gate/gate_binds.py
+	$(call gate_unit_build,$(DFE_GATE_BUILD),prs_ingress,rtl/prs_pkg.sv $(shell cat $(DFE_FILELISTS)) \
+	  $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv dv/tests/dfe/dfe_main.cpp $(DFE_MODEL),prs_dfe_tb,$(GATE_MODEL_CFLAGS))
+
+test-dfe-gate:
+	$(MAKE) --no-print-directory gate-model-prs_ingress
+	$(MAKE) --no-print-directory $(DFE_GATE_BUILD)/Vprs_dfe_tb
+	@echo "dfe-gate: gate model prs_ingress"
+	timeout 3600 $(DFE_GATE_BUILD)/Vprs_dfe_tb +verilator+rand+reset+2 +verilator+seed+11
