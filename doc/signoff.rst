@@ -562,11 +562,28 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_safe_regs``, routed (``6_final.v`` of ``make
        pnr-prs_safe_regs``, with ``GATE_NETLIST`` naming it)
      - passed, 4,430 output samples of 10 outputs, none unknown
+   * - ``prs_seq``, synthesized (``make gate-xreset GATE_TOP=prs_seq``)
+     - passed, 1,772 output samples of 4 outputs, none unknown. 840 MB and
+       25 CPU seconds in Icarus
+   * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
+     - passed, 2,215 output samples of 5 outputs, none unknown. 760 MB and
+       18 CPU seconds
+   * - ``prs_cube_wr``, synthesized (``make gate-xreset
+       GATE_TOP=prs_cube_wr``)
+     - passed, 1,772 output samples of 4 outputs, none unknown. 310 MB and
+       7 CPU seconds
    * - ``prs_top``, the whole block
      - not run, no netlist
 
-These are unit results. The requirement is for the whole block, and the
-gate-level top-level test is not built.
+``prs_seq``, ``prs_post`` and ``prs_cube_wr`` have the core reset only, so
+the ingress phases do not apply to them either. ``post_angle_ready`` of
+``prs_post`` is high in reset. That is a port between two units of the same
+reset, not a port of the block, and its valid from ``prs_angle`` was not
+examined in reset.
+
+These are unit results. The requirement is for the whole block, which has
+no netlist. The top-level test on gate models below runs six units as
+netlists inside the RTL of the others.
 
 The ``prs_axi`` netlist of 46,352 cells took 450 MB to compile in Icarus and
 250 MB to run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and
@@ -574,6 +591,327 @@ The ``prs_axi`` netlist of 46,352 cells took 450 MB to compile in Icarus and
 4.7 million cells of the block's last synthesis. Verilator took 1.3 GB and
 wrote 58 MB of C++ for the ``prs_axi`` netlist, so the whole block would
 need about 130 GB to Verilate and several GB of C++ to compile.
+
+Gate models in Verilator
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ASAP7 cell models do not build in Verilator, so ``make
+gate-model-prs_<unit>`` turns a unit's netlist into a model that does. Yosys
+reads the slow-corner NLDM Liberty files of the platform, so that every
+standard cell becomes a module of its Liberty function, then reads the
+netlist, flattens it and writes it as generic gates
+(``dv/gate/gate_model.tcl``). The memory macros stay instances and are
+simulated by the models in ``dv/models``. The script stops if any other cell
+is left, because a cell without a function would leave its outputs
+floating, and the Yosys ``check`` pass must find no undriven or multiply
+driven net. The netlist is that of ``make synth-prs_<unit>``, or the file named by
+``GATE_NETLIST_prs_<unit>``. ``make gate-model GATE_TOP=prs_<unit>
+GATE_NETLIST=<file>`` converts one unit from any netlist.
+
+A generated wrapper (``dv/gate/gate_wrapper.py``) takes the unit's name and
+its RTL module header, with the parameters and the packed-struct ports, and
+connects each port by name to the flat vector of the netlist. A unit is
+synthesized alone as top, so its netlist holds the default parameter
+values, which are the product sizes that ``prs_top`` passes. Elaboration
+stops with ``$fatal`` when an instance sets another value (the four size
+parameters of ``prs_seq`` or ``WBUF_DEPTH`` of ``prs_axi``) or when a port
+width differs from the netlist's. A gate model therefore never runs at the
+reduced sizes.
+
+.. list-table:: Gate models of the control units (``make gate-models``)
+   :header-rows: 1
+
+   * - Unit
+     - ASAP7 cells
+     - Generic gates
+     - Flops
+     - Macros
+     - Yosys CPU seconds and peak memory
+   * - ``prs_seq``
+     - 63,620
+     - 202,712
+     - 5,861
+     - 4 ``fakeram7_2048x39``, 5 ``fakeregfile_128x64``
+     - 34, 1.5 GB
+   * - ``prs_post``
+     - 70,158
+     - 168,117
+     - 10,757
+     - 5 ``fakeregfile_64x64``
+     - 32, 1.3 GB
+   * - ``prs_axi``
+     - 45,432
+     - 145,432
+     - 5,478
+     - 15 ``fakeregfile_128x64``
+     - 27, 1.2 GB
+   * - ``prs_safe_regs``
+     - 11,258
+     - 37,491
+     - 1,519
+     - none
+     - 4, 0.2 GB
+   * - ``prs_ingress``
+     - 16,729
+     - 46,290
+     - 3,036
+     - none
+     - 8, 0.4 GB
+   * - ``prs_cube_wr``
+     - 26,516
+     - 66,969
+     - 4,294
+     - 5 ``fakeregfile_128x64``
+     - 11, 0.4 GB
+
+The cell counts are those of ``make synth-prs_<unit>`` on the current RTL,
+the same as in the synthesis table.
+
+Top level on gate models
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-top-gate`` builds ``prs_top`` with the six units of the table
+as gate models and ``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
+``prs_angle`` as RTL, all at product size, and runs top-level cases with the
+harness, reference model, seeds and checks of ``make test``. It prints
+which units are gate models. ``TOP_GATE_UNITS`` can name fewer units, to
+find which model a failure follows, and ``TOP_GATE_CASES`` other cases. The
+target is outside ``make test`` and CI, because it needs ``FLOW_HOME`` and a
+synthesis of each unit. Each case printed the same lines as on the RTL
+model (``make test-top-<case>``), checks and core cycles included, except
+the peak fill of the elastic buffer that ``prs_cube_wr_chk`` prints at the
+end of an RTL run and that is left out here. The netlists therefore follow
+their RTL cycle for cycle at every point that the harness sees.
+
+.. list-table:: ``make test-top-gate`` (the first six cases) and ``make
+   test-top-gate TOP_GATE_CASES="..."`` (the rest), seed 1
+   :header-rows: 1
+
+   * - Case
+     - Scope
+     - Result on gate models
+     - Core cycles, gate and RTL
+     - CPU seconds, gate and RTL
+   * - ``apb``
+     - register accesses over APB
+     - passed, 206 checks
+     - 612, the same
+     - 1 and 1
+   * - ``capture_128``
+     - two 128-point frames from the ingress to the ring
+     - passed, 34 checks
+     - 61,958, the same
+     - 22 and 10
+   * - ``drain``
+     - one frame, then no input
+     - passed, 21 checks
+     - 44,423, the same
+     - 11 and 7
+   * - ``meet_commit_abort``
+     - a ``COMMIT`` write around the abort of a frame by an error response
+     - passed, 60 checks
+     - 48,654, the same
+     - 17 and 8
+   * - ``abort_capture``
+     - a capture abort by one of framing, timeout, ECC and AXI error
+       (chosen by the seed), then a clean frame
+     - passed, 88 checks
+     - 134,259, the same
+     - 39 and 19
+   * - ``meet_regs``
+     - register writes around the events that set the bits
+     - passed, 205 checks
+     - 38,222, the same
+     - 9 and 6
+   * - ``framing``
+     - framing errors at the ingress, each frame flagged and the next exact
+     - passed, 132 checks
+     - 218,699, the same
+     - 65 and 33
+   * - ``resets``
+     - each reset alone in mid-traffic
+     - passed, 78 checks
+     - 151,452, the same
+     - 39 and 21
+   * - ``reset_edges``
+     - accesses in the first cycle after each reset
+     - passed, 95 checks
+     - 158,256, the same
+     - 50 and 24
+   * - ``ready_powerup``
+     - 64 power-ups from random state, ``s_axis_tready`` and the control outputs in and after reset
+     - passed, 5 checks
+     - not counted by the case, the same checks
+     - 23 and 11
+   * - ``chirp_timeout``
+     - a chirp timeout abort
+     - passed, 44 checks
+     - 73,565, the same
+     - 16 and 10
+   * - ``spec_commit_capture``
+     - commit registers rewritten just after ``COMMIT``
+     - passed, 41 checks
+     - 47,775, the same
+     - 10 and 7
+   * - ``regs_locks``
+     - settings written while a frame runs, then a ring restart
+     - passed, 56 checks
+     - 78,967, the same
+     - 26 and 14
+   * - ``errpair``
+     - the error pair and its sources
+     - passed, 132 checks
+     - 239,400, the same
+     - 55 and 33
+   * - ``ecc_shadow``
+     - ECC errors in the shadow RAM of ``prs_seq``
+     - passed, 63 checks
+     - 104,366, the same
+     - 24 and 14
+   * - ``ecc_data_post``
+     - a double-bit error in the record buffer of ``prs_post``
+     - passed, 30 checks
+     - 61,975, the same
+     - 22 and 9
+   * - ``ecc_data_cube``
+     - a double-bit error in the buffer of ``prs_cube_wr``
+     - passed, 30 checks
+     - 60,789, the same
+     - 17 and 10
+   * - ``overrun``
+     - a capture overrun abort, then an exact frame
+     - passed, 22 checks
+     - 60,455, the same
+     - 14 and 11
+   * - ``commit``
+     - commits at random cycles under traffic
+     - passed, 359 checks
+     - 593,504, the same
+     - 155 and 85
+
+The harness presets the reset synchronizers of ``prs_top`` and
+``prs_ingress`` to their reset-released value, because a synchronizer
+output that starts low passes no edge to the asynchronous resets behind it
+before the first clock edge. A gate model of ``prs_ingress`` has no such
+register to preset, so the preset is left out when ``PRS_GATE_INGRESS`` is
+defined. Its flops then take the reset at the first ``ing_clk`` edge, while
+the ingress reset is still asserted.
+
+The model took 260 CPU seconds and 3.9 GB to Verilate (against 38 seconds
+and 0.4 GB for the RTL model of ``make build-top``) and 463 CPU seconds to
+compile with ``JOBS=2``, at most 1.2 GB per compiler, or 876 CPU seconds
+with the harness.
+
+Checks left out
+~~~~~~~~~~~~~~~
+
+A bound checker that reaches inside a unit cannot bind to its netlist. The
+build leaves out each bind whose target is a submodule of a gate model, or
+the gate model itself with any signal that is not a port, or ``prs_top``
+with a signal inside a gate model, and prints each one
+(``$(BUILD)/top_gate/binds.txt``). The checkers bound by module name to
+primitives (``prs_ram_chk``, ``prs_async_fifo_chk``,
+``prs_async_fifo_prop``, ``prs_ecc_hold_chk``) run on the instances in the
+RTL units only, so the asynchronous FIFO of ``prs_ingress`` and the RAM
+wrappers of the six units are not checked by them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Checker
+     - Bound to
+     - Reason
+   * - ``prs_seq_chk``
+     - ``prs_seq``
+     - ``u_frames``, ``u_commit`` and the overflow flags
+   * - ``prs_seq_frames_prop``, ``prs_seq_close_prop``
+     - ``prs_seq_frames``
+     - submodule of ``prs_seq``
+   * - ``prs_seq_commit_prop``, ``prs_seq_cov``
+     - ``prs_seq_commit``
+     - submodule of ``prs_seq``
+   * - ``prs_post_chk``, ``prs_post_prop``
+     - ``prs_post``
+     - pipeline valids, in-flight count and frame state
+   * - ``prs_axi_chk``, ``prs_axi_cov``
+     - ``prs_axi``
+     - port settings and the read, write and in-flight submodules
+   * - ``prs_axi_ids_prop``
+     - ``prs_axi_rd``, ``prs_axi_wr``
+     - submodules of ``prs_axi``
+   * - ``prs_axi_arb_prop``
+     - ``prs_axi_arb``
+     - submodule of ``prs_axi``
+   * - ``prs_safe_regs_chk``
+     - ``prs_safe_regs``
+     - ``u_log`` counts and clears, ring head, busy slot
+   * - ``prs_safe_regs_cov``
+     - ``prs_safe_regs_log``
+     - submodule of ``prs_safe_regs``
+   * - ``prs_ingress_chk``
+     - ``prs_ingress``
+     - FIFO handshakes and the synchronized ingress reset
+   * - ``prs_cube_wr_chk``, ``prs_cube_wr_cov``
+     - ``prs_cube_wr``
+     - buffer and burst pointers, skid credits
+   * - ``prs_close_chk``
+     - ``prs_top``
+     - the close answer of ``prs_post`` and the frame starts and half
+       releases inside ``prs_seq``
+
+``prs_top_cov`` and the checkers of the RTL units stay bound. The build has
+no coverage, so the cover points are compiled but not counted.
+
+Unit testbenches on gate models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The unit testbenches that hold one of the six units run on its gate model
+with the same seeds and arguments as their RTL targets, outside ``make
+test`` and CI, and with the binds into the gate model left out as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Gate models
+     - Result, the same as on RTL
+     - Build CPU seconds and peak memory
+     - Checkers left out
+   * - ``test-seq-gate``
+     - ``prs_seq``, ``prs_safe_regs``
+     - passed, 679 checks, 374,617 cycles
+     - 162, 1.3 GB
+     - ``prs_seq_chk``, ``prs_safe_regs_chk``, ``prs_seq_frames_prop``,
+       ``prs_seq_commit_prop``
+   * - ``test-axi-gate``
+     - ``prs_axi``
+     - passed, 17 of 17 phases, 3,387,044 checks, 181,850 cycles
+     - 109, 0.8 GB
+     - ``prs_axi_chk``, ``prs_axi_ids_prop`` (two binds),
+       ``prs_axi_arb_prop``
+   * - ``test-dfe-gate``
+     - ``prs_ingress``
+     - passed, 542,279 checks, 197,654 core cycles
+     - 48, 0.3 GB
+     - ``prs_ingress_chk``
+   * - ``test-angle-gate``
+     - ``prs_post``
+     - passed, 256,437 checks, 74 batches
+     - 296, 1.2 GB
+     - ``prs_post_chk``, ``prs_post_prop``
+
+Each gate run printed exactly the lines of its RTL run. ``prs_cube_wr`` has
+no testbench of its own, and ``test-seq-reduced`` and the other reduced
+builds cannot take a gate model, because their sizes differ from the
+netlist's. A wrapper built with ``-GWBUF_DEPTH=64`` on ``prs_axi`` stopped
+at elaboration with the size message.
+
+The gate models are of the netlists before placement (``1_2_yosys.v``), so
+buffering, resizing and clock trees of the layout are not in them. A routed
+netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none was run. Verilator simulates two states with random initial values, so the
+runs above check function from random initial values, not X
+propagation, which the Icarus check covers for the reset sequence. No
+delays are annotated, so neither check is a timing check.
 
 Formal proofs
 -------------

@@ -81,6 +81,25 @@ Tests
      - the whole block at the reduced sizes, outside ``make test``: a
        128-point, 32-point frame, a commit to a 16-beam slot, a frame cut
        mid-chirp and the next frame, against the model
+   * - ``test-top-gate``
+     - ``prs_top``
+     - the whole block with ``prs_seq``, ``prs_post``, ``prs_axi``,
+       ``prs_safe_regs``, ``prs_ingress`` and ``prs_cube_wr`` as gate
+       models of their synthesized netlists (``make gate-models``), outside
+       ``make test``: the cases ``apb``, ``capture_128``, ``drain``,
+       ``meet_commit_abort``, ``abort_capture`` and ``meet_regs``, with
+       every check of the RTL build except the binds that reach inside a
+       gate model
+   * - ``test-seq-gate``, ``test-axi-gate``, ``test-dfe-gate``,
+       ``test-angle-gate``
+     - ``seq_tb``, ``prs_axi_tb``, ``prs_dfe_tb``, ``prs_angle_tb``
+     - ``test-seq``, ``test-axi``, ``test-dfe`` and ``test-angle`` with
+       ``prs_seq`` and ``prs_safe_regs``, ``prs_axi``, ``prs_ingress`` and
+       ``prs_post`` as gate models, outside ``make test``
+   * - ``gate-xreset``
+     - ``prs_gate_xreset_tb`` (Icarus)
+     - a synthesized or routed netlist from unknown state through each
+       reset alone, every control output known, outside ``make test``
    * - ``test-top-*``, ``test-e2e-*``, ``test-switch-short``
      - ``prs_top``
      - the whole block, one case per target
