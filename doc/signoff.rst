@@ -789,6 +789,10 @@ their RTL cycle for cycle at every point that the harness sees.
      - 593,504, the same
      - 155 and 85
 
+``make test-top-gate TOP_SEED=2`` passed its six cases as well, again with
+the lines of the RTL runs of that seed (``abort_capture`` took 150,689 core
+cycles and ``meet_commit_abort`` 48,527, the other four as with seed 1).
+
 The harness presets the reset synchronizers of ``prs_top`` and
 ``prs_ingress`` to their reset-released value, because a synchronizer
 output that starts low passes no edge to the asynchronous resets behind it
