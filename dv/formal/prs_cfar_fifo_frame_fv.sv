@@ -3,31 +3,44 @@ module prs_cfar_fifo_frame_fv #(
     parameter int TAG_W  = 2,
     parameter int FRAMES = 4
 ) (
-    input logic                                             clk,
-    input logic                                             rst_n,
-    input logic                                             push,
-    input logic                                             push_first,
-    input logic [         TAG_W-1:0]                        push_tag,
-    input logic                                             frames_full,
-    input logic [   $clog2(DEPTH):0]                        count,
-    input logic                                             ram_read,
-    input logic                                             ecc_corr,
-    input logic                                             ecc_uncorr,
-    input logic [         TAG_W-1:0]                        ecc_tag,
-    input logic [  $clog2(FRAMES):0]                        frame_count,
-    input logic [$clog2(FRAMES)-1:0]                        read_segment,
-    input logic [   $clog2(DEPTH):0]                        write_ptr,
-    input logic [   $clog2(DEPTH):0]                        read_ptr,
-    input logic [        FRAMES-1:0][TAG_W+$clog2(DEPTH):0] frames,
-    input logic [$clog2(FRAMES)-1:0]                        frame_head,
-    input logic [$clog2(FRAMES)-1:0]                        frame_tail,
-    input logic [         TAG_W-1:0]                        read_tag_q,
-    input logic [               1:0]                        stage_count,
-    input logic                                             ram_data_valid
+    input logic                                                 clk,
+    input logic                                                 rst_n,
+    input logic                                                 push,
+    input logic                                                 push_first,
+    input logic [         TAG_W-1:0]                            push_tag,
+    input logic                                                 frames_full,
+    input logic [   $clog2(DEPTH):0]                            count,
+    input logic                                                 ram_read,
+    input logic                                                 ecc_corr,
+    input logic                                                 ecc_uncorr,
+    input logic [         TAG_W-1:0]                            ecc_tag,
+    input logic [  $clog2(FRAMES):0]                            frame_count,
+    input logic [$clog2(FRAMES)-1:0]                            read_segment,
+    input logic [   $clog2(DEPTH):0]                            write_ptr,
+    input logic [   $clog2(DEPTH):0]                            read_ptr,
+    input logic [        FRAMES-1:0][TAG_W+2*$clog2(DEPTH)+3:0] frames,
+    input logic [$clog2(FRAMES)-1:0]                            frame_head,
+    input logic [$clog2(FRAMES)-1:0]                            frame_tail,
+    input logic [         TAG_W-1:0]                            read_tag,
+    input logic [               1:0]                            stage_count,
+    input logic                                                 ram_data_valid
 );
 
   localparam int PTR_W = $clog2(DEPTH);
   localparam int FRAME_INDEX_W = $clog2(FRAMES);
+
+  // the queue slots as prs_cfar_fifo packs them
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic             half;
+    logic [PTR_W:0]   first;
+    logic [PTR_W:0]   last;
+    logic             closed;
+  } frame_t;
+
+  frame_t [FRAMES-1:0] slot;
+
+  assign slot = frames;
 
   // reset first, and a watched entry picked by the solver
   logic started_q = 1'b0;
@@ -160,10 +173,10 @@ module prs_cfar_fifo_frame_fv #(
     for (int k = 0; k < FRAMES; k++) begin
       position_slot[k] = frame_head + FRAME_INDEX_W'(k);
       position_valid[k] = (FRAME_INDEX_W + 1)'(k) < frame_count && (k != 0 || !read_seen_q);
-      position_distance[k] = frames[position_slot[k]][PTR_W:0] - read_ptr;
+      position_distance[k] = slot[position_slot[k]].first - read_ptr;
       if (position_valid[k]) begin
         positions_ordered &= position_distance[k] < stored &&
-            first_q[frames[position_slot[k]][PTR_W-1:0]];
+            first_q[slot[position_slot[k]].first[PTR_W-1:0]];
       end
       for (int j = 0; j < k; j++) begin
         if (position_valid[j] && position_valid[k]) begin
@@ -203,15 +216,15 @@ module prs_cfar_fifo_frame_fv #(
       assert (opened_q || (frame_count == '0 && pushed_q == '0 && read_q == '0 &&
           !read_seen_q && frame_head == '0));
       i_open : assert (!opened_q || frame_count != '0);
-      i_latest : assert (!opened_q || frames[frame_tail-1'b1][TAG_W+PTR_W:PTR_W+1] == frame_tag_q);
-      i_first : assert (read_seen_q || !opened_q || frames[frame_head][PTR_W:0] == read_ptr);
+      i_latest : assert (!opened_q || slot[frame_tail-1'b1].tag == frame_tag_q);
+      i_first : assert (read_seen_q || !opened_q || slot[frame_head].first == read_ptr);
       i_positions : assert (positions_ordered);
       i_window : assert (window_firsts == unread_firsts_q);
       i_watch :
       assert (!watch_stored || (watch_segment_q == watch_slot &&
-          frames[watch_segment_q][TAG_W+PTR_W:PTR_W+1] == watch_tag_q));
+          slot[watch_segment_q].tag == watch_tag_q));
       i_watch_read :
-      assert (!watch_read_q[0] || (read_tag_q == watch_tag_q && read_q == watch_index + 1'b1));
+      assert (!watch_read_q[0] || (read_tag == watch_tag_q && read_q == watch_index + 1'b1));
       i_watch_report :
       assert (!watch_read_q[1] || (read_q - watch_index) inside {(PTR_W + 1)'(1), (PTR_W + 1)'(2)});
     end
@@ -271,13 +284,13 @@ bind prs_cfar_fifo prs_cfar_fifo_frame_fv #(
     .ecc_uncorr    (ecc_uncorr),
     .ecc_tag       (ecc_tag),
     .frame_count   (frame_count_q),
-    .read_segment  (frame_reached ? frame_next : frame_head_q),
+    .read_segment  (read_index),
     .write_ptr     (write_ptr_q),
     .read_ptr      (read_ptr_q),
     .frames        (frames_q),
     .frame_head    (frame_head_q),
     .frame_tail    (frame_tail_q),
-    .read_tag_q    (read_tag_q),
+    .read_tag      (read_place_q.tag),
     .stage_count   (stage_count_q),
     .ram_data_valid(ram_data_valid_q)
 );
