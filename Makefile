@@ -162,7 +162,7 @@ coverage:
 	  --known-unhit dv/coverage/known_unhit.txt
 
 # each proof is a file and task under dv/formal, two at a time; anything but PASS fails
-FORMAL_PROOFS := prs_async_fifo/prove prs_seq_frames/bmc prs_cfar_fifo/bmc prs_cfar_fifo_place/bmc prs_post_ring/bmc \
+FORMAL_PROOFS := prs_async_fifo/prove prs_seq_frames/bmc prs_cfar_fifo/prove prs_cfar_fifo_place/prove prs_post_ring/bmc \
   prs_cfar_policy/prove prs_seq_frames/prove prs_seq_commit/prove prs_axi_rd/bmc prs_axi_wr/bmc \
   prs_axi_arb/read prs_axi_arb/write prs_cfar_fifo_frame/prove prs_cfar_fifo_frame/cover
 
