@@ -596,9 +596,10 @@ fails the target.
        no read when empty or write when full, independent resets (2 entries,
        two free clocks)
      - unbounded (PDR)
-   * - ``prs_cfar_fifo/bmc``
-     - detection FIFO order and count (4 entries)
-     - bounded, 24 cycles
+   * - ``prs_cfar_fifo/prove``
+     - detection FIFO order and count, and no ECC report while no fault is
+       injected (4 entries)
+     - unbounded (k-induction, depth 1)
    * - ``prs_cfar_fifo_frame/prove``
      - every RAM read of the detection FIFO names the queue segment of its
        own entry, and ``ecc_tag`` two cycles later, in the cycle of its ECC
@@ -612,11 +613,12 @@ fails the target.
        the FIFO below full, a read past the pointer wrap, reports of a
        frame before the open one and of a frame with no entry left to read
      - all reached within 26 cycles (limit 30)
-   * - ``prs_cfar_fifo_place/bmc``
-     - every detection FIFO read gets from the frame queue the start, end,
-       tag and half that its entry was pushed with (4 entries, a queue of
-       2 frames)
-     - bounded, 16 cycles
+   * - ``prs_cfar_fifo_place/prove``
+     - every detection FIFO output gets from the frame queue the start,
+       end, tag and half that its entry was pushed with, and no output is
+       marked failed while no fault is injected (4 entries, a queue of 2
+       frames)
+     - unbounded (k-induction, depth 1)
    * - ``prs_cfar_policy/prove``
      - STALL and DROP lose or duplicate nothing they do not count, a start
        marker waits while the frame queue is full, and the first push after
@@ -658,6 +660,27 @@ pointers, the queue position of every unread first entry and the segment of
 the watched entry). They are proved with the properties but are not
 repeated in simulation, where ``prs_cfar_fifo_frame_chk`` checks every read
 against a model of all entries instead.
+
+The FIFO proof assumes only that there is no push at the full mark and no
+start marker while ``frames_full`` is asserted. The place proof assumes
+both and also the frames that ``prs_cfar`` pushes: a start marker only when
+no frame is open and never with an end marker, and no other push outside an
+open frame. Neither proof injects an ECC fault. Both harnesses keep a copy
+of every entry held in the FIFO, and their invariants require that every
+stored RAM word decodes without a correction to the data pushed into it,
+that the word in the RAM read register and each entry of the output stage
+match their own entries, and, in the place proof, that the queue holds the
+start of every unread frame in order and that every stored entry lies in a
+queue slot with its own tag, half and end position. The RAM words are read
+through a hierarchical reference into ``prs_ram_1r1w``.
+
+The three harnesses are bound into ``prs_cfar_fifo`` and read its
+registers by name, so their scripts stop on a port connection that
+truncates and on an undriven net (``check -assert``). Without these checks
+the frame-queue proof failed its induction step, not through a fault of
+the design, when the queue slots gained the half and end position. The
+bind then cut each slot to its low bits and left the name of the removed
+read tag register as an undriven net, which the solver was free to set.
 
 .. list-table:: Frame-queue properties on deliberate test bugs
    :header-rows: 1
@@ -704,15 +727,122 @@ stops at the first failing assertion, each time one of
 with one segment held), ``a_report_frame`` in cycle 6,941 (read frame from
 the head slot), ``a_queue_count`` in cycle 6,940 (count never decremented)
 and ``a_queue_bound`` in cycle 14,396 (``frames_full`` never asserted).
+These bugs were applied to the FIFO before its queue held the half and end
+position of each frame.
 
-With the frame-queue tasks the target passed 13 of 13 tasks in 308 seconds
-of wall time and 233 seconds of processor time on the shared machine, at a
-load average of about 14 on its six cores. The longest task was
-``prs_cfar_fifo/bmc`` (236 seconds of wall time). Run alone, the two
-frame-queue tasks took 3.1 and 8.2 processor seconds (6.8 and 15.9 seconds
-of wall time). The target was not run on a dedicated 2-core machine. An
-earlier run under heavier load timed out in the FIFO and ring tasks, whose
-limits were then raised to 600 and 480 seconds.
+The bugs below were applied to copies of the present FIFO and RAM wrapper.
+With each of them at least one of ``prs_cfar_fifo/prove``,
+``prs_cfar_fifo_place/prove`` and ``prs_cfar_fifo_frame/prove`` ends UNKNOWN,
+and the table lists the properties that bounded copies of the three tasks
+(20 cycles, every failing assertion reported) fail with a trace from reset.
+
+.. list-table:: Detection FIFO properties on deliberate test bugs
+   :header-rows: 1
+
+   * - Test bug in a copy of the RTL
+     - Properties that fail
+   * - end of frame read from a slot that is not closed
+     - ``a_place``
+   * - half taken from the head slot
+     - ``a_place``
+   * - first read after reset not marked as a frame start
+     - ``a_place``
+   * - end position written into the tail slot
+     - ``a_place``
+   * - read place written into the output stage head
+     - ``a_place``
+   * - read data written into the output stage head
+     - ``a_order``
+   * - RAM read with the output stage full
+     - ``a_order``, ``a_place``
+   * - ECC report frame taken one cycle early
+     - ``a_report_frame``
+   * - read frame always taken from the head slot
+     - ``a_place``, ``a_read_segment``, ``a_report_frame``
+   * - queue advanced with one segment held
+     - ``a_place``, ``a_queue_count``, ``a_queue_held``,
+       ``a_read_segment``, ``a_report_frame``
+   * - RAM written with inverted data
+     - ``a_order``
+   * - half of a new frame not stored
+     - ``a_place``
+   * - count not raised by a push
+     - ``a_count``, ``a_held_bound``, ``a_order``, ``a_queue_count``
+   * - output valid with the stage empty
+     - ``a_count``, ``a_held_bound``, ``a_no_read_empty``, ``a_order``,
+       ``a_place``, ``a_queue_count``
+   * - ``prs_ram_1r1w`` injects a fault on every other write without
+       ``inj_arm``
+     - ``a_count``, ``a_no_ecc_event``, ``a_no_failed``, ``a_order``,
+       ``a_place``
+
+A FIFO stage overrun (RAM read with the stage full) fails only invariants
+in the frame-queue task, and the RAM fault passes it, because its
+properties allow ECC faults.
+
+``make BUILD=build-formal formal`` passed 14 of 14 tasks in 71 seconds of
+wall time and 128 seconds of processor time (user and system, measured with
+``/usr/bin/time``) on the shared machine, at a load average of about 9 on
+its six cores. The table gives the figures that SymbiYosys reported for
+each task in that run, in whole seconds. The bounded FIFO and place tasks
+that the two new proofs replace took 93 to 236 and about 146 seconds. The
+target was not run on a dedicated 2-core machine. The ring task keeps its
+limit of 480 seconds, which was raised after a run under heavier load timed
+out.
+
+.. list-table:: Formal task run times
+   :header-rows: 1
+
+   * - Task
+     - Wall (s)
+     - Processor (s)
+   * - ``prs_async_fifo/prove``
+     - 39
+     - 39
+   * - ``prs_seq_frames/bmc``
+     - 9
+     - 10
+   * - ``prs_cfar_fifo/prove``
+     - 0
+     - 0
+   * - ``prs_cfar_fifo_place/prove``
+     - 0
+     - 0
+   * - ``prs_post_ring/bmc``
+     - 19
+     - 19
+   * - ``prs_cfar_policy/prove``
+     - 1
+     - 1
+   * - ``prs_seq_frames/prove``
+     - 18
+     - 18
+   * - ``prs_seq_commit/prove``
+     - 2
+     - 2
+   * - ``prs_axi_rd/bmc``
+     - 3
+     - 3
+   * - ``prs_axi_wr/bmc``
+     - 4
+     - 4
+   * - ``prs_axi_arb/read``
+     - 1
+     - 1
+   * - ``prs_axi_arb/write``
+     - 0
+     - 0
+   * - ``prs_cfar_fifo_frame/prove``
+     - 3
+     - 3
+   * - ``prs_cfar_fifo_frame/cover``
+     - 17
+     - 17
+
+Run alone under ``/usr/bin/time``, the four detection FIFO tasks took 0.9,
+1.1, 2.8 and 18.5 processor seconds (``prs_cfar_fifo/prove``,
+``prs_cfar_fifo_place/prove``, ``prs_cfar_fifo_frame/prove`` and its cover
+task).
 
 Mutants
 -------
