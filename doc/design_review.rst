@@ -510,5 +510,5 @@ built. Each was fixed and has its test.
        the queue. A failing marker leaves with those fields rebuilt, and a
        failing detection is dropped.
      - ``test-cfar-fifo_fail`` (two bits inverted among the kind, tag and
-       half of each entry kind, nine cases), ``prs_cfar_fifo_place/bmc``,
+       half of each entry kind, nine cases), ``prs_cfar_fifo_place/prove``,
        and the entry checker of ``prs_cfar`` in every simulation with it

@@ -549,9 +549,9 @@ Weaknesses of the verification
      - M24 of ``dv/mutants/table.csv`` survives its test.
      - It is waived in ``dv/mutants/waivers.csv`` with its reason.
    * - Bounded formal proofs
-     - Five tasks are bounded (detection FIFO 24 cycles, ring pointers 20,
-       half ownership and Doppler job 12, ``prs_axi`` ID pools 9). ID reuse
-       at a full pool is checked only by the simulation checker.
+     - Four tasks are bounded (ring pointers 20 cycles, half ownership and
+       Doppler job 12, ``prs_axi`` ID pools 9). ID reuse at a full pool is
+       checked only by the simulation checker.
      - Induction did not close within the time limit, and within 9 cycles
        at most eight of the 16 IDs are taken.
    * - Formal sizes
