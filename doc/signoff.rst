@@ -529,6 +529,160 @@ reduced whole-block netlist were made.
      - ``prs_angle_land`` 410,051 (64 multipliers, calibration banks as
        flops), two lanes 67,887
 
+Sub-block layouts
+~~~~~~~~~~~~~~~~~
+
+A large unit is to be laid out unit by unit, with each of its repeated
+sub-blocks laid out once and placed as a hard macro. ``make
+pnr-sub-<block>`` lays out one such block alone with the steps of ``make
+pnr-<unit>``: synthesis with the block as top from the file list of its
+unit, the rules of ``syn/config.mk``, detailed routing on
+``PNR_ROUTE_CORES`` threads, the final report, ``syn/pnr_check.tcl`` and
+``syn/pnr_summary.py``. It then runs the flow's ``generate_abstract`` step,
+which writes the block's LEF (``<block>.lef``) and one Liberty timing model
+per corner (``<block>_WC.lib``, ``<block>_BC.lib``) into the block's
+results, and fails if one is missing. The blocks, their units and their
+core utilization are set in ``syn/sub.mk``, and the runs go to
+``$(BUILD)/pnr-sub``. ``make pnr-sub`` runs every block and prints one
+summary.
+
+``prs_angle_lane`` has the unit's clock and reset ports and takes
+``syn/constraints.sdc`` unchanged. ``prs_dfft_rotate`` and ``prs_dfe_fir``
+are clocked by ``clk`` and reset by ``rst_n``, so they take
+``syn/sub_constraints.sdc``. It defines ``core_clk`` on ``clk`` with the
+same period, uncertainty, core port delays, driving cell and load, and has
+no ingress clock. Every port of a block gets the budget of a unit port (35 %
+of the period at most). Inside its unit a block port can see a wider
+budget, for example an output that the unit registers at once, so the slack
+of a block at its ports is that of this budget only.
+
+Each block is synthesized with its default parameters. The core
+utilization is taken against the synthesized area, macros included, and
+keeps the die at or below about 10,000 µm\ :sup:`2`, because the memory
+of detailed routing follows the die area and the block is routed beside
+the ``prs_post`` layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Unit
+     - Copies (full / reduced size)
+     - Synthesized cells
+     - Area (µm\ :sup:`2`)
+     - Utilization
+     - Die
+   * - ``prs_angle_lane``
+     - ``prs_angle``
+     - 32 / 2
+     - 31,272, with seven register-file macros
+     - 5,267
+     - 58 %
+     - 97.6 µm square
+   * - ``prs_dfft_rotate``
+     - ``prs_dfft``
+     - 36 / 20
+     - 27,821
+     - 3,002
+     - 55 %
+     - 75.9 µm square
+   * - ``prs_dfe_fir``
+     - ``prs_dfe``
+     - 4 polyphase, 4 half-band
+     - 44,954
+     - 6,009
+     - 63 %
+     - about 99.7 µm square (not floorplanned)
+
+The default ``prs_dfft_rotate`` carries an 8-bit tag, as the first rotator
+of each stage does. The second rotator carries a 1-bit tag, so it would
+either need its own layout or use this one with the unused tag bits tied.
+The default ``prs_dfe_fir`` is the polyphase filter, and the half-band
+filter (``HALFBAND`` = 1) would need its own layout. ``prs_dfe_fir`` has more
+than the 40,000 cells of a layout run.
+
+Before placement, ``syn/sta_block.tcl`` run by hand on each block netlist
+at the slow corner gave +23.3 ps for ``prs_angle_lane``, +623.4 ps for
+``prs_dfft_rotate`` and +778.9 ps for ``prs_dfe_fir``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Area (µm\ :sup:`2`)
+     - Die
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Result
+     - Detailed-routing iterations
+     - Peak memory
+   * - ``make pnr-sub-prs_angle_lane``
+     - 31,272
+     - 5,267
+     - 97.6 µm square
+     - −304.2 / not reported
+     - +299.4 / −4.4
+     - stopped in detailed routing, setup failing
+     - none finished (556 violations at 30 % of the first)
+     - 5.4 GB at 30 % of the first iteration
+   * - ``make pnr-sub-prs_dfft_rotate``
+     - 27,821
+     - 3,002
+     - 75.9 µm square
+     - +168.9 / not reported
+     - +359.9 / +26.6
+     - ended by signal 9 in detailed routing
+     - none finished (410 violations at 50 % of the first)
+     - 4.9 GB
+
+Neither run reached the final report, so no block has passed
+``syn/pnr_check.tcl`` and no abstract was written. Cells and area are those
+of synthesis, and the slacks are those of the flow's report after global
+routing, on estimated wires, which gives setup at WC only.
+``prs_dfe_fir`` was not run.
+
+The worst setup path of ``prs_angle_lane`` runs from the read data of a
+vector RAM macro through the SECDED decoder of ``u_vec_ram`` to the
+``lane_engine_vec_corr`` output, and the same path ends at
+``lane_engine_vec_uncorr``. It failed by 322.7 ps after clock-tree synthesis
+and by 304.2 ps after global routing (TNS −609.7 ps on these two
+endpoints). The clock reaches the macro 311 ps after the clock port, the
+read takes 218 ps and the decoder about 880 ps, while the output budget
+leaves 1,090 ps. The path from the macro clock pin alone is longer than
+that, so no layout setting closes it. ``prs_angle`` registers these flags
+(``src_corr_q``, ``src_uncorr_q``) ahead of its ECC merge, so in the unit
+the path has nearly the whole period. A lane laid out as a macro needs a
+register on these two outputs inside the block, or a wider output budget
+for them with its reason, and neither is made. Global routing ended with no overflow at 18.6 % usage.
+The run was stopped after 4 minutes of the first detailed-routing
+iteration, when the ``prs_post`` router held 13.7 GB and 3.3 GB of the
+machine were left. It was not run again.
+
+``prs_dfft_rotate`` met setup at WC and hold at both corners after
+clock-tree synthesis (+241.7 ps setup, +21.5 ps hold at BC) and after
+global routing, which ended with no overflow at 14.5 % usage. Its router
+was ended by signal 9 at 50 % of the first iteration, 12 minutes into the
+step, while the ``prs_post`` router held about 18 GB and 1.3 GB of the
+machine were left.
+The kernel log holds no out-of-memory record for it. It was not run again.
+
+On one thread both routers grew by about 0.5 to 0.6 GB per
+1,000 µm\ :sup:`2` of die by 30 % of the first iteration (0.73 to 5.4 GB for ``prs_angle_lane``, 0.96 to 4.4 GB for
+``prs_dfft_rotate``), more than the figure of ``prs_axi`` above. A die of
+10,000 µm\ :sup:`2` therefore needs about 6 GB, which the machine does not
+have beside the ``prs_post`` router.
+
+A unit would be assembled from these views by synthesizing it with the
+block as a black box (the flow's ``SYNTH_BLACKBOXES``), adding the block's
+LEF and Liberty files to ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``,
+placing the copies as macros and routing the rest of the unit around them.
+The abstract marks every layer that the block routes on as blocked, and a
+block routes up to M7, so the unit could not route across a block unless
+the block's top routing layer were lowered. The unit-level assembly is not
+built: there is no make target for it, and no unit has been laid out this
+way.
+
 Gate-level checks
 -----------------
 

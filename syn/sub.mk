@@ -15,6 +15,8 @@ PNR_SUB_SDC_prs_dfe_fir = syn/sub_constraints.sdc
 # at or below about 10,000 um2 and detailed routing within about 5 GB
 PNR_SUB_UTILIZATION_prs_angle_lane = 58
 PNR_SUB_DENSITY_prs_angle_lane = 0.62
+PNR_SUB_UTILIZATION_prs_dfft_rotate = 55
+PNR_SUB_DENSITY_prs_dfft_rotate = 0.62
 PNR_SUB_UTILIZATION_prs_dfe_fir = 63
 PNR_SUB_DENSITY_prs_dfe_fir = 0.68
 PNR_SUB_UTILIZATION = $(or $(PNR_SUB_UTILIZATION_$*),40)
