@@ -640,7 +640,11 @@ Neither run reached the final report, so no block has passed
 ``syn/pnr_check.tcl`` and no abstract was written. Cells and area are those
 of synthesis, and the slacks are those of the flow's report after global
 routing, on estimated wires, which gives setup at WC only.
-``prs_dfe_fir`` was not run.
+``prs_dfe_fir`` was not run. The abstract step alone was tried on the
+global-route database of ``prs_dfft_rotate`` (the flow's
+``do-generate_abstract`` with ``ABSTRACT_SOURCE=5_1_grt``, not a make
+target). It wrote the LEF, a block with obstructions on M1 to M6, and both
+Liberty models.
 
 The worst setup path of ``prs_angle_lane`` runs from the read data of a
 vector RAM macro through the SECDED decoder of ``u_vec_ram`` to the

@@ -41,7 +41,8 @@ pnr-sub: synth-flow-home
 # corner) for the unit-level assembly
 $(addprefix pnr-sub-,$(PNR_SUB_BLOCKS)): pnr-sub-%: synth-flow-home
 	mkdir -p $(PNR_SUB_WORK)/logs
-	rm -f $(PNR_SUB_WORK)/reports/asap7/$*/base/pnr_check.rpt
+	rm -f $(PNR_SUB_WORK)/reports/asap7/$*/base/pnr_check.rpt \
+	  $(addprefix $(PNR_SUB_RESULTS)/,$*.lef $*_WC.lib $*_BC.lib)
 	$(PNR_SUB_FLOW) NUM_CORES=$(PNR_CORES) grt > $(PNR_SUB_LOG) 2>&1 || $(PNR_SUB_FAIL)
 	$(PNR_SUB_FLOW) NUM_CORES=$(PNR_ROUTE_CORES) $(PNR_SUB_RESULTS)/5_2_route.odb >> $(PNR_SUB_LOG) 2>&1 \
 	  || $(PNR_SUB_FAIL)
