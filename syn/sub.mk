@@ -12,7 +12,7 @@ PNR_SUB_SDC_prs_dfft_rotate = syn/sub_constraints.sdc
 PNR_SUB_SDC_prs_dfe_fir = syn/sub_constraints.sdc
 
 # core utilization against the synthesized area, macros included, chosen so that the die stays
-# at or below about 10,000 um2 and detailed routing within about 5 GB
+# at or below about 10,000 um2, because detailed-routing memory follows the die area
 PNR_SUB_UTILIZATION_prs_angle_lane = 58
 PNR_SUB_DENSITY_prs_angle_lane = 0.62
 PNR_SUB_UTILIZATION_prs_dfft_rotate = 55
