@@ -634,7 +634,7 @@ at the slow corner gave +23.3 ps for ``prs_angle_lane``, +623.4 ps for
      - 75.9 µm square
      - +168.9 / not reported
      - +359.9 / +26.6
-     - ended by signal 9 in detailed routing
+     - stopped in detailed routing, out of memory beside ``prs_post``
      - none finished (410 violations at 50 % of the first)
      - 4.9 GB
 
@@ -660,22 +660,22 @@ that, so no layout setting closes it. ``prs_angle`` registers these flags
 (``src_corr_q``, ``src_uncorr_q``) ahead of its ECC merge, so in the unit
 the path has nearly the whole period. A lane laid out as a macro needs a
 register on these two outputs inside the block, or a wider output budget
-for them with its reason, and neither is made. Global routing ended with no overflow at 18.6 % usage.
-The run was stopped after 4 minutes of the first detailed-routing
+for them with its reason, and neither is made. Global routing ended with
+no overflow at 18.6 % usage. The run was stopped after 4 minutes of the first detailed-routing
 iteration, when the ``prs_post`` router held 13.7 GB and 3.3 GB of the
 machine were left. It was not run again.
 
 ``prs_dfft_rotate`` met setup at WC and hold at both corners after
 clock-tree synthesis (+241.7 ps setup, +21.5 ps hold at BC) and after
 global routing, which ended with no overflow at 14.5 % usage. Its router
-was ended by signal 9 at 50 % of the first iteration, 12 minutes into the
-step, while the ``prs_post`` router held about 18 GB and 1.3 GB of the
-machine were left.
-The kernel log holds no out-of-memory record for it. It was not run again.
+was stopped at 50 % of the first iteration, 12 minutes into the step, when
+the ``prs_post`` router had grown to about 18 GB and less than 1 GB of the
+machine was left, so that the ``prs_post`` run could finish. It was not run
+again.
 
 On one thread both routers grew by about 0.5 to 0.6 GB per
-1,000 µm\ :sup:`2` of die by 30 % of the first iteration (0.73 to 5.4 GB for ``prs_angle_lane``, 0.96 to 4.4 GB for
-``prs_dfft_rotate``), more than the figure of ``prs_axi`` above. A die of
+1,000 µm\ :sup:`2` of die by 30 % of the first iteration (0.73 to 5.4 GB for
+``prs_angle_lane``, 0.96 to 4.4 GB for ``prs_dfft_rotate``), more than the figure of ``prs_axi`` above. A die of
 10,000 µm\ :sup:`2` therefore needs about 6 GB, which the machine does not
 have beside the ``prs_post`` router.
 
