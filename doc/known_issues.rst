@@ -100,8 +100,8 @@ Targets missed or not measured
        stays 4. One range FFT pipeline is 95,242 cells, the 20 Doppler
        rotators 565,700, ``prs_angle_land`` 410,051 and the ``prs_cfar``
        line RAMs about 300,000 once they fall below the macro limit of the
-       RAM wrapper. A layout unit by unit (sub-blocks as hard macros) was
-       not built.
+       RAM wrapper. A layout unit by unit (sub-blocks as hard macros) is
+       not built (row below).
    * - Layout port delays
      - The minimum core input delay of 30 % is one figure for both corners,
        so at the BC corner it is optimistic.
@@ -109,12 +109,16 @@ Targets missed or not measured
        own. The real tree is timed only in a whole-block layout, which has
        not been made.
    * - Gate-level checks
-     - ``make gate-xreset`` has not been run on the whole block, and the
-       gate-level top-level test is not built.
+     - ``make gate-xreset`` has not been run on the whole block, and no
+       top-level test runs on a whole-block netlist. ``make test-top-gate``
+       runs the six control units as gate models of their synthesized
+       (not routed) netlists inside the RTL of the large units, two-state
+       with no delays, and leaves out the bound checkers of those six
+       units.
      - No whole-block netlist exists. At the reduced sizes the unit figures
-       add up to about 2.9 million cells. Icarus needs about 14 GB
-       per million cells to compile and 0.8 CPU seconds per core cycle,
-       and the ASAP7 sequential cell models do not build in Verilator.
+       add up to about 2.9 million cells. Icarus needs about 14 GB per
+       million cells to compile, and the gate model of the six control
+       units (about 667,000 generic gates) took 3.9 GB to Verilate.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 47.1 minutes of wall time on two cores, against the
        half hour that the requirements aim at (and within the 50 minutes
@@ -141,13 +145,15 @@ Features not built
      - Reason
    * - Layouts unit by unit
      - The large units are not laid out as sub-blocks (hard macros) under
-       a unit top.
-     - The reduced sizes stay far above the layout limit (see above), and
-       the hierarchical flow with abstracts and per-block SDC is not
-       built.
-   * - Gate-level top-level test
-     - No top-level test runs on a netlist.
-     - Not built, because no whole-block netlist exists.
+       a unit top. ``make pnr-sub-<block>`` lays out one sub-block with
+       its abstract, but neither run made (``prs_angle_lane``,
+       ``prs_dfft_rotate``) finished detailed routing, and the unit-level
+       assembly has no target.
+     - Each sub-block router needed about 6 GB beside the ``prs_post``
+       layout and was stopped for memory. ``prs_angle_lane`` also fails
+       setup by 304.2 ps at WC after global routing on its ECC flag
+       outputs, which leave the RAM decoder unregistered, so a lane used
+       as a macro needs a register on them or a wider output budget.
    * - Built sizes in a register
      - No register shows the size parameters of a reduced build.
      - Software of a reduced build must know them.
