@@ -117,8 +117,9 @@ Targets missed or not measured
        units.
      - No whole-block netlist exists. At the reduced sizes the unit figures
        add up to about 2.9 million cells. Icarus needs about 14 GB per
-       million cells to compile, and the gate model of the six control
-       units (about 667,000 generic gates) took 3.9 GB to Verilate.
+       million cells to compile, and the top-level model with the six
+       control units as gate models (about 667,000 generic gates) took
+       3.9 GB to Verilate.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 47.1 minutes of wall time on two cores, against the
        half hour that the requirements aim at (and within the 50 minutes
