@@ -55,6 +55,33 @@ OPENROAD ?= openroad
 SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
   $(SYNTH_FLOW) PRS_UNIT=$(or $*,prs_top) print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
 
+# prs_rfft in parts, because Yosys outgrows the machine in technology mapping on the whole unit.
+# One range pipeline (prs_rfft_sdf, the same module in all four lanes) is synthesized alone, the
+# rest of the unit with the pipelines as black boxes, and the two netlists are joined into one
+# hierarchical netlist of the unit, which is timed like a buffered lean unit.
+RFFT_RESULTS = $(SYNTH_RESULTS)/prs_rfft
+RFFT_NETLIST = $(RFFT_RESULTS)/parts/1_2_yosys.v
+RFFT_REPORTS = $(SYNTH_REPORTS)/prs_rfft/parts
+
+.PHONY: synth-prs_rfft-parts
+
+synth-prs_rfft-parts: synth-flow-home
+	mkdir -p $(SYNTH_WORK)/logs $(RFFT_RESULTS)/parts $(RFFT_REPORTS)
+	rm -f $(RFFT_REPORTS)/synth_timing.rpt
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=prs_rfft DESIGN_NAME=prs_rfft_sdf FLOW_VARIANT=sdf \
+	  $(abspath $(RFFT_RESULTS))/sdf/1_2_yosys.v > $(SYNTH_WORK)/logs/prs_rfft-sdf.log 2>&1 \
+	  || { tail -20 $(SYNTH_WORK)/logs/prs_rfft-sdf.log; exit 1; }
+	$(SYNTH_LIMIT) $(SYNTH_FLOW) PRS_UNIT=prs_rfft FLOW_VARIANT=shell SYNTH_HIERARCHICAL=0 \
+	  SYNTH_BLACKBOXES=prs_rfft_sdf $(abspath $(RFFT_RESULTS))/shell/1_2_yosys.v \
+	  > $(SYNTH_WORK)/logs/prs_rfft-shell.log 2>&1 || { tail -20 $(SYNTH_WORK)/logs/prs_rfft-shell.log; exit 1; }
+	perl -0pe 's/ #\(\n(?:    \..*\n)*  \) / /g' $(RFFT_RESULTS)/shell/1_2_yosys.v \
+	  | cat - $(RFFT_RESULTS)/sdf/1_2_yosys.v > $(RFFT_NETLIST)
+	$(SYNTH_LIMIT) DESIGN_NAME=prs_rfft SDC_FILE=$(abspath syn/constraints.sdc) CROSSINGS=1 \
+	  NETLIST=$(RFFT_NETLIST) REPORTS_DIR=$(RFFT_REPORTS) LIB_FILES="$(STITCH_LIBS)" \
+	  $(SYNTH_BUFFERED_TOOL) -no_init -no_splash -exit syn/sta_block.tcl \
+	  > $(SYNTH_WORK)/logs/prs_rfft-parts.log 2>&1 || { tail -20 $(SYNTH_WORK)/logs/prs_rfft-parts.log; exit 1; }
+	sed -n '/^section units/,$$p' $(RFFT_REPORTS)/synth_timing.rpt
+
 # flop memories, register arrays and macros per unit, written to doc/storage.rst
 .PHONY: storage
 storage:
@@ -75,6 +102,8 @@ STITCH_LEFT_OUT = $(filter-out $(STITCH_UNITS),$(SYNTH_UNITS))
 STITCH_UNIT_NETLISTS = $(foreach unit,$(STITCH_UNITS),$(STITCH_WORK)/$(unit).v)
 STITCH_LIBS = $$($(SYNTH_FLOW) PRS_UNIT=prs_top print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')
 
+# prs_rfft comes from synth-prs_rfft-parts, which must have run, unless another netlist is named
+STITCH_NETLIST_prs_rfft ?= $(RFFT_NETLIST)
 STITCH_NETLIST = $(or $(STITCH_NETLIST_$(1)),$(SYNTH_RESULTS)/$(1)/base/1_2_yosys.v)
 
 .PHONY: synth-prs_top-stitched stitch-glue stitch-force
