@@ -58,7 +58,8 @@ Results by unit
 ~~~~~~~~~~~~~~~
 
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
-current RTL, except ``prs_rfft`` (see below).
+current RTL, except ``prs_rfft``, which comes from ``make
+synth-prs_rfft-parts`` (see below).
 
 .. list-table::
    :header-rows: 1
@@ -79,14 +80,12 @@ current RTL, except ``prs_rfft`` (see below).
      - +517.6
      - data input to the interference detector
    * - ``prs_rfft``
-     - 901,029 (938,263 after ``repair_design``), earlier tree
-     - 215,294, earlier tree
-     - +80.2 buffered, with ``SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``
-       (-8,573.6 unbuffered)
-     - row select of the lane 0 stage 3 delay-line RAM through its SECDED
-       decoder and the uncorrectable flag to the enable of the ECC report
-       register ``ram_info_q``, about 45 cells deep with no net above a
-       fanout of 21
+     - 897,399 (934,278 after ``repair_design``), in parts
+     - 215,286
+     - +282.4 buffered, with ``make synth-prs_rfft-parts SYNTH_MEMORY=9``
+       (+80.2 on the earlier tree, whole)
+     - row select of the reorder RAM (``read_row_q``) through its SECDED
+       decoder into ``ram_corr_q``, 45 cells deep
    * - ``prs_cube_wr``
      - 26,516
      - 5,147
@@ -140,22 +139,43 @@ current RTL, except ``prs_rfft`` (see below).
      - +195.2 (+28.1 before the APB checks moved to the setup phase)
      - ``apb_paddr`` to ``apb_pslverr``
 
-The ``prs_rfft`` figures are from the tree before the delay lines dropped
-their stored valid, start and size bits and before the delay lines read
-ahead into registers. On the current RTL the full unit has no figure.
-``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft`` stopped
-in the Yosys technology mapping at the address-space cap three times: at
-9 GB (8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes)
-and at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). The unit holds
-32 twiddle rotators of about 19,000 cells each, and the flow maps each of
-the four identical pipelines separately. Two partial runs of the current
-RTL with the same flow settings, constraints and buffered timing, which are
-not make targets, give the only figures: the unit with its four pipelines
-replaced by registers (97,409 cells) has +310.2 ps, worst on the reorder
-RAM row select through its SECDED decoder into ``ram_corr_q``, and one
-lane's stage 3 (a RAM line with its read-ahead buffer), stage 9 and twiddle
-9 have +490.5 ps register to register. Paths that cross between the
-pipelines and the rest of the unit are not covered by them.
+Yosys cannot map ``prs_rfft`` whole on this machine. ``make synth-prs_rfft
+SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft`` stopped in the technology
+mapping at the address-space cap three times on the current RTL: at 9 GB
+(8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes) and
+at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). ``make
+synth-prs_rfft-parts`` therefore synthesizes the unit in two runs with the
+flow settings of the unit runs. One range pipeline (``prs_rfft_sdf``, the
+same module in all four lanes) is synthesized alone, and the rest of the
+unit is synthesized flat with the four pipelines as black boxes. The two
+netlists are joined into one hierarchical netlist of the whole unit
+(``prs_rfft/parts/1_2_yosys.v`` under the synthesis results), which is
+timed as a buffered lean design with the paths between its parts. Only the
+mapping is split, so every path of the unit is timed, the paths between
+the pipelines and the rest included. No logic is optimized across the
+ports of a pipeline, which a run of the whole unit could do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst slack core_clk (ps)
+   * - one pipeline (4 in the unit)
+     - 206,348, of which 8 twiddle rotators 14,729 to 18,356 each
+     - +473.5 (twiddle rotator of slot 4, ``cos_q`` to ``low_q``)
+   * - rest of the unit
+     - 72,007
+     - +282.4
+
+The worst path from the rest of the unit into a pipeline has +701.5 ps
+(``stage_d_valid_q`` to the slot 1 ``pop_index_q``), and every path from a
+pipeline into the rest of the unit has at least the +282.4 ps of the unit.
+With ``SYNTH_MEMORY=9``, the pipeline took 8 minutes to synthesize (367 CPU
+seconds, 4.9 GB peak), the rest 3 minutes (105 CPU seconds, 0.9 GB peak)
+and the buffered timing about 18 minutes (4.3 GB). The whole unit of the earlier tree (before the delay
+lines dropped their stored valid, start and size bits and read ahead into
+registers) had 901,029 cells and +80.2 ps.
 
 Before the corrected and uncorrectable flags of ``prs_angle`` and their
 information were registered ahead of the merge, the unit failed by 30.4 ps
