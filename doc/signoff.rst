@@ -196,8 +196,9 @@ Whole block
 
 The paths between units are timed by ``make synth-prs_top-stitched``. It
 synthesizes the glue of ``prs_top`` with the units as black boxes, takes
-each unit's own netlist from ``make synth-prs_<unit>`` (or the file named
-by ``STITCH_NETLIST_<unit>``), prefixes its module names with the unit
+each unit's own netlist from ``make synth-prs_<unit>``, that of
+``prs_rfft`` from ``make synth-prs_rfft-parts`` (or the file named by
+``STITCH_NETLIST_<unit>``), prefixes its module names with the unit
 name and cuts it in OpenSTA to its interface logic: every cone from an
 input port to the first register or macro and from the last register or
 macro to an output port, with two more cell levels of fan-in behind those
@@ -208,12 +209,62 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-On the current RTL of every unit but ``prs_rfft``, which has no netlist,
-3,792,072 cells were cut to 870,836, and ``repair_design`` added 52,642
-buffers (12 minutes, 5.3 GB peak). The ``prs_safe_regs`` netlist of that
-run predates the APB check change, and its +28.1 ps port-to-port path
-(``apb_paddr`` to ``apb_pslverr``) is the worst of the block. No path
-between units fails.
+The block has not been timed with ``prs_rfft``. The run prepared for it
+takes the netlists in the table below. Those made before a size-parameter
+commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and ``MAX_BEAMS``,
+the built-size parameters of ``prs_seq``) stand for the current RTL,
+because those commits left the Verilator model of the product unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+     - Kept by the cut
+   * - ``prs_ingress``, ``prs_dfe``, ``prs_cube_wr``, ``prs_axi``
+     - ``make synth-prs_<unit>`` of the current RTL
+     - 16,729, 324,377, 26,516, 45,432
+     - 13,579, 50,596, 24,347, 35,587
+   * - ``prs_cfar``
+     - ``make synth-prs_cfar`` of the current RTL, with the detection FIFO
+       frame queue
+     - 347,309
+     - 151,005
+   * - ``prs_post``, ``prs_safe_regs``
+     - ``make synth-prs_<unit>`` of the current RTL
+     - 70,158, 11,258
+     - 20,510, 10,648
+   * - ``prs_seq``
+     - ``make synth-prs_seq`` before its built-size parameters
+     - 63,620
+     - 43,333
+   * - ``prs_dfft``
+     - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2``
+     - 1,413,181
+     - not cut
+   * - ``prs_angle``
+     - ``make synth-prs_angle`` before ``MAC_LANES`` and ``MAX_BEAMS``
+     - 1,475,639
+     - not cut
+   * - ``prs_rfft``
+     - ``make synth-prs_rfft-parts`` of the current RTL
+     - 897,399
+     - not cut
+
+Netlists of other builds of the same RTL were named by
+``STITCH_NETLIST_<unit>``, and the glue was synthesized from the current
+``prs_top``. The cuts of
+``prs_dfft``, ``prs_angle`` and ``prs_rfft`` and the timing itself need
+more memory than was left beside the ``prs_post`` layout in detailed
+routing (18.2 GB), so they were not run.
+
+The last stitched run, which had no ``prs_rfft`` and predates the
+detection FIFO frame queue of ``prs_cfar``, cut 3,792,072 cells to 870,836,
+and ``repair_design`` added 52,642 buffers (12 minutes, 5.3 GB peak). Its
+``prs_safe_regs`` netlist predates the APB check change, and its +28.1 ps
+port-to-port path (``apb_paddr`` to ``apb_pslverr``) is the worst of that
+block. No path between units failed in it.
 
 .. list-table::
    :header-rows: 1
