@@ -58,7 +58,8 @@ Results by unit
 ~~~~~~~~~~~~~~~
 
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
-current RTL, except ``prs_rfft`` (see below).
+current RTL, except ``prs_rfft``, which comes from ``make
+synth-prs_rfft-parts`` (see below).
 
 .. list-table::
    :header-rows: 1
@@ -79,14 +80,12 @@ current RTL, except ``prs_rfft`` (see below).
      - +517.6
      - data input to the interference detector
    * - ``prs_rfft``
-     - 901,029 (938,263 after ``repair_design``), earlier tree
-     - 215,294, earlier tree
-     - +80.2 buffered, with ``SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft``
-       (-8,573.6 unbuffered)
-     - row select of the lane 0 stage 3 delay-line RAM through its SECDED
-       decoder and the uncorrectable flag to the enable of the ECC report
-       register ``ram_info_q``, about 45 cells deep with no net above a
-       fanout of 21
+     - 897,399 (934,278 after ``repair_design``), in parts
+     - 215,286
+     - +282.4 buffered, with ``make synth-prs_rfft-parts SYNTH_MEMORY=9``
+       (+80.2 on the earlier tree, whole)
+     - row select of the reorder RAM (``read_row_q``) through its SECDED
+       decoder into ``ram_corr_q``, 45 cells deep
    * - ``prs_cube_wr``
      - 26,516
      - 5,147
@@ -142,22 +141,43 @@ current RTL, except ``prs_rfft`` (see below).
      - +195.2 (+28.1 before the APB checks moved to the setup phase)
      - ``apb_paddr`` to ``apb_pslverr``
 
-The ``prs_rfft`` figures are from the tree before the delay lines dropped
-their stored valid, start and size bits and before the delay lines read
-ahead into registers. On the current RTL the full unit has no figure.
-``make synth-prs_rfft SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft`` stopped
-in the Yosys technology mapping at the address-space cap three times: at
-9 GB (8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes)
-and at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). The unit holds
-32 twiddle rotators of about 19,000 cells each, and the flow maps each of
-the four identical pipelines separately. Two partial runs of the current
-RTL with the same flow settings, constraints and buffered timing, which are
-not make targets, give the only figures: the unit with its four pipelines
-replaced by registers (97,409 cells) has +310.2 ps, worst on the reorder
-RAM row select through its SECDED decoder into ``ram_corr_q``, and one
-lane's stage 3 (a RAM line with its read-ahead buffer), stage 9 and twiddle
-9 have +490.5 ps register to register. Paths that cross between the
-pipelines and the rest of the unit are not covered by them.
+Yosys cannot map ``prs_rfft`` whole on this machine. ``make synth-prs_rfft
+SYNTH_LEAN=prs_rfft SYNTH_BUFFERED=prs_rfft`` stopped in the technology
+mapping at the address-space cap three times on the current RTL: at 9 GB
+(8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes) and
+at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). ``make
+synth-prs_rfft-parts`` therefore synthesizes the unit in two runs with the
+flow settings of the unit runs. One range pipeline (``prs_rfft_sdf``, the
+same module in all four lanes) is synthesized alone, and the rest of the
+unit is synthesized flat with the four pipelines as black boxes. The two
+netlists are joined into one hierarchical netlist of the whole unit
+(``prs_rfft/parts/1_2_yosys.v`` under the synthesis results), which is
+timed as a buffered lean design with the paths between its parts. Only the
+mapping is split, so every path of the unit is timed, the paths between
+the pipelines and the rest included. No logic is optimized across the
+ports of a pipeline, which a run of the whole unit could do.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Worst slack core_clk (ps)
+   * - one pipeline (4 in the unit)
+     - 206,348, of which 8 twiddle rotators 14,729 to 18,356 each
+     - +473.5 (twiddle rotator of slot 4, ``cos_q`` to ``low_q``)
+   * - rest of the unit
+     - 72,007
+     - +282.4
+
+The worst path from the rest of the unit into a pipeline has +701.5 ps
+(``stage_d_valid_q`` to the slot 1 ``pop_index_q``), and every path from a
+pipeline into the rest of the unit has at least the +282.4 ps of the unit.
+With ``SYNTH_MEMORY=9``, the pipeline took 8 minutes to synthesize (367 CPU
+seconds, 4.9 GB peak), the rest 3 minutes (105 CPU seconds, 0.9 GB peak)
+and the buffered timing about 18 minutes (4.3 GB). The whole unit of the earlier tree (before the delay
+lines dropped their stored valid, start and size bits and read ahead into
+registers) had 901,029 cells and +80.2 ps.
 
 Before the corrected and uncorrectable flags of ``prs_angle`` and their
 information were registered ahead of the merge, the unit failed by 30.4 ps
@@ -178,8 +198,9 @@ Whole block
 
 The paths between units are timed by ``make synth-prs_top-stitched``. It
 synthesizes the glue of ``prs_top`` with the units as black boxes, takes
-each unit's own netlist from ``make synth-prs_<unit>`` (or the file named
-by ``STITCH_NETLIST_<unit>``), prefixes its module names with the unit
+each unit's own netlist from ``make synth-prs_<unit>``, that of
+``prs_rfft`` from ``make synth-prs_rfft-parts`` (or the file named by
+``STITCH_NETLIST_<unit>``), prefixes its module names with the unit
 name and cuts it in OpenSTA to its interface logic: every cone from an
 input port to the first register or macro and from the last register or
 macro to an output port, with two more cell levels of fan-in behind those
@@ -190,12 +211,62 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-On the current RTL of every unit but ``prs_rfft``, which has no netlist,
-3,792,072 cells were cut to 870,836, and ``repair_design`` added 52,642
-buffers (12 minutes, 5.3 GB peak). The ``prs_safe_regs`` netlist of that
-run predates the APB check change, and its +28.1 ps port-to-port path
-(``apb_paddr`` to ``apb_pslverr``) is the worst of the block. No path
-between units fails.
+The block has not been timed with ``prs_rfft``. The run prepared for it
+takes the netlists in the table below. Those made before a size-parameter
+commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and ``MAX_BEAMS``,
+the built-size parameters of ``prs_seq``) stand for the current RTL,
+because those commits left the Verilator model of the product unchanged.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - Cells
+     - Kept by the cut
+   * - ``prs_ingress``, ``prs_dfe``, ``prs_cube_wr``, ``prs_axi``
+     - ``make synth-prs_<unit>`` of the current RTL
+     - 16,729, 324,377, 26,516, 45,432
+     - 13,579, 50,596, 24,347, 35,587
+   * - ``prs_cfar``
+     - ``make synth-prs_cfar`` of the current RTL, with the detection FIFO
+       frame queue
+     - 347,309
+     - 151,005
+   * - ``prs_post``, ``prs_safe_regs``
+     - ``make synth-prs_<unit>`` of the current RTL
+     - 70,158, 11,258
+     - 20,510, 10,648
+   * - ``prs_seq``
+     - ``make synth-prs_seq`` before its built-size parameters
+     - 63,620
+     - 43,333
+   * - ``prs_dfft``
+     - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2``
+     - 1,413,181
+     - not cut
+   * - ``prs_angle``
+     - ``make synth-prs_angle`` before ``MAC_LANES`` and ``MAX_BEAMS``
+     - 1,475,639
+     - not cut
+   * - ``prs_rfft``
+     - ``make synth-prs_rfft-parts`` of the current RTL
+     - 897,399
+     - not cut
+
+Netlists of other builds of the same RTL were named by
+``STITCH_NETLIST_<unit>``, and the glue was synthesized from the current
+``prs_top``. The cuts of
+``prs_dfft``, ``prs_angle`` and ``prs_rfft`` and the timing itself need
+more memory than was left beside the ``prs_post`` layout in detailed
+routing (18.2 GB), so they were not run.
+
+The last stitched run, which had no ``prs_rfft`` and predates the
+detection FIFO frame queue of ``prs_cfar``, cut 3,792,072 cells to 870,836,
+and ``repair_design`` added 52,642 buffers (12 minutes, 5.3 GB peak). Its
+``prs_safe_regs`` netlist predates the APB check change, and its +28.1 ps
+port-to-port path (``apb_paddr`` to ``apb_pslverr``) is the worst of that
+block. No path between units failed in it.
 
 .. list-table::
    :header-rows: 1
