@@ -45,19 +45,21 @@ Targets missed or not measured
      - Issue
      - Reason
    * - 575 MHz core clock
-     - ``prs_rfft`` has no cell count or slack on the current RTL, so its
-       100 ps margin before placement is not shown.
-     - Yosys ran out of the address-space cap in technology mapping at 9, 14
-       and 17 GB. Partial runs of the current RTL give +310.2 ps for the
-       unit without its pipelines and +490.5 ps for one lane's stages (see
-       ``doc/signoff.rst``); the +80.2 ps of the full unit is from an older
-       tree.
+     - ``prs_rfft`` is timed only as a joined netlist of separate runs, so
+       no logic is optimized across the ports of its pipelines.
+     - Yosys ran out of the address-space cap in technology mapping of the
+       whole unit at 9, 14 and 17 GB. ``make synth-prs_rfft-parts``
+       synthesizes one pipeline (206,348 cells) and the rest of the unit
+       apart and times the joined netlist of 897,399 cells at +282.4 ps
+       buffered.
    * - 575 and 160 MHz, whole block
-     - The paths between units are timed only without ``prs_rfft``, and the
-       whole block is not synthesized as one design.
-     - ``make synth-prs_top-stitched`` times the other ten units' own
-       netlists cut to their interface logic (no failing path), but
-       ``prs_rfft`` has no netlist on its current RTL.
+     - The paths between units are timed only without ``prs_rfft``, and on
+       a ``prs_cfar`` netlist older than its detection FIFO frame queue.
+       The whole block is not synthesized as one design.
+     - ``make synth-prs_top-stitched`` times the units' own netlists cut
+       to their interface logic. Its last run found no failing path. The
+       rerun with the ``prs_rfft`` netlist of ``make synth-prs_rfft-parts``
+       needs about 6 GB, which the ``prs_post`` layout left no room for.
    * - Timing before placement
      - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
        has no wire delay and no timing repair, so its slack is not a placed
