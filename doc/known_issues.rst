@@ -67,16 +67,18 @@ Targets missed or not measured
      - The flow's own timing step did not finish on these units in the time
        available.
    * - Layout (``make pnr``)
-     - Only ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr`` and
-       ``prs_axi`` are laid out clean.
+     - Only ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``,
+       ``prs_axi`` and ``prs_post`` are laid out clean.
      - The other runs did not finish or were not made (rows below).
    * - Layout memory
      - Detailed routing needs about 0.43 GB per 1,000 um\ :sup:`2` of die
-       in its first pass (17.9 GB peak for ``prs_axi``, 163 um die), so one
-       layout of that size takes most of a 24 GB machine.
+       in its first pass (17.9 GB peak for ``prs_axi``, 163 um die), and
+       more in a denser core (18.9 GB for ``prs_post``, 142.1 um die at
+       55 %), so one layout of that size takes most of a 24 GB machine.
      - The router keeps the design-rule data of a quarter of the die's
        tiles at once, with no setting to limit it (see
-       ``doc/signoff.rst``). Die area, not cell count, sets the memory.
+       ``doc/signoff.rst``). Die area and density, not cell count, set the
+       memory.
    * - Layout of ``prs_seq``
      - Not finished after two attempts. At 40 % utilization (241 um die)
        detailed routing grew past 13 GB within minutes and was stopped. At
@@ -87,10 +89,6 @@ Targets missed or not measured
        it. At one thread the remaining passes need about two more hours.
      - Its four 2,048-word macros fix the die at about 171 um or more, and
        one routing thread doubles the routing time.
-   * - Layout of ``prs_post``
-     - Not laid out.
-     - It needs the machine's memory to itself (die about 27,000
-       um\ :sup:`2`, like ``prs_axi``), and the ``prs_seq`` run held it.
    * - Layout of the larger units
      - ``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
        ``prs_angle`` have no layout. At the reduced sizes they synthesize

@@ -364,6 +364,13 @@ tree as slow as the unit's own.
      - +58.7 / +20.9
      - clean: every net routed, 0 DRC violations, die 163 µm square at
        40 % utilization with 15 macros
+   * - ``make pnr-prs_post PNR_ROUTE_CORES=2``
+     - 71,200
+     - 11,130
+     - +119.3 / +348.4
+     - +52.3 / +16.0
+     - clean: every net routed, 0 DRC violations, die 142.1 µm square at
+       55 % utilization with 5 macros
 
 Cells count everything placed but fill, tap and end cells.
 
@@ -402,9 +409,19 @@ machine. Before the input delay was raised, a run with a minimum of 10 %
 stopped in clock-tree synthesis with RSZ-0060, because the tree's insertion
 delay (490 ps WC) exceeded the 174 ps minimum input delay.
 
-``prs_post`` (69,990 synthesized cells) was not laid out, because the flow
-needs about 18 GB for 60,000 cells and at most 7 GB was free on the shared
-machine.
+The ``prs_post`` run is of the current RTL (70,158 synthesized cells). Its
+core is packed to 55 % with a placement density of 0.65
+(``PNR_UTILIZATION_prs_post`` and ``PNR_DENSITY_prs_post`` in
+``syn/config.mk``), so its die of 20,193 µm\ :sup:`2` stays below that of
+``prs_axi``. Global routing took 43 minutes, most of it in pin access, and
+ended with no overflow at 15.3 % usage (M2 37 %, M3 28 %), and its timing
+repair inserted 47 hold buffers. Clock-tree synthesis
+inserted 156 hold buffers. Detailed routing ran on two threads, needed five
+iterations (12,131 violations after the first, then 821, 397, 7 and 0) and
+took 1 hour 22 minutes at a peak of 18.9 GB. The worst WC setup path runs
+from ``u_ring/skid_rd_q`` to the ``post_axi_wdat`` output, and the worst hold
+path at both corners from ``u_ring/read_tag_q`` to the ECC event register of
+the ring buffer.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -452,6 +469,12 @@ the batch or the margin.
      - 2.1 GB before the first iteration, 2.8 GB at 10 % of it, 9.6 GB at
        20 %, 13.7 GB at 30 % and 40 %, 15.3 GB at 50 % to 70 %, 17.7 GB at
        80 % and 90 %
+   * - ``make pnr-prs_post PNR_ROUTE_CORES=2``, core utilization 55 %
+     - 142.1 µm square
+     - 1,296
+     - 2
+     - 2.1 GB before the first iteration, 13.7 GB at 20 % of it, 14.8 GB
+       at 50 %, 17.8 GB at its end, 18.9 GB peak in the later iterations
 
 ``prs_axi`` grew by about 27 MB per tile in its first batch, which is about
 0.43 GB per 1,000 µm\ :sup:`2` of die for the first batch alone, and
@@ -521,6 +544,10 @@ thread. The run reached 90 % of the first detailed-routing iteration
 (9,945 violations, 1 hour of routing) and was then stopped with the shell
 that had started it, so it has no result. At one thread the remaining
 iterations need about two more hours.
+
+``prs_post`` peaked at about 14.6 MB per tile on two threads, against about
+10.6 MB for ``prs_axi``, so a denser core saves less router memory than its
+die area suggests.
 
 Two layouts fit beside each other only while their dies together stay
 well below that of ``prs_axi`` (26,600 µm\ :sup:`2`), which holds for
