@@ -826,12 +826,20 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
      - passed, 2,215 output samples of 5 outputs, none unknown. 760 MB and
        18 CPU seconds
+   * - ``prs_post``, routed (``6_final.v`` of ``make pnr-prs_post``, copied
+       by ``syn/netlist_names.py`` and named by ``GATE_NETLIST``)
+     - passed, 2,215 output samples of 5 outputs, none unknown
    * - ``prs_cube_wr``, synthesized (``make gate-xreset
        GATE_TOP=prs_cube_wr``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 310 MB and
        7 CPU seconds
    * - ``prs_top``, the whole block
      - not run, no netlist
+
+The routed ``prs_post`` netlist, written hierarchically by the flow, gives
+two cell instances the names of ports of their divider module, which Verilog
+forbids and which Icarus and Yosys refuse. ``syn/netlist_names.py`` writes a
+copy with those instances renamed, and the check runs on the copy.
 
 ``prs_seq``, ``prs_post`` and ``prs_cube_wr`` have the core reset only, so
 the ingress phases do not apply to them either. ``post_angle_ready`` of
