@@ -53,13 +53,12 @@ Targets missed or not measured
        apart and times the joined netlist of 897,399 cells at +282.4 ps
        buffered.
    * - 575 and 160 MHz, whole block
-     - The paths between units are timed only without ``prs_rfft``, and on
-       a ``prs_cfar`` netlist older than its detection FIFO frame queue.
-       The whole block is not synthesized as one design.
-     - ``make synth-prs_top-stitched`` times the units' own netlists cut
-       to their interface logic. Its last run found no failing path. The
-       rerun with the ``prs_rfft`` netlist of ``make synth-prs_rfft-parts``
-       needs about 6 GB, which the ``prs_post`` layout left no room for.
+     - The whole block is not synthesized as one design. Its paths between
+       units are timed on the units' own netlists cut to their interface
+       logic, with ideal clocks and setup only.
+     - A whole-block synthesis needs more memory than the machine has.
+       ``make synth-prs_top-stitched`` found no failing path (worst
+       +151.5 ps) with every unit, ``prs_rfft`` from its parts.
    * - Timing before placement
      - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
        has no wire delay and no timing repair, so its slack is not a placed

@@ -211,11 +211,13 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-The block has not been timed with ``prs_rfft``. The run prepared for it
-takes the netlists in the table below. Those made before a size-parameter
-commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and ``MAX_BEAMS``,
-the built-size parameters of ``prs_seq``) stand for the current RTL,
-because those commits left the Verilator model of the product unchanged.
+The netlists of the last run are listed below. Those made before a
+size-parameter commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
+``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stand for the
+current RTL, because those commits left the Verilator model of the product
+unchanged. Netlists of other builds of the same RTL were named by
+``STITCH_NETLIST_<unit>``, and the glue was synthesized from the current
+``prs_top``.
 
 .. list-table::
    :header-rows: 1
@@ -229,10 +231,10 @@ because those commits left the Verilator model of the product unchanged.
      - 16,729, 324,377, 26,516, 45,432
      - 13,579, 50,596, 24,347, 35,587
    * - ``prs_cfar``
-     - ``make synth-prs_cfar`` of the current RTL, with the detection FIFO
-       frame queue
-     - 347,309
-     - 151,005
+     - ``make synth-prs_cfar`` of the current RTL, with failed detection
+       FIFO entries rebuilt from the frame queue
+     - 348,489
+     - 151,458
    * - ``prs_post``, ``prs_safe_regs``
      - ``make synth-prs_<unit>`` of the current RTL
      - 70,158, 11,258
@@ -244,29 +246,21 @@ because those commits left the Verilator model of the product unchanged.
    * - ``prs_dfft``
      - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2``
      - 1,413,181
-     - not cut
+     - 239,930
    * - ``prs_angle``
      - ``make synth-prs_angle`` before ``MAC_LANES`` and ``MAX_BEAMS``
      - 1,475,639
-     - not cut
+     - 283,558
    * - ``prs_rfft``
      - ``make synth-prs_rfft-parts`` of the current RTL
      - 897,399
-     - not cut
+     - 66,475
 
-Netlists of other builds of the same RTL were named by
-``STITCH_NETLIST_<unit>``, and the glue was synthesized from the current
-``prs_top``. The cuts of
-``prs_dfft``, ``prs_angle`` and ``prs_rfft`` and the timing itself need
-more memory than was left beside the ``prs_post`` layout in detailed
-routing (18.2 GB), so they were not run.
-
-The last stitched run, which had no ``prs_rfft`` and predates the
-detection FIFO frame queue of ``prs_cfar``, cut 3,792,072 cells to 870,836,
-and ``repair_design`` added 52,642 buffers (12 minutes, 5.3 GB peak). Its
-``prs_safe_regs`` netlist predates the APB check change, and its +28.1 ps
-port-to-port path (``apb_paddr`` to ``apb_pslverr``) is the worst of that
-block. No path between units failed in it.
+The run cut 4,692,798 cells to 940,021, and ``repair_design`` added 71,636
+buffers (22 minutes, 5.9 GB peak). No path fails. The worst path of the
+block is the crossing from ``prs_cube_wr`` to ``prs_axi`` (+151.5 ps), and
+the worst port-to-port path runs from ``apb_psel`` to ``apb_pready``
+(+151.7 ps).
 
 .. list-table::
    :header-rows: 1
@@ -278,22 +272,26 @@ block. No path between units failed in it.
      - +151.5
    * - ``prs_angle`` to ``prs_post``
      - +416.6
-   * - ``prs_cfar`` to ``prs_angle``
-     - +455.5
+   * - ``prs_cfar`` to ``prs_angle`` (detection FIFO output stage to
+       ``prs_angle_land``)
+     - +486.5
    * - ``prs_seq`` to ``prs_safe_regs``
-     - +589.0
+     - +598.4
    * - ``prs_ingress`` to ``prs_seq``
-     - +627.0
+     - +626.9
+   * - ``prs_rfft`` to ``prs_cube_wr`` (reorder buffer output)
+     - +643.1
    * - ``prs_angle`` to ``prs_cfar``
-     - +683.3
-   * - ``prs_seq`` to ``prs_cube_wr``
-     - +725.6
+     - +662.3
    * - ``prs_axi`` to ``prs_dfft``
      - +926.7
+   * - ``prs_safe_regs`` to ``prs_rfft`` (ECC injection to the reorder
+       buffer macros)
+     - +981.7
    * - ``prs_ingress`` to ``prs_dfe``
      - +1,033.7
    * - ``prs_safe_regs`` to ``prs_ingress``
-     - +1,243.7
+     - +1,234.5
 
 The cut with two levels of side fan-in gave the same crossing slacks as the
 whole fan-in and as no cut on ``prs_ingress``, ``prs_cube_wr`` and
