@@ -120,18 +120,17 @@ Targets missed or not measured
        control units as gate models (about 667,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 47.1 minutes of wall time on two cores, against the
-       half hour that the requirements aim at (and within the 50 minutes
-       kept as the project's bound).
-     - The suite with coverage is 76.8 CPU minutes, and its largest cases
+     - ``.ci/run`` took 49.9 minutes of wall time on two cores, against the
+       half hour that the requirements aim at, and leaves almost no margin
+       under the 50 minutes kept as the project's bound.
+     - The suite with coverage is 82.5 CPU minutes, and its largest cases
        already run the smallest frames that reach their points. The run
-       was made on the shared machine beside the safety sweeps, on commit
-       1102240, and failed two bookkeeping checks that were fixed after it
-       (coverage data of ``test-dfft-reduced``, mutant row M05).
+       was made on the shared machine beside a layout, on commit a14354c.
+       A new case must be paid for by shortening another.
    * - Formal run time on 2 cores
-     - ``make formal`` alone was timed only on the shared 8-core machine
-       (6.3 minutes).
-     - In the 2-core CI run it ran beside the mutants, and it was not run
+     - ``make formal`` alone was timed only on the shared 6-core machine
+       (71 seconds of wall time, 128 CPU seconds).
+     - In the 2-core CI run it ran after the suite, and it was not run
        alone on a dedicated 2-core machine.
 
 Features not built

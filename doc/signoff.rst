@@ -834,6 +834,10 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_top``, the whole block
      - not run, no netlist
 
+The gate model of the same routed netlist (``make test-angle-gate``, with
+``GATE_NETLIST_prs_post`` naming the copy) passed ``test-angle`` with its
+256,437 checks, as the synthesized one does.
+
 The routed ``prs_post`` netlist, written hierarchically by the flow, gives
 two cell instances the names of ports of their divider module, which Verilog
 forbids and which Icarus and Yosys refuse. ``syn/netlist_names.py`` writes a
