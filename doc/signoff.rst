@@ -1500,8 +1500,16 @@ CI run time
 
 ``make ci`` builds the top-level model with lint and elaboration beside it,
 starts the mutants as soon as the suite leaves a core idle and runs the
-proofs after the coverage report while the mutants run. ``.ci/run`` from a
-clean clone of the release candidate, with an empty HOME and limited to
+proofs after the coverage report while the mutants run. The latest
+measurement, ``.ci/run`` of commit a14354c from a clean clone with an empty
+HOME on cores 0 and 1 of the shared machine (``taskset -c 0,1``), passed in
+49.9 minutes of wall time with 82.5 CPU minutes in the suite (148 passed,
+2 known failures), coverage of 98.3 % of lines and 97.7 % of branches with
+89 of 89 cover points, formal 14 of 14 and mutants 29 killed with M24
+waived (13.3 CPU minutes). A layout ran on other cores of the machine
+during it.
+
+An earlier ``.ci/run`` from a clean clone of the release candidate, with an empty HOME and limited to
 cores 0 and 1 of the shared 8-core machine (``taskset -c 0,1``), passed in
 76.5 minutes of wall time and 151 CPU minutes: lint and elaboration beside
 the top-level model build, the suite with coverage (134 passed, 2 known
