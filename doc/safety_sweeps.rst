@@ -13,8 +13,8 @@ both trees for ``prs_rfft``, ``prs_dfft``, ``prs_cfar``, ``prs_angle`` and
 Later commits rebuild the kind, tag and half of a failed detection FIFO
 marker in ``prs_cfar`` and drop a failed detection. On that RTL (commit
 0a4d4d0) ``make ecc-sweep ECC_SWEEP_GROUPS=cfar ECC_FULL_CASES="ecc_cfar
-ecc_cfar_buffers"`` passed again: the ``cfar`` group with 845 checks,
-``ecc_cfar`` with every site 811 and ``ecc_cfar_buffers`` 65, none failed.
+ecc_cfar_buffers"`` passed again with no failed check: the ``cfar`` group (845 checks),
+``ecc_cfar`` with every site (811) and ``ecc_cfar_buffers`` (65).
 The other groups were not rerun on it.
 
 ECC injection
