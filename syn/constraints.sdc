@@ -33,25 +33,38 @@ foreach port [all_outputs] {
   }
 }
 
-# port delays, the far side taking 35% of the period at most. The far side launches from the
-# same balanced clock tree, so its minimum includes that insertion delay, which reached 490 ps
-# at the slow corner in the 5,500-flop tree of prs_axi. The core minimum of 30% covers it. With
-# 10%, 880 reset pins and 2,951 register and macro inputs of prs_axi failed hold after clock-tree
-# synthesis. The ingress minimum of 10% (625 ps) already covers it.
-if { $ing_domain } {
-  set ing_period [get_property [get_clocks ing_clk] period]
-  set_input_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_inputs
-  set_input_delay -clock ing_clk -min [expr {0.1 * $ing_period}] $ing_inputs
-  if { [llength $ing_outputs] > 0 } {
-    set_output_delay -clock ing_clk -max [expr {0.35 * $ing_period}] $ing_outputs
-    set_output_delay -clock ing_clk -min -10 $ing_outputs
+# leaf of a clock tree, the clock pin of the first flip-flop of the clock
+proc prs_tree_leaf { clock } {
+  foreach pin [all_registers -clock $clock -edge_triggered -clock_pins] {
+    if { [string match {DFF*} [get_property [get_cells -of_objects $pin] ref_name]] } {
+      return $pin
+    }
+  }
+  return {}
+}
+
+# port delays, the far side taking 35% of the period at most and 10% at least. The far side
+# launches and captures on the same balanced tree as the unit, so every delay is taken from the
+# clock arrival at a leaf of the unit's own tree. That carries the far side's insertion delay on
+# both bounds and at each corner, and is zero while the clock is ideal.
+proc prs_port_delays { clock inputs outputs } {
+  set period [get_property [get_clocks $clock] period]
+  set leaf [prs_tree_leaf $clock]
+  set reference [expr {[llength $leaf] > 0 ? [list -reference_pin $leaf] : [list]}]
+  if { [llength $inputs] > 0 } {
+    set_input_delay -clock $clock -max [expr {0.35 * $period}] {*}$reference $inputs
+    set_input_delay -clock $clock -min [expr {0.1 * $period}] {*}$reference $inputs
+  }
+  if { [llength $outputs] > 0 } {
+    set_output_delay -clock $clock -max [expr {0.35 * $period}] {*}$reference $outputs
+    set_output_delay -clock $clock -min -10 {*}$reference $outputs
   }
 }
 
-set_input_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_inputs
-set_input_delay -clock core_clk -min [expr {0.3 * $core_period}] $core_inputs
-set_output_delay -clock core_clk -max [expr {0.35 * $core_period}] $core_outputs
-set_output_delay -clock core_clk -min -10 $core_outputs
+if { $ing_domain } {
+  prs_port_delays ing_clk $ing_inputs $ing_outputs
+}
+prs_port_delays core_clk $core_inputs $core_outputs
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
