@@ -300,8 +300,9 @@ a fixed number of cycles after a register that shows its cause, as below.
      - the cycle after the error counts and ``err_minor`` or ``err_major``
        show it, which is four cycles after the unit presents its report
 
-A frame closed without a record steps its FRAMES_* count but does not set
-FRAME. A commit request that is accepted shows busy in COMMIT_STATUS but does
+A frame closed without a record steps FRAMES_DONE, or FRAMES_ABORTED or
+FRAMES_DROPPED when it was aborted or dropped, but does not set FRAME. A
+commit request that is accepted shows busy in COMMIT_STATUS but does
 not set PROFILE.
 
 For a frame record written as aborted or dropped, RING_HEAD shows the new
@@ -1916,7 +1917,8 @@ Registers
      - FRAMES_DONE
      - RO
      - 0
-     - frames closed with status good or truncated (wrapping)
+     - frames closed with status good or truncated, and processed frames
+       closed without a record (wrapping)
    * - 0x0C4
      - FRAMES_ABORTED
      - RO
