@@ -53,14 +53,14 @@ Reset of the core domain alone
    in flight; the block does not wait for outstanding responses.
    While ``core_rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
    ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``apb_pready``,
-   the four interrupts and the error pair are 0. ``m_axi_bready`` and
-   ``m_axi_rready`` rise in the cycle after the core logic leaves reset.
+   the four interrupts and the error pair are 0.
 
-The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
-released. An APB access that starts earlier, including one in the first
-cycle after the release, is held with ``apb_pready`` low until then and
-completes normally. A register write held this way completes one cycle
-after the core logic leaves reset (see APB4 slave). A beat offered in the
+With ``core_rst_n`` released between two ``core_clk`` edges, the core logic
+is out of reset after the second edge that follows. An APB access that
+starts earlier, including one in the first cycle after the release, is held
+with ``apb_pready`` low until then and completes normally. ``m_axi_bready``
+and ``m_axi_rready`` are 1 after the third edge, and a register write held
+in reset completes in that cycle (see APB4 slave). A beat offered in the
 first ``ing_clk`` cycle after ``ing_rst_n`` is released is not accepted,
 because the handshake takes a few cycles of both clocks; ``s_axis_tready``
 shows when it has completed.
