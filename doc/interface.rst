@@ -552,6 +552,9 @@ frame ahead of it has released its half waits for that release, so its *T*
 counts from there. Frames that break the rule are dropped with ``NO_HALF``,
 never silently.
 
+The rule is that of the product. A block built with smaller size parameters
+(see Size parameters) gives the same results, but can take longer than *T*.
+
 Commit
 ------
 
