@@ -1379,12 +1379,12 @@ DDM band fold and band search
    (and its detection record reports) are those of *F*. DDM detections are
    reported in order of increasing *r*, then increasing *u*.
 
-Only the first ``max_dets`` detections of a frame are kept; later ones are
-dropped, counted and flagged (word 2 bit 18), and the frame status becomes
-truncated. With policy DROP, a detection that finds the 64-entry detection
-FIFO full is dropped, counted and flagged (bit 17), and the status becomes
-truncated. With policy STALL the FIFO holds back the Doppler FFT and nothing
-is lost.
+Only the first ``max_dets`` detections of a frame that enter the detection
+FIFO are kept. Later ones are dropped, counted and flagged (word 2 bit 18),
+and the frame status becomes truncated. With policy DROP, a detection that
+finds the 64-entry detection FIFO full is dropped, counted and flagged (bit
+17), and the status becomes truncated. With policy STALL the FIFO holds back
+the Doppler FFT and nothing is lost.
 
 Beamforming
 ~~~~~~~~~~~
