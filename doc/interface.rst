@@ -1992,11 +1992,12 @@ port 1 priority 1 and limit 16, write port 2 priority 2 and limit 4, QoS 0.
 The arbiter grants the highest priority among requesters below their limit,
 round robin within a priority. A port holds a burst from its grant until the
 burst's ``BRESP`` or last read beat has been taken, or, with an error
-response, until the burst has been reported. A limit of 0, or of 16 to 31,
-allows 16 bursts. While a frame is being captured, write port 1 holds at most
-``dfft_capture_limit`` IDs, and write ports 1 and 2 are granted only while
-the free write IDs plus those held by port 0 exceed the reserve, so at least
-the reserve stays for port 0.
+response, until the burst has been reported. A port limit of 0, or of 16 to
+31, allows 16 bursts. While a frame is being captured, write port 1 holds at
+most ``dfft_capture_limit`` IDs, and write ports 1 and 2 are granted only
+while the free write IDs plus those held by port 0 exceed the reserve, so at
+least the reserve stays for port 0. A ``dfft_capture_limit`` of 0 holds back
+the write-back for the whole capture.
 
 AXI_RD_CFG*, AXI_WR_CFG* and AXI_CAPTURE are not locked and can be written
 while frames run. The arbiter uses new values of them from the second cycle after
