@@ -1307,7 +1307,10 @@ sample of chirp *c* = *l* ``n_tx`` + *t* for loop *l* = 0 to *L* - 1 in TDM
 the frame, *y* = rnd(*x*, *e*\ :sub:`max` - *e*\ :sub:`c`), windowed with the
 Doppler window, sat16(rnd(*y* *w*\ [*l*], 15)), and zero-padded from *L* to
 *N*\ :sub:`d`. The FFT above gives *X*, and the range-Doppler cube holds
-sat16(rnd(*X*, ``dop_shift``)).
+sat16(rnd(*X*, ``dop_shift``)). The least ``dop_shift`` that keeps a
+full-scale target from saturating is the least with 2\ :sup:`15 + dop_shift`
+above the sum of the window coefficients *w*\ [0] to *w*\ [*L* - 1], which is
+at most ``dop_log2``.
 
 CFAR
 ~~~~
