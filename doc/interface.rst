@@ -694,10 +694,11 @@ the same cycle as the new STATUS bits 31:16 of the frame that takes the slot
 (see Frame start).
 
 A superseded slot returns to IDLE when its count of frames in flight reaches
-zero. SLOT_STATE shows it IDLE from the second cycle after the FRAMES_* step
-of its last frame, or, when no frame of it is still in flight as the new
-slot takes effect, from the cycle after SLOT_STATE shows the new slot
-ACTIVE.
+zero. It shows ACTIVE until then, so more than one slot can show ACTIVE, and
+STATUS bits 6:5 name the running slot. SLOT_STATE shows a superseded slot
+IDLE from the second cycle after the FRAMES_* step of its last frame, or,
+when no frame of it is still in flight as the new slot takes effect, from
+the cycle after SLOT_STATE shows the new slot ACTIVE.
 
 CRC
 ~~~
@@ -1837,7 +1838,7 @@ Registers
      - RO
      - 0
      - bits 4\ *s* + 2:4\ *s* state of slot *s* (0 IDLE, 1 CHECKING, 2 LOADING,
-       3 ARMED, 4 ACTIVE)
+       3 ARMED, 4 ACTIVE, also while superseded)
    * - 0x054
      - FRAME_COUNT
      - RO
