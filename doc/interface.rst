@@ -594,9 +594,10 @@ working RAMs over the configuration bus, and moves it to ARMED. The image scan
 reads one word per cycle and the table load copies 992 words. The steering
 matrix is read with up to eight 16-beat bursts in flight, returned beats may
 arrive in any order, and the CRC takes one beat (eight words) per cycle in
-address order, so the matrix check takes about one cycle per beat plus the
-memory latency. An error response to one of these reads rejects the commit
-with ``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
+address order, so the matrix check takes about one cycle per beat, or one
+round trip of the memory per 128 beats where that is longer, plus the
+latency. An error response to one of these reads rejects the commit with
+``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
 These reads carry in ``ARUSER`` the named slot and the frame number *N* +
 32,768 (modulo 2\ :sup:`16`), where *N* is the next frame number (STATUS bits
 31:16) in the cycle the image checks pass. No frame in flight has that
