@@ -53,14 +53,14 @@ Reset of the core domain alone
    in flight; the block does not wait for outstanding responses.
    While ``core_rst_n`` is low, ``m_axi_awvalid``, ``m_axi_wvalid``,
    ``m_axi_arvalid``, ``m_axi_bready``, ``m_axi_rready``, ``apb_pready``,
-   the four interrupts and the error pair are 0. ``m_axi_bready`` and
-   ``m_axi_rready`` rise in the cycle after the core logic leaves reset.
+   the four interrupts and the error pair are 0.
 
-The core logic leaves reset two ``core_clk`` cycles after ``core_rst_n`` is
-released. An APB access that starts earlier, including one in the first
-cycle after the release, is held with ``apb_pready`` low until then and
-completes normally. A register write held this way completes one cycle
-after the core logic leaves reset (see APB4 slave). A beat offered in the
+With ``core_rst_n`` released between two ``core_clk`` edges, the core logic
+is out of reset after the second edge that follows. An APB access that
+starts earlier, including one in the first cycle after the release, is held
+with ``apb_pready`` low until then and completes normally. ``m_axi_bready``
+and ``m_axi_rready`` are 1 after the third edge, and a register write held
+in reset completes in that cycle (see APB4 slave). A beat offered in the
 first ``ing_clk`` cycle after ``ing_rst_n`` is released is not accepted,
 because the handshake takes a few cycles of both clocks; ``s_axis_tready``
 shows when it has completed.
@@ -300,8 +300,9 @@ a fixed number of cycles after a register that shows its cause, as below.
      - the cycle after the error counts and ``err_minor`` or ``err_major``
        show it, which is four cycles after the unit presents its report
 
-A frame closed without a record steps its FRAMES_* count but does not set
-FRAME. A commit request that is accepted shows busy in COMMIT_STATUS but does
+A frame closed without a record steps FRAMES_DONE, or FRAMES_ABORTED or
+FRAMES_DROPPED when it was aborted or dropped, but does not set FRAME. A
+commit request that is accepted shows busy in COMMIT_STATUS but does
 not set PROFILE.
 
 For a frame record written as aborted or dropped, RING_HEAD shows the new
@@ -551,6 +552,9 @@ frame ahead of it has released its half waits for that release, so its *T*
 counts from there. Frames that break the rule are dropped with ``NO_HALF``,
 never silently.
 
+The rule is that of the product. A block built with smaller size parameters
+(see Size parameters) gives the same results, but can take longer than *T*.
+
 Commit
 ------
 
@@ -590,9 +594,10 @@ working RAMs over the configuration bus, and moves it to ARMED. The image scan
 reads one word per cycle and the table load copies 992 words. The steering
 matrix is read with up to eight 16-beat bursts in flight, returned beats may
 arrive in any order, and the CRC takes one beat (eight words) per cycle in
-address order, so the matrix check takes about one cycle per beat plus the
-memory latency. An error response to one of these reads rejects the commit
-with ``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
+address order, so the matrix check takes about one cycle per beat, or one
+round trip of the memory per 128 beats where that is longer, plus the
+latency. An error response to one of these reads rejects the commit with
+``COMMIT_STEER``. It is counted in AXI_ERRORS and aborts no frame.
 These reads carry in ``ARUSER`` the named slot and the frame number *N* +
 32,768 (modulo 2\ :sup:`16`), where *N* is the next frame number (STATUS bits
 31:16) in the cycle the image checks pass. No frame in flight has that
@@ -690,10 +695,11 @@ the same cycle as the new STATUS bits 31:16 of the frame that takes the slot
 (see Frame start).
 
 A superseded slot returns to IDLE when its count of frames in flight reaches
-zero. SLOT_STATE shows it IDLE from the second cycle after the FRAMES_* step
-of its last frame, or, when no frame of it is still in flight as the new
-slot takes effect, from the cycle after SLOT_STATE shows the new slot
-ACTIVE.
+zero. It shows ACTIVE until then, so more than one slot can show ACTIVE, and
+STATUS bits 6:5 name the running slot. SLOT_STATE shows a superseded slot
+IDLE from the second cycle after the FRAMES_* step of its last frame, or,
+when no frame of it is still in flight as the new slot takes effect, from
+the cycle after SLOT_STATE shows the new slot ACTIVE.
 
 CRC
 ~~~
@@ -1303,7 +1309,10 @@ sample of chirp *c* = *l* ``n_tx`` + *t* for loop *l* = 0 to *L* - 1 in TDM
 the frame, *y* = rnd(*x*, *e*\ :sub:`max` - *e*\ :sub:`c`), windowed with the
 Doppler window, sat16(rnd(*y* *w*\ [*l*], 15)), and zero-padded from *L* to
 *N*\ :sub:`d`. The FFT above gives *X*, and the range-Doppler cube holds
-sat16(rnd(*X*, ``dop_shift``)).
+sat16(rnd(*X*, ``dop_shift``)). The least ``dop_shift`` that keeps a
+full-scale target from saturating is the least with 2\ :sup:`15 + dop_shift`
+above the sum of the window coefficients *w*\ [0] to *w*\ [*L* - 1], which is
+at most ``dop_log2``.
 
 CFAR
 ~~~~
@@ -1375,12 +1384,12 @@ DDM band fold and band search
    (and its detection record reports) are those of *F*. DDM detections are
    reported in order of increasing *r*, then increasing *u*.
 
-Only the first ``max_dets`` detections of a frame are kept; later ones are
-dropped, counted and flagged (word 2 bit 18), and the frame status becomes
-truncated. With policy DROP, a detection that finds the 64-entry detection
-FIFO full is dropped, counted and flagged (bit 17), and the status becomes
-truncated. With policy STALL the FIFO holds back the Doppler FFT and nothing
-is lost.
+Only the first ``max_dets`` detections of a frame that enter the detection
+FIFO are kept. Later ones are dropped, counted and flagged (word 2 bit 18),
+and the frame status becomes truncated. With policy DROP, a detection that
+finds the 64-entry detection FIFO full is dropped, counted and flagged (bit
+17), and the status becomes truncated. With policy STALL the FIFO holds back
+the Doppler FFT and nothing is lost.
 
 Beamforming
 ~~~~~~~~~~~
@@ -1830,7 +1839,7 @@ Registers
      - RO
      - 0
      - bits 4\ *s* + 2:4\ *s* state of slot *s* (0 IDLE, 1 CHECKING, 2 LOADING,
-       3 ARMED, 4 ACTIVE)
+       3 ARMED, 4 ACTIVE, also while superseded)
    * - 0x054
      - FRAME_COUNT
      - RO
@@ -1916,7 +1925,8 @@ Registers
      - FRAMES_DONE
      - RO
      - 0
-     - frames closed with status good or truncated (wrapping)
+     - frames closed with status good or truncated, and processed frames
+       closed without a record (wrapping)
    * - 0x0C4
      - FRAMES_ABORTED
      - RO
@@ -1987,11 +1997,12 @@ port 1 priority 1 and limit 16, write port 2 priority 2 and limit 4, QoS 0.
 The arbiter grants the highest priority among requesters below their limit,
 round robin within a priority. A port holds a burst from its grant until the
 burst's ``BRESP`` or last read beat has been taken, or, with an error
-response, until the burst has been reported. A limit of 0, or of 16 to 31,
-allows 16 bursts. While a frame is being captured, write port 1 holds at most
-``dfft_capture_limit`` IDs, and write ports 1 and 2 are granted only while
-the free write IDs plus those held by port 0 exceed the reserve, so at least
-the reserve stays for port 0.
+response, until the burst has been reported. A port limit of 0, or of 16 to
+31, allows 16 bursts. While a frame is being captured, write port 1 holds at
+most ``dfft_capture_limit`` IDs, and write ports 1 and 2 are granted only
+while the free write IDs plus those held by port 0 exceed the reserve, so at
+least the reserve stays for port 0. A ``dfft_capture_limit`` of 0 holds back
+the write-back for the whole capture.
 
 AXI_RD_CFG*, AXI_WR_CFG* and AXI_CAPTURE are not locked and can be written
 while frames run. The arbiter uses new values of them from the second cycle after
