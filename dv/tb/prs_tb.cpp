@@ -561,6 +561,14 @@ bool Env::run_until(const std::function<bool()>& cond, uint64_t limit) {
   return cond();
 }
 
+void Env::run_to_ps(uint64_t ps) {
+  while (std::min(next_core_ps_, next_ing_ps_) < ps) half_step();
+  if (ps > time_ps) {
+    time_ps = ps;
+    ctx->time(time_ps);
+  }
+}
+
 void Env::check(bool ok, const std::string& what) {
   checks++;
   if (!ok) {

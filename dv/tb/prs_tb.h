@@ -215,6 +215,12 @@ class Env {
   void run_core(uint64_t cycles);
   // run until cond() or the limit; false on time-out
   bool run_until(const std::function<bool()>& cond, uint64_t limit);
+  // times of the next rising edge of each clock
+  uint64_t next_core_edge_ps() const { return core_level_ ? next_core_ps_ + CORE_PERIOD_PS / 2 : next_core_ps_; }
+  uint64_t next_ing_edge_ps() const { return ing_level_ ? next_ing_ps_ + ING_PERIOD_PS / 2 : next_ing_ps_; }
+  // Takes every clock edge before the given time and stops there, so that a reset or input set next changes
+  // at that phase of both clocks. An edge at exactly that time comes after the change.
+  void run_to_ps(uint64_t ps);
   void check(bool ok, const std::string& what);
   unsigned checks = 0;
   unsigned failures = 0;
