@@ -27,6 +27,7 @@ TOP_CASES += ring_tail_check
 TOP_CASES += close_refused
 TOP_CASES += ecc_fifo_frame
 TOP_CASES += ecc_fifo_marker ecc_fifo_detection fifo_queue ecc_fifo_queue
+TOP_CASES += ing_reset_phase
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
@@ -103,6 +104,17 @@ abort-sweep:
 	  timeout 1800 $(TOP_BIN) --case $$name --seed $$seed --opt all=1 > $(TOP_BUILD)/$$name.$$seed.log; result=$$?; \
 	  grep -E '^FAIL|^    .*(pass|FAIL)$$|passed' $(TOP_BUILD)/$$name.$$seed.log; [ $$result = 0 ] || status=1; \
 	done; done; exit $$status
+
+# the ingress reset placed at more instants and phases than CI takes, 36 resets per seed
+ING_RESET_SEEDS ?= 1 2 3 4
+.PHONY: ing-reset-sweep
+ing-reset-sweep:
+	$(MAKE) --no-print-directory build-top
+	status=0; for seed in $(ING_RESET_SEEDS); do \
+	  timeout 3600 $(TOP_BIN) --case ing_reset_phase --seed $$seed --opt all=1 > $(TOP_BUILD)/ing_reset_phase.$$seed.log; \
+	  result=$$?; echo "ing_reset_phase seed $$seed: exit $$result"; \
+	  grep -E '^FAIL|^  [0-9]+ resets|passed' $(TOP_BUILD)/ing_reset_phase.$$seed.log; [ $$result = 0 ] || status=1; \
+	done; exit $$status
 
 # the other cases whose CI runs take a sample of a sweep or leave out a leading frame, each run whole, and
 # capture_1024, whose frame CI runs inside sizes
