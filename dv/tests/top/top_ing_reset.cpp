@@ -129,6 +129,7 @@ void ing_reset_phase_case(Bench &b) {
     std::string who;
   };
   std::vector<TileBound> bounds;
+  const uint32_t ctrl = b.reg(PRS_CTRL), irq_enable = b.reg(PRS_IRQ_ENABLE);
   unsigned in_processing = 0, previous_in_window = 0;
   std::map<Outcome, unsigned> seen;
 
@@ -136,11 +137,13 @@ void ing_reset_phase_case(Bench &b) {
     const Point point = points[k];
     const std::string who = "reset " + std::to_string(k) + " (" + point_name(point) + ")";
 
-    // the frame two back is recorded, so the cut frame finds a free cube half
+    // The frame two back is recorded, so the cut frame finds a free cube half. A frame cut on its last
+    // beat can complete good, and then the next frame needs the half of the previous one at once.
+    const size_t pending = point == Point::FrameEnd ? 0 : 1;
     env.check(env.run_until([&] {
       if ((env.core_cycle & 1023) == 0) b.service();
-      return b.expected.size() <= 1;
-    }, 400000), who + ": frames before the previous one recorded");
+      return b.expected.size() <= pending;
+    }, 400000), who + ": " + (pending ? "frames before the previous one recorded" : "every frame before recorded"));
     const uint32_t errors_before = b.reg(PRS_ERR_MINOR_COUNT);
 
     // the cut frame follows the previous one back to back, and the reset is placed around one of its beats
@@ -236,6 +239,7 @@ void ing_reset_phase_case(Bench &b) {
     const uint32_t errors = b.reg(PRS_ERR_MINOR_COUNT) - errors_before;
     const uint32_t last = b.reg(PRS_ERR_LAST_MINOR);
     const uint16_t last_frame = uint16_t(last >> PRS_ERR_FRAME_SHIFT);
+    env.check(b.reg(PRS_CTRL) == ctrl && b.reg(PRS_IRQ_ENABLE) == irq_enable, who + ": CTRL and IRQ_ENABLE unchanged");
     Outcome outcome = Outcome::Invalid;
     if (errors == 0) outcome = Outcome::None;
     if (errors == 1 && (last & PRS_ERR_REASON_MASK) == PRS_RSN_INGRESS_RESET) {
