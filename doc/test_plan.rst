@@ -360,6 +360,88 @@ detections, so the batch that follows it can still fill all 32 lanes. An
 armed lane that no later write reaches keeps bit 31 of ECC_INJECT set, and
 every case requires that bit to clear, so an unwritten lane fails the case.
 
+Ingress reset placement
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``ing_reset_phase`` asserts ``ing_rst_n`` at chosen beats of the stream and
+at any phase of both clocks. The harness can stop between clock edges at any
+picosecond, so each assertion falls at a random instant around the chosen
+beat, on the ``ing_clk`` edge that would take it, or on or 1 ps after a
+``core_clk`` edge. The release follows one core cycle to eight ingress
+cycles later, again at a random phase. Meanwhile the source offers up to 700
+further beats of the cut frame (200 in CI) and then the next frame, so a beat
+waits at the port from the first ingress cycle after the release. The frame
+before the cut frame is a good one and is still processed, except at the
+last chirp-end beat and at the first reset in CI, which has none. At the
+last chirp-end beat it has been recorded first, because a cut frame that
+completes good holds a cube half and the next frame needs the other.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - Placement
+     - Outcomes allowed
+   * - first chirp
+     - a beat from 32 to 255 of the frame
+     - the frame is aborted
+   * - middle of a chirp
+     - a beat of chirp 1 to 14 other than its first and last (chirp 1 in
+       CI)
+     - the frame is aborted
+   * - chirp-end beat
+     - the last beat of chirp 0 to 14 (0 or 1 in CI)
+     - the frame is aborted
+   * - last chirp-end beat
+     - from the ingress cycle that offers the last beat of the frame to
+       three cycles after it
+     - the frame is aborted, or is recorded good if its last beat was
+       accepted
+   * - frame-start beat
+     - from the ingress cycle that offers the frame-start beat, right
+       behind the previous frame where the cube halves allow it, to three
+       cycles after it
+     - the new frame is aborted if its frame-start beat was accepted, or it
+       never opens
+   * - gap between frames
+     - 0 to 39 ingress cycles after the last beat of a frame
+     - nothing is aborted
+
+No beat written before a reset is read after it, so a frame whose last beat
+was accepted shortly before the assertion can lose that beat in the FIFO. At
+a frame-start beat or in a gap, the frame before may therefore also be
+aborted when its last beat was accepted within 64 core cycles of the
+assertion, and a frame-start beat behind it then never opens its frame. The
+64 cycles are the case's own margin, far above the time a beat takes to
+cross at full rate. The case learns the outcome from ERR_MINOR_COUNT and
+ERR_LAST_MINOR, requires it to be one of those allowed, and then checks the
+following:
+
+* no beat is accepted and ``s_axis_tready`` is low in every core cycle
+  while the reset is asserted, the beat offered in the first ingress cycle
+  after the release is refused, beats are accepted again within 2,000 core
+  cycles, an ID read started in the first core cycle after the release
+  completes without ``PSLVERR``, and CTRL and IRQ_ENABLE keep their values
+* a reset closes at most one frame, and its record has status aborted and
+  reason ``INGRESS_RESET``. A cut frame writes no more range-cube tiles than
+  its chirps accepted before the reset fill, so the beats after the release
+  are discarded up to the next frame start
+* every other frame, the frame after each reset among them, is recorded
+  good and equals the model's, detection records included, and no record of
+  any other frame appears
+* at the end FRAMES_DONE, FRAMES_ABORTED, FRAMES_DROPPED (0), FRAME_COUNT,
+  ERR_MINOR_COUNT (one per aborted frame) and ERR_MAJOR_COUNT (0) agree with
+  the outcomes, so no frame was opened twice or aborted by another reason
+
+The simulation has no delays. Every flop that samples a signal at a clock
+edge sees the same value, and no synchronizer flop goes metastable. A reset
+edge that reaches some core-side flops before a ``core_clk`` edge and
+others after it is never modeled, so the case cannot show a fault that needs
+that spread, such as a read side that takes the assertion of the ingress
+reset both as an asynchronous clear and as data. The case checks the rule
+at the ports for assertions at random and edge-aligned phases of both
+clocks, and serves as the regression at the ports for such a fault.
+
 Specified timing
 ~~~~~~~~~~~~~~~~
 
@@ -904,6 +986,15 @@ cycles more than the drain bound.
    * - ``abort_watchdog``
      - one of the four cells, chosen by the seed
      - ``make abort-sweep``: every cell on seeds 2 to 9
+   * - ``ing_reset_phase``
+     - two resets. The first falls at a point in the first two chirps of
+       the first frame, chosen by the seed, with no frame ahead of it. The
+       second falls on the frame-start beat behind the next frame, which is
+       still processed. The frame after it is checked up to its capture
+       (range cube, exponents, every tile written once) and not its record
+     - ``make ing-reset-sweep``: 36 resets on each of seeds 1 to 4, six at
+       each point, behind a good frame, with every frame checked up to its
+       record
    * - ``inflight``
      - the set-up up to its check that four frames hold bursts, which
        fails (a known issue), so the case ends there
