@@ -61,9 +61,9 @@ void ing_reset_phase_case(Bench &b) {
   std::mt19937_64 rng(env.rng());
   auto draw = [&](uint64_t below) { return below ? rng() % below : 0; };
 
-  // Placements. A frame-start beat comes after a cut late in a frame, so that the frame two back has
-  // released its half and the cut frame can follow the previous one without a gap. CI cuts the first
-  // frame in its first two chirps and then resets on the frame-start beat behind the next one.
+  // CI cuts the first frame in its first two chirps and then resets on the frame-start beat behind the
+  // next one. In the long version a frame-start beat follows a cut late in a frame, so that the frame two
+  // back has released its half and the cut frame can follow the previous one without a gap.
   std::vector<Point> points;
   if (all) {
     const Point order[] = {Point::MidChirp,  Point::FrameStart, Point::FirstChirp,
