@@ -330,23 +330,26 @@ package prs_pkg;
     logic                    err;
   } prs_rd_dat_t;
 
-  // burst is the requester's own identity of the burst, returned with its response
+  // burst is the requester's own identity of the burst, returned with its response. Every beat of
+  // the burst writes bytes 0 to last_byte, so last_byte is all ones except in exponent-table bursts.
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0] addr;
-    logic [AXI_LEN_W-1:0]  len;
-    prs_tag_t              tag;
-    logic [BURST_ID_W-1:0] burst;
+    logic [AXI_ADDR_W-1:0]         addr;
+    logic [AXI_LEN_W-1:0]          len;
+    prs_tag_t                      tag;
+    logic [BURST_ID_W-1:0]         burst;
+    logic [$clog2(AXI_STRB_W)-1:0] last_byte;
   } prs_wr_req_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
     logic                  last;
   } prs_wr_dat_t;
 
+  // poison marks a burst with a beat read uncorrectable from the write buffer
   typedef struct packed {
     prs_tag_t              tag;
     logic                  err;
+    logic                  poison;
     logic [BURST_ID_W-1:0] burst;
   } prs_wr_rsp_t;
 

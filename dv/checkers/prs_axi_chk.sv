@@ -449,6 +449,15 @@ module prs_axi_chk
   a_w_beats_max :
   assert property (@(posedge core_clk) disable iff (!core_rst_n) w_fire |-> w_beats_q < 8'd16);
 
+  // strobes enable bytes 0 up to some byte, and all of them in a burst of more than one beat
+  a_w_strb_run :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      m_axi_wvalid |-> m_axi_wstrb[0] && ((m_axi_wstrb & (m_axi_wstrb + 1'b1)) == '0));
+
+  a_w_strb_full :
+  assert property (@(posedge core_clk) disable iff (!core_rst_n)
+      m_axi_wvalid && (w_beats_q != '0 || !m_axi_wlast) |-> &m_axi_wstrb);
+
   // valid and ready on the five channels
   a_aw_stable :
   assert property (@(posedge core_clk) disable iff (!core_rst_n)

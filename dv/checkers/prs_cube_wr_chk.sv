@@ -117,6 +117,10 @@ module prs_cube_wr_chk
   no_new_request_on_hold :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_shown_q |-> !hold);
 
+  // only the single-beat exponent bursts write part of a beat
+  tile_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr.len != '0 |-> &wr.last_byte);
+
   // data never ahead of its request, responses never ahead of requests
   logic [15:0] request_beats_q;
   logic [15:0] data_beats_q;

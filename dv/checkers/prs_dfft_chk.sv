@@ -88,8 +88,8 @@ module prs_dfft_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_valid |-> wr.len == AXI_LEN_W'(15) && wr.addr[8:0] == '0 && wr.tag == job_tag);
 
-  a_wdat_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wdat_valid |-> &wdat.strb);
+  a_wr_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> &wr.last_byte);
 
   // no response without a request in flight
   a_rdat_expected :

@@ -76,8 +76,8 @@ module prs_post_chk
                    && ((wr_req.addr - ring_base + ((AXI_ADDR_W'(wr_req.len) + 1'b1) << 5))
                        <= (AXI_ADDR_W'(ring_size) << 5)));
 
-  wdat_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wdat_valid |-> wdat.strb == '1);
+  wr_full :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_req.last_byte == '1);
 
   // the offset dividers and the cordic line up with the side data
   units_aligned :

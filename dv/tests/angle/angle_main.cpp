@@ -865,12 +865,13 @@ void tick() {
     read_request(steer_port, dut->s_req_addr, dut->s_req_len, dut->s_req_offset, dut->s_req_tag & 0xFFFF,
                  "steering");
   }
-  if (dut->w_req_valid && dut->w_req_ready)
+  if (dut->w_req_valid && dut->w_req_ready) {
+    check(dut->w_req_last_byte == 31, "ring write strobes");
     write_requests.push_back({dut->w_req_addr, unsigned(dut->w_req_len) + 1, unsigned(dut->w_req_tag)});
+  }
   if (dut->w_dat_valid && dut->w_dat_ready) {
     Beat b;
     for (unsigned k = 0; k < 8; ++k) b[k] = dut->w_dat_data[k];
-    check(dut->w_dat_strb == 0xFFFFFFFFu, "ring write strobes");
     write_beats.emplace_back(b, bool(dut->w_dat_last));
   }
   if (dut->beam_fire) on_beam();

@@ -103,10 +103,10 @@ module prs_angle_tb
     output logic [ 39:0] w_req_addr,
     output logic [  3:0] w_req_len,
     output logic [ 17:0] w_req_tag,
+    output logic [  4:0] w_req_last_byte,
     output logic         w_dat_valid,
     input  logic         w_dat_ready,
     output logic [255:0] w_dat_data,
-    output logic [ 31:0] w_dat_strb,
     output logic         w_dat_last,
     input  logic         w_rsp_valid,
     input  logic [ 17:0] w_rsp_tag,
@@ -393,8 +393,8 @@ module prs_angle_tb
   assign w_req_addr = w_req.addr;
   assign w_req_len = w_req.len;
   assign w_req_tag = w_req.tag;
+  assign w_req_last_byte = w_req.last_byte;
   assign w_dat_data = w_dat.data;
-  assign w_dat_strb = w_dat.strb;
   assign w_dat_last = w_dat.last;
 
   assign beam_fire = angle_post_valid & post_angle_ready & link_open;

@@ -62,6 +62,7 @@ struct Phase {
     bool reset_mid;
     unsigned rd_mask;
     unsigned wr_mask;
+    double partial = 0.2;  // share of single-beat writes with partial strobes
 };
 
 struct RdReq {
@@ -88,9 +89,11 @@ struct WrReq {
     int err;
     int page;
     std::vector<Beat> data;
-    std::vector<uint32_t> strb;
+    int last_byte = 31;  // every beat writes bytes 0 to last_byte
     bool accepted = false;
     int beats_offered = 0;
+
+    uint32_t strobe() const { return last_byte == 31 ? 0xFFFFFFFFu : (1u << (last_byte + 1)) - 1; }
 };
 
 struct MemRd {
@@ -161,6 +164,12 @@ int page_err(int page) {
 }
 
 uint64_t page_addr(int page) { return BASE + (uint64_t)page * 4096; }
+
+std::string hex32(uint32_t value) {
+    char text[16];
+    std::snprintf(text, sizeof text, "0x%08X", value);
+    return text;
+}
 
 class Bench {
 public:
@@ -238,6 +247,8 @@ public:
     uint64_t table_full_cycles = 0;
     uint64_t ecc_corr_events = 0;
     uint64_t ecc_uncorr_events = 0;
+    uint64_t poison_responses = 0;
+    uint64_t corrupt_landed = 0;
     int ecc_expect_slot = -1;
     int ecc_expect_frame = -1;
     bool in_reset = false;
@@ -337,9 +348,10 @@ public:
             Beat beat;
             for (int w = 0; w < WORDS; w++) beat[w] = (uint32_t)rng();
             req.data.push_back(beat);
-            req.strb.push_back(chance(0.8) ? 0xFFFFFFFFu : (uint32_t)rng());
             pending_wbeats[(req.addr >> 5) + b] = {uid, b};
         }
+        // partial strobes only in single-beat bursts, as in the exponent-table writes
+        if (req.len == 0 && chance(ph->partial)) req.last_byte = irand(0, 30);
         page_writes[page]++;
         writes[uid] = req;
         wr_list[port].push_back(uid);
@@ -421,6 +433,7 @@ public:
                 t.wr_slot[p] = w.slot;
                 t.wr_frame[p] = w.frame;
                 t.wr_burst[p] = w.burst;
+                t.wr_last_byte[p] = w.last_byte;
             } else if (in_reset) {
                 wr_valid |= (unsigned)chance(0.5) << p;
                 t.wr_addr[p] = BASE;
@@ -433,7 +446,6 @@ public:
                 int b = w.beats_offered;
                 wdat_valid |= 1u << p;
                 set_beat(t.wdat_data[p], w.data[b]);
-                t.wdat_strb[p] = w.strb[b];
                 if (b == w.len) wdat_last |= 1u << p;
             } else {
                 wdat_offered[p] = false;
@@ -564,6 +576,10 @@ public:
             check(t.wrsp_slot[p] == (unsigned)w.slot && t.wrsp_frame[p] == (unsigned)w.frame, "write response tag");
             check((int)t.wrsp_burst[p] == w.burst, "write response burst identity");
             check((bool)(t.wrsp_err >> p & 1) == (w.err != 0), "write response err flag");
+            bool poisoned = inj_double && corrupt_beat.second >= 0 && corrupt_beat.first == uid;
+            check((bool)(t.wrsp_poison >> p & 1) == poisoned,
+                  std::string("write response poison flag, expected ") + (poisoned ? "1" : "0"));
+            if (t.wrsp_poison >> p & 1) poison_responses++;
             writes_done++;
             page_writes[w.page]--;
             if (w.err)
@@ -788,9 +804,17 @@ public:
                 int b = it->second.second;
                 WrReq& w = writes[uid];
                 bool corrupt_ok = (corrupt_beat.first == uid && corrupt_beat.second == b && inj_double);
-                if (!corrupt_ok) {
-                    check(wb.data == w.data[b] && wb.strb == w.strb[b], "write data at " + std::to_string(addr));
+                // a beat read uncorrectable keeps the strobes of its request, and only data bits 0 and 1
+                // of the buffer word, which the injection flips, may differ
+                check(wb.strb == w.strobe(), "write strobes at " + std::to_string(addr) + ": got " +
+                                                 hex32(wb.strb) + " expected " + hex32(w.strobe()) +
+                                                 (corrupt_ok ? " (uncorrectable beat)" : ""));
+                Beat want = w.data[b];
+                if (corrupt_ok) {
+                    want[0] = (want[0] & ~3u) | (wb.data[0] & 3u);
+                    corrupt_landed++;
                 }
+                check(wb.data == want, "write data at " + std::to_string(addr));
                 if (!w.err) {
                     Beat cur = mem_read(addr);
                     for (int byte = 0; byte < 32; byte++) {
@@ -915,6 +939,7 @@ bool run_phase(Bench& bench, const Phase& phase) {
     uint64_t mw = 0;
     bench.last_progress = cycle;
     bench.ecc_corr_events = bench.ecc_uncorr_events = 0;
+    bench.poison_responses = bench.corrupt_landed = 0;
     if (phase.ecc) {
         bench.inj_arm = true;
         bench.inj_double = phase.ecc == 2;
@@ -987,11 +1012,20 @@ bool run_phase(Bench& bench, const Phase& phase) {
         check(bench.inj_seen, "ecc injection never happened");
         if (phase.ecc == 1) check(bench.ecc_corr_events == 1 && bench.ecc_uncorr_events == 0, "single-bit ecc event");
         if (phase.ecc == 2) check(bench.ecc_uncorr_events == 1 && bench.ecc_corr_events == 0, "double-bit ecc event");
-        std::printf("  ecc: corrected %llu uncorrectable %llu\n", (unsigned long long)bench.ecc_corr_events,
-                    (unsigned long long)bench.ecc_uncorr_events);
+        if (phase.ecc == 2) {
+            check(bench.corrupt_landed == 1, "uncorrectable beat reached the memory");
+            check(bench.poison_responses == 1, "one poisoned write response");
+            check(bench.err_pulses == errs0, "poisoned burst reported as an axi error");
+        } else {
+            check(bench.poison_responses == 0, "poisoned write response after a corrected read");
+        }
+        std::printf("  ecc: corrected %llu uncorrectable %llu poisoned responses %llu\n",
+                    (unsigned long long)bench.ecc_corr_events, (unsigned long long)bench.ecc_uncorr_events,
+                    (unsigned long long)bench.poison_responses);
         bench.corrupt_beat = {0, -1};
     } else {
         check(bench.ecc_corr_events == 0 && bench.ecc_uncorr_events == 0, "ecc event without injection");
+        check(bench.poison_responses == 0, "poisoned write response without injection");
     }
     return failures == fail_before;
 }
@@ -1226,6 +1260,10 @@ int main(int argc, char** argv) {
          0x1},
         {"ecc-double-ring", 3000, 0.0, 0.5, 0, 15, 0, 0, 0, 0, 0, 0.0, 2, 20, 0, 0, 2, false, -1, -1, false, 2, false,
          0x0, 0x4},
+        {"ecc-double-dfft", 3000, 0.0, 0.5, 0, 15, 0.2, 0.2, 0.2, 0, 0, 0.0, 2, 20, 0, 0, 2, false, -1, -1, false, 2,
+         false, 0x0, 0x2},
+        {"ecc-double-part", 3000, 0.0, 0.5, 0, 0, 0.2, 0.2, 0.2, 0, 0, 0.0, 2, 20, 0, 0, 2, false, -1, -1, false, 2,
+         false, 0x0, 0x1, 1.0},
         {"reset", 10000, 0.5, 0.5, 0, 15, 0.2, 0.2, 0.2, 0.2, 0.2, 0.1, 1, 60, 0.02, 0, 3, false, -1, -1, false, 0, true,
          0xF, 0x7},
         {"reorder", 15000, 0.4, 0.6, 0, 15, 0.1, 0.1, 0.1, 0.1, 0.1, 0.1, 1, 500, 0.02, 0, 3, false, -1, -1, false, 0,

@@ -26,15 +26,16 @@ module prs_axi_tb
     input  logic [          SLOT_W-1:0] wr_slot           [        WR_PORTS],
     input  logic [         FRAME_W-1:0] wr_frame          [        WR_PORTS],
     input  logic [      BURST_ID_W-1:0] wr_burst          [        WR_PORTS],
+    input  logic [                 4:0] wr_last_byte      [        WR_PORTS],
     input  logic [        WR_PORTS-1:0] wdat_valid,
     output logic [        WR_PORTS-1:0] wdat_ready,
     input  logic [      AXI_DATA_W-1:0] wdat_data         [        WR_PORTS],
-    input  logic [      AXI_STRB_W-1:0] wdat_strb         [        WR_PORTS],
     input  logic [        WR_PORTS-1:0] wdat_last,
     output logic [        WR_PORTS-1:0] wrsp_valid,
     output logic [          SLOT_W-1:0] wrsp_slot         [        WR_PORTS],
     output logic [         FRAME_W-1:0] wrsp_frame        [        WR_PORTS],
     output logic [        WR_PORTS-1:0] wrsp_err,
+    output logic [        WR_PORTS-1:0] wrsp_poison,
     output logic [      BURST_ID_W-1:0] wrsp_burst        [        WR_PORTS],
     // settings
     input  logic [                 1:0] rd_prio           [        RD_PORTS],
@@ -147,12 +148,13 @@ module prs_axi_tb
       req_axi_wr[port].tag.slot        = wr_slot[port];
       req_axi_wr[port].tag.frame       = wr_frame[port];
       req_axi_wr[port].burst           = wr_burst[port];
+      req_axi_wr[port].last_byte       = wr_last_byte[port];
       req_axi_wdat[port].data          = wdat_data[port];
-      req_axi_wdat[port].strb          = wdat_strb[port];
       req_axi_wdat[port].last          = wdat_last[port];
       wrsp_slot[port]                  = axi_req_wrsp[port].tag.slot;
       wrsp_frame[port]                 = axi_req_wrsp[port].tag.frame;
       wrsp_err[port]                   = axi_req_wrsp[port].err;
+      wrsp_poison[port]                = axi_req_wrsp[port].poison;
       wrsp_burst[port]                 = axi_req_wrsp[port].burst;
       regs_axi_cfg.wr_port[port].prio  = wr_prio[port];
       regs_axi_cfg.wr_port[port].limit = wr_limit[port];

@@ -61,7 +61,7 @@ module prs_axi_wr
 
   localparam int BUF_ADDR_W = $clog2(WBUF_DEPTH);
   localparam int BUF_PTR_W = BUF_ADDR_W + 1;
-  localparam int BUF_DATA_W = AXI_DATA_W + AXI_STRB_W;
+  localparam int BYTE_W = $clog2(AXI_STRB_W);
   localparam int OUT_DEPTH = 3;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -85,13 +85,15 @@ module prs_axi_wr
 
   typedef struct packed {
     logic [PORT_W-1:0]    port;
+    logic [AXI_ID_W-1:0]  id;
     logic [AXI_LEN_W-1:0] len;
+    logic [BYTE_W-1:0]    last_byte;
     prs_tag_t             tag;
   } w_burst_t;
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
-    logic [AXI_STRB_W-1:0] strb;
+    logic [BYTE_W-1:0]     last_byte;
     logic                  last;
   } w_beat_t;
 
@@ -135,7 +137,7 @@ module prs_axi_wr
   logic [WR_PORTS-1:0][BUF_PTR_W-1:0] read_ptr_q;
   logic [WR_PORTS-1:0][BUF_PTR_W-1:0] unclaimed_q;
   logic [WR_PORTS-1:0] buf_read;
-  logic [WR_PORTS-1:0][BUF_DATA_W-1:0] buf_rdata;
+  logic [WR_PORTS-1:0][AXI_DATA_W-1:0] buf_rdata;
   logic [WR_PORTS-1:0] buf_corr;
   logic [WR_PORTS-1:0] buf_uncorr;
   logic [WR_PORTS-1:0][BUF_ADDR_W-1:0] buf_ecc_addr;
@@ -146,6 +148,7 @@ module prs_axi_wr
   logic [AXI_LEN_W-1:0] grant_len;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // strobes travel with the burst, so a corrupt buffer word can change data only
   for (genvar port = 0; port < WR_PORTS; port++) begin : g_buf
     logic write_beat;
 
@@ -179,13 +182,13 @@ module prs_axi_wr
 
     prs_ram_1r1w #(
         .DEPTH (WBUF_DEPTH),
-        .DATA_W(BUF_DATA_W)
+        .DATA_W(AXI_DATA_W)
     ) u_ram (
         .clk       (core_clk),
         .rst_n     (core_rst_n),
         .we        (write_beat),
         .waddr     (write_ptr_q[port][BUF_ADDR_W-1:0]),
-        .wdata     ({req_axi_wdat[port].data, req_axi_wdat[port].strb}),
+        .wdata     (req_axi_wdat[port].data),
         .re        (buf_read[port]),
         .raddr     (read_ptr_q[port][BUF_ADDR_W-1:0]),
         .rdata     (buf_rdata[port]),
@@ -318,9 +321,11 @@ module prs_axi_wr
   logic wq_empty;
   logic wq_pop;
 
-  assign wq_in.port = grant_port;
-  assign wq_in.len  = granted.req.len;
-  assign wq_in.tag  = granted.req.tag;
+  assign wq_in.port      = grant_port;
+  assign wq_in.id        = alloc_id;
+  assign wq_in.len       = granted.req.len;
+  assign wq_in.last_byte = granted.req.last_byte;
+  assign wq_in.tag       = granted.req.tag;
 
   prs_axi_fifo #(
       .DEPTH(AXI_NUM_IDS),
@@ -343,7 +348,9 @@ module prs_axi_wr
   logic read_go;
   logic read_valid_q;
   logic [PORT_W-1:0] read_port_q;
+  logic [AXI_ID_W-1:0] read_id_q;
   logic read_last_q;
+  logic [BYTE_W-1:0] read_last_byte_q;
   prs_tag_t read_tag_q;
 
   assign read_go = !wq_empty && (out_count + OUT_COUNT_W'(read_valid_q)) < OUT_COUNT_W'(OUT_DEPTH);
@@ -371,13 +378,17 @@ module prs_axi_wr
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      read_port_q <= '0;
-      read_last_q <= 1'b0;
-      read_tag_q  <= '0;
+      read_port_q      <= '0;
+      read_id_q        <= '0;
+      read_last_q      <= 1'b0;
+      read_last_byte_q <= '0;
+      read_tag_q       <= '0;
     end else if (read_go) begin
-      read_port_q <= wq_head.port;
-      read_last_q <= wq_pop;
-      read_tag_q  <= wq_head.tag;
+      read_port_q      <= wq_head.port;
+      read_id_q        <= wq_head.id;
+      read_last_q      <= wq_pop;
+      read_last_byte_q <= wq_head.last_byte;
+      read_tag_q       <= wq_head.tag;
     end
   end
 
@@ -386,9 +397,9 @@ module prs_axi_wr
   w_beat_t out_head;
   logic out_empty;
 
-  assign out_in.data = buf_rdata[read_port_q][BUF_DATA_W-1:AXI_STRB_W];
-  assign out_in.strb = buf_rdata[read_port_q][AXI_STRB_W-1:0];
-  assign out_in.last = read_last_q;
+  assign out_in.data      = buf_rdata[read_port_q];
+  assign out_in.last_byte = read_last_byte_q;
+  assign out_in.last      = read_last_q;
 
   prs_axi_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -407,8 +418,8 @@ module prs_axi_wr
 
   assign m_axi_wvalid = !out_empty;
   assign m_axi_wdata  = out_head.data;
-  assign m_axi_wstrb  = out_head.strb;
   assign m_axi_wlast  = out_head.last;
+  assign m_axi_wstrb  = {AXI_STRB_W{1'b1}} >> (BYTE_W'(AXI_STRB_W - 1) - out_head.last_byte);
 
   // ecc report of the buffer read, tagged with the burst's frame
   prs_ecc_evt_t ecc_evt_q;
@@ -430,6 +441,25 @@ module prs_axi_wr
   end
 
   assign wbuf_ecc_evt = ecc_evt_q;
+
+  // poison per id, set by an uncorrectable beat of the burst and returned with its response. The
+  // beat itself still leaves, because a write cannot be taken back once its address is granted.
+  logic [AXI_NUM_IDS-1:0] poison_q;
+  logic beat_uncorr;
+
+  assign beat_uncorr = read_valid_q && buf_uncorr[read_port_q];
+
+  for (genvar id = 0; id < AXI_NUM_IDS; id++) begin : g_poison
+    always_ff @(posedge core_clk or negedge core_rst_n) begin
+      if (!core_rst_n) begin
+        poison_q[id] <= 1'b0;
+      end else if (grant_valid && alloc_id == AXI_ID_W'(id)) begin
+        poison_q[id] <= 1'b0;
+      end else if (beat_uncorr && read_id_q == AXI_ID_W'(id)) begin
+        poison_q[id] <= 1'b1;
+      end
+    end
+  end
 
   // write response input stage
   logic bready_q;
@@ -580,9 +610,10 @@ module prs_axi_wr
     if (!core_rst_n) begin
       wrsp_q <= '0;
     end else if (resp_take) begin
-      wrsp_q.tag   <= tab_tag_q[resp_id_q];
-      wrsp_q.err   <= resp_err_q;
-      wrsp_q.burst <= tab_burst_q[resp_id_q];
+      wrsp_q.tag    <= tab_tag_q[resp_id_q];
+      wrsp_q.err    <= resp_err_q;
+      wrsp_q.poison <= poison_q[resp_id_q];
+      wrsp_q.burst  <= tab_burst_q[resp_id_q];
     end
   end
 

@@ -36,11 +36,12 @@ module prs_cube_wr
   localparam int TILE_BEATS = 8;
   localparam int TILE_BYTES = 256;
   localparam int CHIRPS_PER_BEAT = 32;
+  localparam int BYTE_W = $clog2(AXI_STRB_W);
 
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
     logic                   exponents;
-    logic [AXI_STRB_W-1:0]  strb;
+    logic [BYTE_W-1:0]      last_byte;
     logic [FRAME_IDX_W-1:0] frame_idx;
   } burst_t;
 
@@ -205,22 +206,22 @@ module prs_cube_wr
     end
   end
 
-  // exponent beat as it is pushed, this chirp's byte included
+  // exponent beat as it is pushed, this chirp's byte included, chirps in bytes 0 to exp_beat_last
   logic [AXI_DATA_W-1:0] exp_beat;
-  logic [AXI_STRB_W-1:0] exp_beat_strb;
+  logic [    BYTE_W-1:0] exp_beat_last;
 
   always_comb begin
     exp_beat = exp_data_q;
-    exp_beat_strb = exp_strb_q;
+    exp_beat_last = BYTE_W'(chirp_q[4:0]) - BYTE_W'(1);
     if (chirp_end) begin
       exp_beat[chirp_q[4:0]*8+:8] = {4'd0, rfft_cube_data.exponent};
-      exp_beat_strb[chirp_q[4:0]] = 1'b1;
+      exp_beat_last = BYTE_W'(chirp_q[4:0]);
     end
   end
 
   // the exponent beat goes in one cycle later, when no tile beat can arrive
   logic [ AXI_DATA_W-1:0] exp_hold_data_q;
-  logic [ AXI_STRB_W-1:0] exp_hold_strb_q;
+  logic [     BYTE_W-1:0] exp_hold_last_q;
   logic [ AXI_ADDR_W-1:0] exp_hold_addr_q;
   logic [FRAME_IDX_W-1:0] exp_hold_idx_q;
 
@@ -235,7 +236,7 @@ module prs_cube_wr
   always_ff @(posedge core_clk) begin
     if (exp_trigger) begin
       exp_hold_data_q <= exp_beat;
-      exp_hold_strb_q <= exp_beat_strb;
+      exp_hold_last_q <= exp_beat_last;
       exp_hold_addr_q <= exp_addr_q;
       exp_hold_idx_q  <= open_idx;
     end
@@ -280,7 +281,7 @@ module prs_cube_wr
       bursts_q[burst_wr_q[BURST_W-1:0]] <= '{
           addr: tile_addr_q,
           exponents: 1'b0,
-          strb: '1,
+          last_byte: '1,
           frame_idx: open_idx
       };
     end
@@ -288,7 +289,7 @@ module prs_cube_wr
       bursts_q[burst_wr_q[BURST_W-1:0]] <= '{
           addr: exp_hold_addr_q,
           exponents: 1'b1,
-          strb: exp_hold_strb_q,
+          last_byte: exp_hold_last_q,
           frame_idx: exp_hold_idx_q
       };
     end
@@ -319,10 +320,11 @@ module prs_cube_wr
   assign req_done = req_skip || (cube_axi_wr_valid && axi_cube_wr_ready);
 
   always_comb begin
-    cube_axi_wr      = '0;
-    cube_axi_wr.addr = req_head.addr;
-    cube_axi_wr.len  = req_head.exponents ? '0 : AXI_LEN_W'(TILE_BEATS - 1);
-    cube_axi_wr.tag  = frames_q[req_head.frame_idx].tag;
+    cube_axi_wr           = '0;
+    cube_axi_wr.addr      = req_head.addr;
+    cube_axi_wr.len       = req_head.exponents ? '0 : AXI_LEN_W'(TILE_BEATS - 1);
+    cube_axi_wr.tag       = frames_q[req_head.frame_idx].tag;
+    cube_axi_wr.last_byte = req_head.last_byte;
   end
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
@@ -361,7 +363,6 @@ module prs_cube_wr
 
   typedef struct packed {
     logic                   last;
-    logic [AXI_STRB_W-1:0]  strb;
     logic [FRAME_IDX_W-1:0] frame_idx;
   } beat_meta_t;
 
@@ -404,11 +405,7 @@ module prs_cube_wr
 
   always_ff @(posedge core_clk) begin
     if (buf_re) begin
-      read_meta_q <= '{
-          last: data_beat_q == data_last_beat,
-          strb: data_head.strb,
-          frame_idx: data_head.frame_idx
-      };
+      read_meta_q <= '{last: data_beat_q == data_last_beat, frame_idx: data_head.frame_idx};
     end
   end
 
@@ -452,7 +449,6 @@ module prs_cube_wr
 
   assign cube_axi_wdat_valid = skid_count_q != 2'd0;
   assign cube_axi_wdat.data  = skid_data_q[0];
-  assign cube_axi_wdat.strb  = skid_meta_q[0].strb;
   assign cube_axi_wdat.last  = skid_meta_q[0].last;
 
   // a beat leaves the buffer when sent or skipped
@@ -660,8 +656,8 @@ module prs_cube_wr
   // fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{rfft_cube_data.chirp_first, rfft_cube_data.tag, rfft_cube_data.chan[1],
-                           regs_cube_cfg, sof_prof, req_head.strb, data_head.addr,
-                           axi_cube_wrsp.burst};
+                           regs_cube_cfg, sof_prof, data_head.last_byte, data_head.addr,
+                           axi_cube_wrsp.burst, axi_cube_wrsp.poison};
 
   // capture overrun, logged and sent as an abort request once per frame
   logic overrun_first;

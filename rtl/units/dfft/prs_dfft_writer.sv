@@ -396,7 +396,6 @@ module prs_dfft_writer
   assign wdat_valid = out_count_q != '0 && send_allowed;
   assign wdat.data  = out_q[out_head_q][AXI_DATA_W-1:0];
   assign wdat.last  = out_q[out_head_q][AXI_DATA_W];
-  assign wdat.strb  = '1;
   assign send       = wdat_valid && wdat_ready;
 
   // write requests
@@ -429,6 +428,7 @@ module prs_dfft_writer
   assign wr.len       = AXI_LEN_W'(BURST_BEATS - 1);
   assign wr.tag       = job_tag;
   assign wr.burst     = BURST_ID_W'(burst_req_q);
+  assign wr.last_byte = '1;
   assign request_fire = wr_valid && wr_ready;
 
   // responses, retired in burst order
@@ -538,6 +538,6 @@ module prs_dfft_writer
       burst_req_q == bursts_ready && outstanding_q == '0 && retired_q == burst_req_q;
 
   logic unused_rsp;
-  assign unused_rsp = ^{wrsp.tag, wrsp.err, wrsp.burst[BURST_ID_W-1:WINDOW_W]};
+  assign unused_rsp = ^{wrsp.tag, wrsp.err, wrsp.poison, wrsp.burst[BURST_ID_W-1:WINDOW_W]};
 
 endmodule

@@ -109,13 +109,14 @@ module prs_post_ring
   // address channel
   burst_t req_head;
 
-  assign req_head          = burst_q[req_rd_q];
-  assign post_axi_wr_valid = req_count_q != '0;
-  assign post_axi_wr.addr  = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
-  assign post_axi_wr.len   = req_head.len;
-  assign post_axi_wr.tag   = req_head.tag;
-  assign post_axi_wr.burst = '0;
-  assign req_pop           = post_axi_wr_valid && axi_post_wr_ready;
+  assign req_head              = burst_q[req_rd_q];
+  assign post_axi_wr_valid     = req_count_q != '0;
+  assign post_axi_wr.addr      = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
+  assign post_axi_wr.len       = req_head.len;
+  assign post_axi_wr.tag       = req_head.tag;
+  assign post_axi_wr.burst     = '0;
+  assign post_axi_wr.last_byte = '1;
+  assign req_pop               = post_axi_wr_valid && axi_post_wr_ready;
 
   // outstanding bursts
   logic [BURST_W+1:0] outstanding_q;
@@ -131,9 +132,9 @@ module prs_post_ring
   assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
   assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
 
-  // bursts are answered in count only, so their identity is not needed
+  // bursts are answered in count only, so their identity and poison mark are not needed
   logic unused_burst;
-  assign unused_burst = ^axi_post_wrsp.burst;
+  assign unused_burst = ^{axi_post_wrsp.burst, axi_post_wrsp.poison};
 
   // data channel: beats read from the buffer in order into a small skid fifo
   // the data channel needs only the burst length and tag
@@ -222,7 +223,6 @@ module prs_post_ring
 
   assign post_axi_wdat_valid = skid_count_q != '0;
   assign post_axi_wdat.data = skid_q[skid_rd_q][AXI_DATA_W-1:0];
-  assign post_axi_wdat.strb = '1;
   assign post_axi_wdat.last = skid_q[skid_rd_q][AXI_DATA_W];
   assign skid_pop = post_axi_wdat_valid && axi_post_wdat_ready;
 
