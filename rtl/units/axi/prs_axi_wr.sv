@@ -93,7 +93,7 @@ module prs_axi_wr
 
   typedef struct packed {
     logic [AXI_DATA_W-1:0] data;
-    logic [BYTE_W-1:0]     last_byte;
+    logic [AXI_STRB_W-1:0] strb;
     logic                  last;
   } w_beat_t;
 
@@ -397,9 +397,10 @@ module prs_axi_wr
   w_beat_t out_head;
   logic out_empty;
 
-  assign out_in.data      = buf_rdata[read_port_q];
-  assign out_in.last_byte = read_last_byte_q;
-  assign out_in.last      = read_last_q;
+  // strobes decoded ahead of the queue, so the port is driven from a register as the data is
+  assign out_in.data = buf_rdata[read_port_q];
+  assign out_in.strb = {AXI_STRB_W{1'b1}} >> (BYTE_W'(AXI_STRB_W - 1) - read_last_byte_q);
+  assign out_in.last = read_last_q;
 
   prs_axi_fifo #(
       .DEPTH(OUT_DEPTH),
@@ -418,8 +419,8 @@ module prs_axi_wr
 
   assign m_axi_wvalid = !out_empty;
   assign m_axi_wdata  = out_head.data;
+  assign m_axi_wstrb  = out_head.strb;
   assign m_axi_wlast  = out_head.last;
-  assign m_axi_wstrb  = {AXI_STRB_W{1'b1}} >> (BYTE_W'(AXI_STRB_W - 1) - out_head.last_byte);
 
   // ecc report of the buffer read, tagged with the burst's frame
   prs_ecc_evt_t ecc_evt_q;
