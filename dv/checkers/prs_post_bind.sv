@@ -20,5 +20,7 @@ bind prs_post prs_post_chk u_prs_post_chk (
     .seq         (seq_q),
     .sent        (sent),
     .ring_base   (ring_base_q),
-    .ring_size   (ring_size_q)
+    .ring_size   (ring_size_q),
+    .closing     (state_q == FRM_CLOSE),
+    .record_poisoned(record_poisoned_q)
 );

@@ -22,7 +22,9 @@ module prs_post_chk
     input logic        [           6:0] seq,
     input logic        [           6:0] sent,
     input logic        [AXI_ADDR_W-1:0] ring_base,
-    input logic        [  RING_IDX_W:0] ring_size
+    input logic        [  RING_IDX_W:0] ring_size,
+    input logic                         closing,
+    input logic                         record_poisoned
 );
 
   // tag held between start and end markers at the input
@@ -78,6 +80,10 @@ module prs_post_chk
 
   wr_full :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_req.last_byte == '1);
+
+  // a frame record whose last write went out poisoned is written again before the close
+  close_clean :
+  assert property (@(posedge clk) disable iff (!rst_n) closing |-> !record_poisoned);
 
   // the offset dividers and the cordic line up with the side data
   units_aligned :

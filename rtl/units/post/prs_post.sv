@@ -165,8 +165,12 @@ module prs_post
   prs_ecc_evt_t                  buf_ecc_evt;
   logic                          wr_err;
   logic         [   FRAME_W-1:0] wr_err_frame;
+  logic                          wr_poison;
+  logic                          record_bad;
+  logic                          record_poisoned_q;
   logic                          ecc_hit;
   logic                          wr_err_hit;
+  logic                          poison_hit;
   logic                          frame_active;
   logic                          seq_hit;
   logic                          local_hit;
@@ -203,9 +207,11 @@ module prs_post
   assign ecc_hit = buf_ecc_evt.uncorr && buf_ecc_evt.tag_valid
                    && (buf_ecc_evt.tag.frame == frame_tag_q.frame);
   assign wr_err_hit = wr_err && (wr_err_frame == frame_tag_q.frame);
-  assign local_hit = ecc_hit || wr_err_hit;
+  assign poison_hit = wr_poison && (wr_err_frame == frame_tag_q.frame);
+  assign local_hit = ecc_hit || wr_err_hit || poison_hit;
   assign abort_now = frame_active && !aborted_q && (seq_hit || local_hit);
-  assign abort_now_reason = seq_hit ? seq_abort_q.reason : ecc_hit ? RSN_ECC_DATA : RSN_AXI_RESP;
+  assign abort_now_reason = seq_hit ? seq_abort_q.reason :
+      (ecc_hit || poison_hit) ? RSN_ECC_DATA : RSN_AXI_RESP;
   assign frame_aborted = aborted_q || abort_now;
 
   // answer of prs_seq to a close request, a reason other than NONE refuses it
@@ -400,10 +406,11 @@ module prs_post
           end
         end
         FRM_DRAIN: begin
-          // a frame record written as good before the abort is written again once its
-          // first write has its response, because AXI does not order writes on two IDs
+          // a frame record written as good before the abort, or one whose write went out
+          // corrupt, is written again from a new buffer word once the earlier write has its
+          // response, because AXI does not order writes on two IDs
           if (ring_idle) begin
-            if (frame_aborted && record_good_q) begin
+            if ((frame_aborted && record_good_q) || record_poisoned_q) begin
               state_q <= FRM_RECORD;
             end else if (record_good_q) begin
               state_q <= FRM_ASK;
@@ -445,11 +452,23 @@ module prs_post
       post_seq_ask_valid <= 1'b0;
       post_seq_ask_frame <= '0;
     end else begin
-      post_seq_ask_valid <= ((state_q == FRM_DRAIN) && ring_idle && record_good_q && !frame_aborted)
+      post_seq_ask_valid <= ((state_q == FRM_DRAIN) && ring_idle && record_good_q && !frame_aborted
+                             && !record_poisoned_q)
                             || ((state_q == FRM_ASK) && !frame_aborted && !answer_hit);
       if (state_q == FRM_DRAIN) begin
         post_seq_ask_frame <= frame_tag_q.frame;
       end
+    end
+  end
+
+  // the frame record's last write came back poisoned or was read uncorrectable
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      record_poisoned_q <= 1'b0;
+    end else if (frame_we) begin
+      record_poisoned_q <= 1'b0;
+    end else if (record_bad) begin
+      record_poisoned_q <= 1'b1;
     end
   end
 
@@ -693,6 +712,7 @@ module prs_post
       .post_ring_burst_addr(burst_push_addr),
       .post_ring_burst_len(burst_push_len),
       .post_ring_burst_tag(frame_tag_q),
+      .post_ring_burst_record(frame_we),
       .ring_post_burst_full(burst_full),
       .post_ring_base_hi(ring_base_q[AXI_ADDR_W-1:32]),
       .ring_post_idle(ring_idle),
@@ -706,6 +726,8 @@ module prs_post
       .axi_post_wrsp(axi_post_wrsp),
       .ring_post_wr_err(wr_err),
       .ring_post_wr_err_frame(wr_err_frame),
+      .ring_post_wr_poison(wr_poison),
+      .ring_post_record_bad(record_bad),
       .post_ring_inj_arm     (regs_post_ecc_inj.arm && (regs_post_ecc_inj.ram == RAM_POST_BUF) &&
                               (regs_post_ecc_inj.inst == '0)),
       .post_ring_inj_double(regs_post_ecc_inj.double_bit),

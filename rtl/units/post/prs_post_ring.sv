@@ -16,11 +16,12 @@ module prs_post_ring
     input  logic [AXI_DATA_W-1:0] post_ring_wdata,
     output logic [     SEQ_W-1:0] ring_post_sent,
 
-    // closed bursts: low address word with its carry, beats minus one, tag
+    // closed bursts: low address word with its carry, beats minus one, tag, frame record
     input  logic                     post_ring_burst_valid,
     input  logic     [         32:0] post_ring_burst_addr,
     input  logic     [AXI_LEN_W-1:0] post_ring_burst_len,
     input  prs_tag_t                 post_ring_burst_tag,
+    input  logic                     post_ring_burst_record,
     output logic                     ring_post_burst_full,
     input  logic     [          7:0] post_ring_base_hi,
     output logic                     ring_post_idle,
@@ -36,6 +37,8 @@ module prs_post_ring
     input  prs_wr_rsp_t               axi_post_wrsp,
     output logic                      ring_post_wr_err,
     output logic        [FRAME_W-1:0] ring_post_wr_err_frame,
+    output logic                      ring_post_wr_poison,
+    output logic                      ring_post_record_bad,
 
     // ecc
     input  logic         post_ring_inj_arm,
@@ -48,6 +51,7 @@ module prs_post_ring
     logic [32:0]          addr;
     logic [AXI_LEN_W-1:0] len;
     prs_tag_t             tag;
+    logic                 record;
   } burst_t;
 
   // written records, always in sequence order
@@ -101,7 +105,8 @@ module prs_post_ring
       burst_q[burst_wr_q] <= '{
           addr: post_ring_burst_addr,
           len: post_ring_burst_len,
-          tag: post_ring_burst_tag
+          tag: post_ring_burst_tag,
+          record: post_ring_burst_record
       };
     end
   end
@@ -114,7 +119,7 @@ module prs_post_ring
   assign post_axi_wr.addr      = {post_ring_base_hi + 8'(req_head.addr[32]), req_head.addr[31:0]};
   assign post_axi_wr.len       = req_head.len;
   assign post_axi_wr.tag       = req_head.tag;
-  assign post_axi_wr.burst     = '0;
+  assign post_axi_wr.burst     = BURST_ID_W'(req_head.record);
   assign post_axi_wr.last_byte = '1;
   assign req_pop               = post_axi_wr_valid && axi_post_wr_ready;
 
@@ -131,13 +136,14 @@ module prs_post_ring
 
   assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
   assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
+  assign ring_post_wr_poison    = axi_post_wrsp_valid && axi_post_wrsp.poison;
 
-  // bursts are answered in count only, so their identity and poison mark are not needed
+  // bursts are answered in count only, and their identity marks only the frame record
   logic unused_burst;
-  assign unused_burst = ^{axi_post_wrsp.burst, axi_post_wrsp.poison};
+  assign unused_burst = ^axi_post_wrsp.burst[BURST_ID_W-1:1];
 
   // data channel: beats read from the buffer in order into a small skid fifo
-  // the data channel needs only the burst length and tag
+  // the data channel needs only the burst length, tag and record flag
   /* verilator lint_off UNUSEDSIGNAL */
   burst_t                                dat_head;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -231,14 +237,22 @@ module prs_post_ring
 
   // ecc report with the tag of the record being read
   prs_tag_t read_tag_q;
+  logic     read_record_q;
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
-      read_tag_q <= '0;
+      read_tag_q    <= '0;
+      read_record_q <= 1'b0;
     end else if (read_en) begin
-      read_tag_q <= dat_head.tag;
+      read_tag_q    <= dat_head.tag;
+      read_record_q <= dat_head.record;
     end
   end
+
+  // a frame record read uncorrectable here, or answered poisoned, must not be published
+  assign ring_post_record_bad = (axi_post_wrsp_valid && axi_post_wrsp.poison
+                                 && axi_post_wrsp.burst[0]) || (read_q_valid && buf_uncorr
+                                 && read_record_q);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
     if (!core_rst_n) begin
