@@ -512,3 +512,25 @@ built. Each was fixed and has its test.
      - ``test-cfar-fifo_fail`` (two bits inverted among the kind, tag and
        half of each entry kind, nine cases), ``prs_cfar_fifo_place/prove``,
        and the entry checker of ``prs_cfar`` in every simulation with it
+   * - 52
+     - A beat read uncorrectable from a write buffer of ``prs_axi`` left the
+       port as read, because each buffer word held the data and the strobes
+       of a beat. An injection into ``AXI_WBUF`` left bytes 0 and 1 of a
+       range-cube tile unwritten. On the ring port, a frame record written
+       again as aborted after an SLVERR went out without its type and status
+       bytes, and the frame was published with status good. A real double
+       error can equally flip the status bits of the record.
+     - serious
+     - The strobes travel with the burst request and the buffers hold data
+       only. A burst with an uncorrectable beat returns a poisoned response.
+       ``prs_post`` aborts its frame with ``ECC_DATA`` on a poisoned ring
+       write and writes a frame record again from new buffer words until a
+       write of it is read correctly from both its buffers, so no corrupt
+       record is published.
+     - ``test-axi`` (injections into the three buffers and into single-beat
+       bursts with partial strobes, strobes checked on every beat and the
+       poison bit on every response), ``test-top-ecc_front_buffers`` (a
+       double-bit error in a ring write), and
+       the assertions ``a_w_strb_run`` and ``a_w_strb_full`` of the
+       ``prs_axi`` checker and ``close_clean`` of the ``prs_post`` checker in
+       every simulation with these units

@@ -176,7 +176,10 @@ that needs them ties to 0, and no user signals other than ``AxUSER``.
 ``WSTRB`` is all ones except
 in the single-beat bursts that write the chirp-exponent table. Each of these
 carries 32 chirps, or the chirps left at the end of a frame, and enables only
-the bytes of the chirps it carries.
+the bytes of the chirps it carries, bytes 0 to *n* - 1 for *n* chirps. The
+strobes travel with the burst request, and the write buffers of ``prs_axi``
+hold only beat data, so a beat read uncorrectable from a write buffer still
+leaves with these strobes (see ECC and error injection).
 
 A read burst with an error response on any of its beats is reported once,
 when its last beat arrives, and a write burst with its ``BRESP``. Reports go
@@ -1009,6 +1012,25 @@ the second response. An uncorrectable error in the record buffer of
 ``prs_post`` aborts the frame being written with ``ECC_DATA``, and an error
 response to a ring write aborts it with ``AXI_RESP``. An abort that arrives
 after ``prs_post`` has closed the frame changes nothing in the ring.
+
+A ring write whose beat was read uncorrectable, from the record buffer of
+``prs_post`` or from the write buffer of ``prs_axi`` (its response is then
+marked poisoned, see ECC and error injection), has reached memory with
+corrupt data. A poisoned response to a burst of the frame being written
+aborts the frame with ``ECC_DATA`` in ``prs_post``, as a record buffer error
+does, unless the frame is already aborted, and the first reason is kept. A
+frame record written this way, first or again, is never published.
+``prs_post`` writes it again from new words of both buffers once that write
+has its response, and publishes the head only after the response of a
+record write that was read correctly from both. The record written again
+has status aborted (dropped for a dropped frame), the first reason and no
+detections, so the frame is closed without asking ``prs_seq``. For example,
+a frame record whose first write is answered with SLVERR is written again
+as aborted with ``AXI_RESP``, and when that second beat is read
+uncorrectable in ``prs_axi`` the record is written a third time, still with
+``AXI_RESP``. Nothing bounds the number of writes. While every new buffer
+word that a record write reads fails, the record is written again and the
+frame is not closed, and every failing read counts in ECC_UNCORR_COUNT.
 
 A frame record written as good is published only when ``prs_seq`` grants
 the close. Once the record write has its response, ``prs_post`` asks
@@ -2361,6 +2383,16 @@ the end marker of its frame still counts it in its detection count. Every
 other entry, of that frame and of later ones, leaves as it would without the
 failure, so no frame start or end is lost or added and no record names
 another frame.
+
+A word of the write buffers of ``prs_axi`` (``AXI_WBUF``) holds the data of
+one write beat, and its frame is that of the burst. An uncorrectable read
+aborts that frame with ``ECC_DATA``. The beat is still sent, because a burst
+cannot be taken back once its address may have been issued, with the
+strobes of its burst and the data as read. The burst is marked poisoned,
+and its response to the requesting unit carries the mark. A poisoned burst
+is not an AXI error, so it is neither counted in AXI_ERRORS nor logged as
+``AXI_RESP``. Of the requesting units only ``prs_post`` acts on the mark
+(see Detection ring).
 
 A table RAM reports the table address of the word: bits 10:9 the slot and
 bits 8:0 the index of the word in its table of the slot image (range window

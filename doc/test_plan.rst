@@ -87,7 +87,16 @@ Tests
        on an absent lane that must never be taken
    * - ``test-axi``
      - ``prs_axi_tb``
-     - ``prs_axi``: arbitration, IDs, in-flight table, QoS, errors
+     - ``prs_axi``: arbitration, IDs, in-flight table, QoS, errors, and
+       write-buffer ECC. Every beat that reaches the memory model is checked
+       against the strobes of its request, and every write response against
+       its poison bit. Single-beat bursts carry partial strobes. Phases
+       ``ecc-double``, ``ecc-double-dfft`` and ``ecc-double-ring`` inject a
+       double-bit error into buffers 0, 1 and 2, and ``ecc-double-part``
+       into a single-beat burst with partial strobes. The failing beat must
+       leave with its request's strobes and no data bit changed other than
+       bits 0 and 1 of word 0, exactly its burst's response must be
+       poisoned, and no AXI error may be reported
    * - ``test-seq``
      - ``seq_tb``
      - ``prs_seq`` and ``prs_safe_regs``: commit protocol, checks, frame
