@@ -61,6 +61,7 @@ void AxiMemory::protocol_error(const std::string& what) {
 }
 
 void AxiMemory::reset() {
+  strobes.reset_registers();
   aw_pending_.clear();
   w_queue_.clear();
   b_pending_.clear();
@@ -79,6 +80,25 @@ bool AxiMemory::repin_write(uint64_t addr, uint64_t due) {
       return true;
     }
   return false;
+}
+
+unsigned AxiMemory::writes_held() const {
+  unsigned count = 0;
+  for (const Burst& b : b_pending_) count += b.held;
+  return count;
+}
+
+unsigned AxiMemory::release_writes() {
+  unsigned count = 0;
+  for (Burst& b : aw_pending_) b.held = false;
+  for (Burst& b : b_pending_)
+    if (b.held) {
+      b.held = false;
+      b.pinned = true;
+      b.due = 0;
+      count++;
+    }
+  return count;
 }
 
 unsigned AxiMemory::reads_outstanding() const { return unsigned(read_ids_.size()); }
@@ -114,6 +134,10 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
       const uint8_t resp = write_error(b.addr, b.len + 1, b.user);
       if (resp) b.resp = resp;
     }
+    if (hold_write && hold_write(b.addr, b.len + 1, b.user)) {
+      b.held = true;
+      if (!b.resp) b.resp = hold_resp;
+    }
     if (on_write_addr) on_write_addr(b.addr, b.len + 1, b.user);
     aw_pending_.push_back(b);
     stats.write_bursts++;
@@ -130,6 +154,14 @@ void AxiMemory::sample(Vprs_top* top, uint64_t cycle) {
   while (!w_queue_.empty() && !aw_pending_.empty()) {
     Burst& b = aw_pending_.front();
     WBeat& w = w_queue_.front();
+    std::string expected;
+    if (!strobes.legal(b.addr, b.len + 1, b.user, b.beat, w.strb, expected)) {
+      stats.strobe_errors++;
+      if (stats.strobe_errors <= 10)
+        std::printf("axi strobe error @%llu: beat %u of %u at %#llx, AxUSER %#x: WSTRB %#010x, expected %s\n",
+                    (unsigned long long)cycle, b.beat, b.len + 1, (unsigned long long)(b.addr + 32ull * b.beat), b.user,
+                    w.strb, expected.c_str());
+    }
     if (!b.resp) mem_.write_beat(b.addr + 32ull * b.beat, w.data, w.strb);
     bool last = b.beat == b.len;
     if (w.last != last) protocol_error("WLAST does not match AWLEN");
@@ -205,7 +237,7 @@ void AxiMemory::drive(Vprs_top* top, uint64_t cycle) {
   const bool resp_hold = cycle < cfg.resp_hold_until;
   int pinned = -1;
   for (size_t k = 0; k < b_pending_.size() && pinned < 0; ++k)
-    if (b_pending_[k].pinned && b_pending_[k].due <= cycle) pinned = int(k);
+    if (b_pending_[k].pinned && !b_pending_[k].held && b_pending_[k].due <= cycle) pinned = int(k);
   if (!bvalid_ && !resp_hold && pinned >= 0) {
     b_out_ = b_pending_[pinned];
     b_pending_.erase(b_pending_.begin() + pinned);
@@ -214,7 +246,7 @@ void AxiMemory::drive(Vprs_top* top, uint64_t cycle) {
   if (!bvalid_ && !resp_hold && !chance(cfg.valid_stall)) {
     std::vector<size_t> due;
     for (size_t k = 0; k < b_pending_.size(); ++k)
-      if (b_pending_[k].due <= cycle && !b_pending_[k].pinned) due.push_back(k);
+      if (b_pending_[k].due <= cycle && !b_pending_[k].pinned && !b_pending_[k].held) due.push_back(k);
     if (!due.empty()) {
       size_t pick = cfg.reorder ? due[std::uniform_int_distribution<size_t>(0, due.size() - 1)(rng_)] : due[0];
       b_out_ = b_pending_[pick];
@@ -344,6 +376,7 @@ bool ApbHost::write(uint32_t addr, uint32_t data) {
   }
   last_wait = waited;
   bool err = t->apb_pslverr;
+  if (!err) env_.axi.strobes.apb_write(addr, data);
   env_.step_core();
   t->apb_psel = 0;
   t->apb_penable = 0;
@@ -576,6 +609,8 @@ void Env::check(bool ok, const std::string& what) {
 
 int Env::finish(const std::string& name) {
   if (axi.stats.protocol_errors) check(false, "axi protocol errors: " + std::to_string(axi.stats.protocol_errors));
+  if (axi.stats.strobe_errors)
+    check(false, "W beats with WSTRB against the AXI4 master rule: " + std::to_string(axi.stats.strobe_errors));
   std::printf("%s: %llu core cycles, %llu ingress cycles\n", name.c_str(), (unsigned long long)core_cycle,
               (unsigned long long)ing_cycle);
   std::printf("%u passed, %u failed\n", checks - failures, failures ? failures : 0);

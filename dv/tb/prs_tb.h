@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vprs_top.h"
+#include "prs_strobes.h"
 #include "verilated.h"
 
 namespace prs_tb {
@@ -76,6 +77,7 @@ struct AxiStats {
   unsigned max_reads_out = 0;
   unsigned max_writes_out = 0;
   uint64_t protocol_errors = 0;
+  uint64_t strobe_errors = 0;   // W beats whose WSTRB breaks the rule of the AXI4 master
 };
 
 class AxiMemory {
@@ -98,10 +100,20 @@ class AxiMemory {
   std::function<uint8_t(uint64_t addr, unsigned beats, uint32_t user)> write_error;
   // the same for the first data beat of a read burst, set when its address is taken
   std::function<uint64_t(uint64_t addr, unsigned beats, uint32_t user, uint64_t due)> read_due;
+  // Chooses, when its address is taken, a write burst whose response is held back until release_writes.
+  // A held burst without an error response of its own is answered with hold_resp.
+  std::function<bool(uint64_t addr, unsigned beats, uint32_t user)> hold_write;
+  uint8_t hold_resp = 2;
+  // strobes of every W beat, with the layout followed from the APB writes
+  StrobeRule strobes;
 
   void reset();
   // moves the response of a write burst pinned by write_due; false when none is waiting at that address
   bool repin_write(uint64_t addr, uint64_t due);
+  // held bursts whose data is complete, so that their response waits only for the release
+  unsigned writes_held() const;
+  // presents the held responses from the next cycle, ahead of the others; returns how many were held
+  unsigned release_writes();
   // sample the DUT outputs before the rising edge
   void sample(Vprs_top* top, uint64_t cycle);
   // drive the DUT inputs after the rising edge
@@ -119,6 +131,7 @@ class AxiMemory {
     uint64_t due = 0;
     uint8_t resp = 0;
     bool pinned = false;
+    bool held = false;
   };
   uint8_t error_for(uint64_t addr, unsigned beats, bool write) const;
   bool chance(double p);
