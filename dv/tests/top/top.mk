@@ -27,6 +27,7 @@ TOP_CASES += ring_tail_check
 TOP_CASES += close_refused
 TOP_CASES += ecc_fifo_frame
 TOP_CASES += ecc_fifo_marker ecc_fifo_detection fifo_queue ecc_fifo_queue
+TOP_CASES += ecc_wbuf_capture ecc_wbuf_doppler ecc_wbuf_record
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
