@@ -310,6 +310,37 @@ the outputs and places the sweep from there.
        may read one entry ahead of the entry waiting to leave it, so the
        failing read can fall before the gathers are released. The case
        prints the cycle at which ``err_major`` rises and does not check it
+   * - ``ecc_wbuf_capture``, ``ecc_wbuf_doppler``
+     - a double-bit injection into the write buffer of the capture port
+       (``AXI_WBUF`` instance 0) or the Doppler write-back port (instance
+       1), written to ECC_INJECT at the address handshake of the victim's
+       first range-cube tile or first range-Doppler write-back. The frame
+       behind the victim is sent with it, so its capture overlaps the
+       victim's Doppler work
+     - the injection is taken, and every W beat leaves with the strobes
+       that the write-strobe check allows. The victim is recorded aborted
+       with ``ECC_DATA``, ECC_UNCORR_COUNT is at least 1 and equal to
+       ERR_MAJOR_COUNT, ERR_FIRST_MAJOR and ERR_LAST_MAJOR name
+       ``ECC_DATA`` of the victim, ECC_LAST names the instance as
+       uncorrectable, FRAMES_ABORTED steps once, AXI_ERRORS is unchanged,
+       and the frame behind equals the model's, detection records included
+   * - ``ecc_wbuf_record``
+     - an SLVERR response to the first write of a frame record, held by the
+       memory model while ECC_INJECT arms a double-bit injection into the
+       ring port's write buffer (``AXI_WBUF`` instance 2), and then
+       released. The victim has detections in the model, and its
+       detection records are written ahead of the frame record, so the
+       injected word is the rewrite of the record as aborted
+     - the ring record at the reserved index, read from memory once
+       RING_HEAD moves, equals the model's aborted record (status aborted,
+       reason ``AXI_RESP``, no detections), RING_HEAD lies just past it,
+       every W beat leaves with the allowed strobes, ECC_UNCORR_COUNT is 1,
+       ECC_LAST names instance 2 as uncorrectable, AXI_ERRORS steps once,
+       ERR_MAJOR_COUNT is 2 with ERR_FIRST_MAJOR ``AXI_RESP`` and
+       ERR_LAST_MAJOR ``ECC_DATA`` of the victim, no minor error is logged,
+       FRAMES_ABORTED steps once, and the next frame equals the model's.
+       The injection reaches bits 0 and 1 of the stored word only, so the
+       case cannot show a record whose other bits were corrupted
 
 ECC_INJECT arms one instance at a time, so reads of several RAMs of one unit
 cannot be made to fail in one cycle from the ports. ``test-dfft`` builds
@@ -633,6 +664,24 @@ the seven checks of the case on release and hold cycles fail and the other
 fails ``a_hold_release_stopped`` at step 7, and ``test-seq`` with the
 simulation properties stops on ``a_release_stopped`` in the first release
 of the case.
+
+Write strobes
+~~~~~~~~~~~~~
+
+The memory model of the harness checks the ``WSTRB`` of every W beat in
+every top-level, end-to-end and switching case, as it pairs the beat with
+its address. A beat of a burst of two or more beats, and a single-beat burst
+outside both cube halves, must enable every byte. A single-beat burst in a
+cube half must enable every byte unless it lies in the chirp-exponent table
+of a profile committed to the slot of its ``AxUSER``, at a 32-byte step from
+the table's start. Such a beat may enable bytes 0 to *n* - 1, where *n* is
+32 or the chirps left from its first chirp to *N*\ :sub:`c`, or fewer
+chirps, because the table of an aborted frame can end early. The halves, the
+half size and the capture word of each slot are taken from the APB writes
+that the block accepted, and every capture word committed to a slot since
+the start of the run is allowed, so a slot written again keeps its older
+profiles. A beat against the rule is printed with its address, ``AxUSER``,
+strobes and the allowed values, and fails the case at its end.
 
 Checks at the reduced sizes
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
