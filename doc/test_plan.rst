@@ -674,9 +674,10 @@ its address. A beat of a burst of two or more beats, and a single-beat burst
 outside both cube halves, must enable every byte. A single-beat burst in a
 cube half must enable every byte unless it lies in the chirp-exponent table
 of a profile committed to the slot of its ``AxUSER``, at a 32-byte step from
-the table's start. Such a beat may enable bytes 0 to *n* - 1, where *n* is
-32 or the chirps left from its first chirp to *N*\ :sub:`c`, or fewer
-chirps, because the table of an aborted frame can end early. The halves, the
+the table's start. Such a beat must enable bytes 0 to *k* - 1 and no
+others, with *k* from 1 to *n*, where *n* is the smaller of 32 and the
+chirps from its first chirp to *N*\ :sub:`c`. A *k* below *n* is allowed
+because the table of an aborted frame can end early. The halves, the
 half size and the capture word of each slot are taken from the APB writes
 that the block accepted, and every capture word committed to a slot since
 the start of the run is allowed, so a slot written again keeps its older
