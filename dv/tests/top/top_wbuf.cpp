@@ -48,7 +48,7 @@ enum class Region { Capture, Doppler };
 
 // A double-bit error in the write buffer of the capture port or the Doppler write-back port, injected at the
 // address handshake of the victim's first burst in that region. The victim is aborted with ECC_DATA, no beat
-// leaves with other strobes than the rule gives, and the frames on both sides are exact.
+// leaves with other strobes than the rule gives, and the frame behind it is exact.
 void wbuf_data_case(Bench &b, unsigned instance, Region region) {
   Env &env = b.env;
   b.full = true;
