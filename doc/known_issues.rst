@@ -102,11 +102,10 @@ Targets missed or not measured
        RAM wrapper. A layout unit by unit (sub-blocks as hard macros) is
        not built (row below).
    * - Layout port delays
-     - The minimum core input delay of 30 % is one figure for both corners,
-       so at the BC corner it is optimistic.
-     - It assumes the far side launches from a tree as slow as the unit's
-       own. The real tree is timed only in a whole-block layout, which has
-       not been made.
+     - The far side's insertion delay is taken from one flip-flop of the
+       unit's own tree, so the skew between that leaf and the far side's
+       launching or capturing flop is not modelled.
+     - A whole-block layout, where the far side is real, has not been made.
    * - Gate-level checks
      - ``make gate-xreset`` has not been run on the whole block, and no
        top-level test runs on a whole-block netlist. ``make test-top-gate``

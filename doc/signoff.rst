@@ -322,9 +322,12 @@ a violation. ``make pnr-<unit>`` lays out one unit. The larger units are
 laid out at reduced sizes (see below).
 
 Port delays are 35 % of the period at most on every port. The minimum is
-30 % on core inputs, 10 % on ingress inputs and -10 ps on outputs. The
-minimum core input delay of 30 % assumes that the far side launches from a
-tree as slow as the unit's own.
+10 % on inputs and -10 ps on outputs. The far side of a port launches and
+captures on the same balanced clock tree as the unit, so every port delay
+is given against the clock arrival at the clock pin of one flip-flop of the
+unit (``-reference_pin`` in ``syn/constraints.sdc``). Once the clock is
+propagated, both bounds therefore carry the far side's insertion delay at
+each corner. Before clock-tree synthesis the reference arrival is zero.
 
 .. list-table::
    :header-rows: 1
