@@ -214,6 +214,18 @@ the outputs and places the sweep from there.
      - every frame is recorded aborted with ``AXI_RESP``, AXI_ERRORS and
        FRAMES_ABORTED count each frame once, ERR_LAST_MAJOR names the frame,
        and the sweep crosses the close of the reference frame once
+   * - ``ring_poison``
+     - frame record writes read uncorrectable from the write buffer of the
+       ring port (a double-bit injection into ``AXI_WBUF`` instance 2). A
+       first write answered SLVERR and held while the injection is armed,
+       so the write again is poisoned, also with that write answered
+       SLVERR. Then, in frames without detections, a poisoned first write,
+       one also answered SLVERR, and two poisoned writes in a row
+     - each frame is recorded aborted, with ``AXI_RESP`` after the SLVERR
+       and ``ECC_DATA`` otherwise, from one write more than the failing
+       ones. ECC_UNCORR_COUNT steps once per poisoned write, AXI_ERRORS once
+       per SLVERR, FRAMES_ABORTED once per frame, and a later frame equals
+       the model's
    * - ``close_stray_beat``
      - a beat without frame start after a good frame, its ``CHIRP_COUNT``
        report placed from before the frame record response to after
