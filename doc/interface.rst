@@ -1504,8 +1504,10 @@ Abort broadcast
    that reason. Every abort is logged.
    ``prs_post`` registers the broadcast on entry and acts on it one cycle
    after ``prs_seq`` sends it. It takes a broadcast abort ahead of an
-   uncorrectable record-buffer read, and that ahead of a ring write error,
-   when they name its frame in the cycle in which it acts on them.
+   uncorrectable record-buffer read or a poisoned ring write response, and
+   those ahead of a ring write error, when they name its frame in the cycle
+   in which it acts on them. A response with both an error and the poison
+   mark therefore aborts with ``ECC_DATA``.
 
    Every unit presents an abort request and its error report in the same
    cycle. This holds for the framing and ingress-reset aborts of
