@@ -31,18 +31,23 @@ Clocks and resets
 Both resets are active low, asserted asynchronously and released
 synchronously inside the block. The two clocks are unrelated.
 
-The only data crossing is an asynchronous FIFO in ``prs_ingress``. A reset of
-either domain clears both FIFO pointers. Each side holds its FIFO port closed
-until it has seen, through a synchronizer, that the other side is out of
-reset. ``s_axis_tready`` is low while either domain is in reset and until this
-handshake has completed, so no beat is accepted while the logic behind the
-port is in reset, and no beat written before a reset is read after it.
+The only data crossing is an asynchronous FIFO in ``prs_ingress``. A reset
+clears the logic of its own domain only. The other domain sees it through a
+two-flop synchronizer, two or three of its own clock cycles after the
+assertion, and then closes its side of the FIFO and clears its pointer. Each
+side holds its FIFO port closed until a handshake through the synchronizers
+has shown that both pointers are clear. The handshake completes within 24
+cycles of each clock after the later release. ``s_axis_tready`` is low while
+either reset input is asserted and until the handshake has completed, so no
+beat is accepted while the logic behind the port is in reset, and no beat
+written before a reset is read after the core side has seen that reset.
 
 Reset of the ingress domain alone
-   The core side closes the frame that was open with status aborted and
-   reason ``INGRESS_RESET``. Processing of earlier frames continues. After the
-   handshake, beats are accepted again and discarded up to the next frame
-   start. The registers and the APB port are not affected.
+   The core side closes the frame that was open when it saw the reset with
+   status aborted and reason ``INGRESS_RESET``. Beats that it reads before
+   then belong to that frame. Processing of earlier frames continues. After
+   the handshake, beats are accepted again and discarded up to the next
+   frame start. The registers and the APB port are not affected.
 
 Reset of the core domain alone
    Every core register, slot and queue returns to its reset value. No slot is

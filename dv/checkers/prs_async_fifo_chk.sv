@@ -9,14 +9,12 @@ module prs_async_fifo_chk #(
     input logic             wr_ready,
     input logic             wr_push,
     input logic             wr_full,
-    input logic             wr_live,
     input logic             wr_side_ready,
     input logic [PTR_W-1:0] wr_ptr_gray_q,
     input logic             rd_valid,
     input logic             rd_ready,
     input logic             rd_pop,
     input logic             rd_empty,
-    input logic             rd_live,
     input logic             rd_side_ready,
     input logic [PTR_W-1:0] rd_ptr_gray_q
 );
@@ -28,12 +26,13 @@ module prs_async_fifo_chk #(
   a_wr_ready_handshake :
   assert property (@(posedge wclk) disable iff (!wrst_n) wr_ready |-> wr_side_ready);
 
-  a_wr_side_ready_peer :
-  assert property (@(posedge wclk) disable iff (!wrst_n) wr_side_ready |-> rrst_n && rd_live);
+  // a read reset reaches the write side through a two-flop synchronizer
+  a_wr_closed_in_read_reset :
+  assert property (@(posedge wclk) disable iff (!wrst_n) !rrst_n [* 4] |-> !wr_side_ready);
 
   a_wr_gray_step :
   assert property (@(posedge wclk) disable iff (!wrst_n) $past(
-      wr_live
+      wr_side_ready
   ) |-> $countones(
       wr_ptr_gray_q ^ $past(wr_ptr_gray_q)
   ) <= 1);
@@ -50,12 +49,12 @@ module prs_async_fifo_chk #(
   a_rd_valid_handshake :
   assert property (@(posedge rclk) disable iff (!rrst_n) rd_valid |-> rd_side_ready);
 
-  a_rd_side_ready_peer :
-  assert property (@(posedge rclk) disable iff (!rrst_n) rd_side_ready |-> wrst_n && wr_live);
+  a_rd_closed_in_write_reset :
+  assert property (@(posedge rclk) disable iff (!rrst_n) !wrst_n [* 4] |-> !rd_side_ready);
 
   a_rd_gray_step :
   assert property (@(posedge rclk) disable iff (!rrst_n) $past(
-      rd_live
+      rd_side_ready
   ) |-> $countones(
       rd_ptr_gray_q ^ $past(rd_ptr_gray_q)
   ) <= 1);

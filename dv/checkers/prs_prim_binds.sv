@@ -41,14 +41,12 @@ bind prs_async_fifo prs_async_fifo_chk #(
     .wr_ready     (wr_ready),
     .wr_push      (wr_push),
     .wr_full      (wr_full),
-    .wr_live      (wr_live),
     .wr_side_ready(wr_side_ready),
     .wr_ptr_gray_q(wr_ptr_gray_q),
     .rd_valid     (rd_valid),
     .rd_ready     (rd_ready),
     .rd_pop       (rd_pop),
     .rd_empty     (rd_empty),
-    .rd_live      (rd_live),
     .rd_side_ready(rd_side_ready),
     .rd_ptr_gray_q(rd_ptr_gray_q)
 );

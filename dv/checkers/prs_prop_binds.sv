@@ -7,14 +7,16 @@ bind prs_async_fifo prs_async_fifo_prop #(
     .wr_valid     (wr_valid),
     .wr_ready     (wr_ready),
     .wr_data      (wr_data),
-    .wr_live      (wr_live),
+    .wr_side_ready(wr_side_ready),
+    .wr_index     (wr_ptr_bin_q[DEPTH_LOG2-1:0]),
     .wr_ptr_gray_q(wr_ptr_gray_q),
     .rclk         (rclk),
     .rrst_n       (rrst_n),
     .rd_valid     (rd_valid),
     .rd_ready     (rd_ready),
     .rd_data      (rd_data),
-    .rd_live      (rd_live),
+    .rd_side_ready(rd_side_ready),
+    .rd_index     (rd_ptr_bin_q[DEPTH_LOG2-1:0]),
     .rd_ptr_gray_q(rd_ptr_gray_q)
 );
 

@@ -6,7 +6,8 @@ module prim_fifo_tb;
   localparam time FAST_LOW_PS = 870;
   localparam time FAST_HIGH_PS = 869;
   localparam int RESET_EVENTS = 90;
-  localparam int HANDSHAKE_LIMIT_PS = 40000;
+  localparam int HANDSHAKE_CYCLES = 24;
+  localparam int CLOSE_EDGES = 4;
   localparam int WATCHDOG_CYCLES = 400000;
 
   logic wclk;
@@ -24,8 +25,21 @@ module prim_fifo_tb;
   logic [DATA_W-1:0] rd_data;
   logic rd_side_ready;
 
-  logic [DATA_W-1:0] expected[$];
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    bit first;
+    int closes;
+  } entry_t;
+
+  entry_t expected[$];
   logic [DATA_W-1:0] next_value;
+  logic [DATA_W-1:0] last_read;
+  bit wr_session_first;
+  bit rd_fresh;
+  int rd_closes;
+  int wr_edges_in_read_reset;
+  int rd_edges_in_write_reset;
+  time longest_handshake_ps;
   bit producing;
   bit wr_first_cycle;
   bit rd_first_cycle;
@@ -109,18 +123,36 @@ module prim_fifo_tb;
     end
   endfunction
 
+  // A word pushed after the read side last closed and first in its write session starts what the
+  // read side may take after that close; words before it were cut by a reset.
   function automatic void record_write(logic [DATA_W-1:0] data);
-    expected.push_back(data);
+    expected.push_back('{data: data, first: wr_session_first, closes: rd_closes});
     pushed++;
     next_value = next_value + 1;
   endfunction
 
   function automatic void record_read(logic [DATA_W-1:0] data);
+    int found;
     popped++;
-    if (expected.size() == 0) begin
-      expect_true(1'b0, "read with nothing written");
+    last_read = data;
+    found = -1;
+    for (int index = 0; index < expected.size(); index++) begin
+      if (expected[index].data == data) begin
+        found = index;
+        break;
+      end
+    end
+    if (found < 0) begin
+      expect_true(1'b0, "read of a word not written or already read");
+    end else if (rd_fresh) begin
+      expect_true(expected[found].first && expected[found].closes == rd_closes,
+                  "first read after a close starts a write session begun after it");
     end else begin
-      expect_true(data == expected.pop_front(), "read data and order");
+      expect_true(found == 0, "read data and order");
+    end
+    if (found >= 0) begin
+      flushed += found;
+      for (int index = 0; index <= found; index++) void'(expected.pop_front());
     end
   endfunction
 
@@ -130,12 +162,20 @@ module prim_fifo_tb;
       wr_valid <= producing;
       wr_data <= next_value;
       wr_first_cycle <= 1'b1;
+      wr_session_first <= 1'b1;
     end else begin
       wclk_cycles <= wclk_cycles + 1;
       if (wr_first_cycle) expect_true(!wr_ready, "write accepted in the first cycle after reset");
       wr_first_cycle <= 1'b0;
-      if (!rrst_n) expect_true(!wr_ready, "write ready while the read side is in reset");
+      if (wr_edges_in_read_reset >= CLOSE_EDGES) begin
+        expect_true(!wr_ready, "write ready late in a read reset");
+      end
       if (wr_valid && !wr_ready && wr_side_ready) full_cycles <= full_cycles + 1;
+      if (!wr_side_ready) begin
+        wr_session_first <= 1'b1;
+      end else if (wr_valid && wr_ready) begin
+        wr_session_first <= 1'b0;
+      end
       if (wr_valid && wr_ready) begin
         record_write(wr_data);
         wr_valid <= producing && $urandom_range(99) < write_percent;
@@ -151,15 +191,34 @@ module prim_fifo_tb;
     if (!rrst_n) begin
       rd_ready <= 1'b1;
       rd_first_cycle <= 1'b1;
+      rd_fresh <= 1'b1;
     end else begin
       if (rd_first_cycle) expect_true(!rd_valid, "read valid in the first cycle after reset");
       rd_first_cycle <= 1'b0;
-      if (!wrst_n) expect_true(!rd_valid, "read valid while the write side is in reset");
-      if (rd_valid && rd_ready) begin
+      if (rd_edges_in_write_reset >= CLOSE_EDGES) begin
+        expect_true(!rd_valid, "read valid late in a write reset");
+      end
+      if (!rd_side_ready) begin
+        rd_fresh <= 1'b1;
+      end else if (rd_valid && rd_ready) begin
         record_read(rd_data);
+        rd_fresh <= 1'b0;
       end
       rd_ready <= $urandom_range(99) < read_percent;
     end
+  end
+
+  always @(negedge rd_side_ready) rd_closes <= rd_closes + 1;
+
+  // edges of each side during the other side's reset
+  always @(posedge wclk or negedge rrst_n) begin
+    if (!rrst_n) wr_edges_in_read_reset <= wr_edges_in_read_reset + 1;
+    else wr_edges_in_read_reset <= 0;
+  end
+
+  always @(posedge rclk or negedge wrst_n) begin
+    if (!wrst_n) rd_edges_in_write_reset <= rd_edges_in_write_reset + 1;
+    else rd_edges_in_write_reset <= 0;
   end
 
   task automatic off_edge();
@@ -171,16 +230,15 @@ module prim_fifo_tb;
     end
   endtask
 
-  // every entry still in the FIFO is lost with either reset
+  // a reset closes its own side at once and the other side through a synchronizer
   task automatic assert_reset(bit write_side, bit read_side);
     off_edge();
     if (write_side) raw_wrst_n = 1'b0;
     if (read_side) raw_rrst_n = 1'b0;
-    flushed += expected.size();
-    expected.delete();
     #1;
     expect_true(!(write_side && wrst_n) && !(read_side && rrst_n), "reset asserted at once");
-    expect_true(!wr_side_ready && !rd_side_ready, "handshake dropped on either reset");
+    expect_true(!(write_side && wr_side_ready) && !(read_side && rd_side_ready),
+                "own side closed on its reset");
   endtask
 
   // the synchronized reset is released at the second edge after the raw release
@@ -203,8 +261,14 @@ module prim_fifo_tb;
   endtask
 
   task automatic check_handshake();
-    #HANDSHAKE_LIMIT_PS;
-    expect_true(wr_side_ready && rd_side_ready, "handshake completed after reset");
+    time start;
+    start = $time;
+    while (!(wr_side_ready && rd_side_ready) &&
+           $time - start < HANDSHAKE_CYCLES * (wclk_low_ps + wclk_high_ps + rclk_low_ps + rclk_high_ps)) begin
+      @(posedge wclk or posedge rclk);
+    end
+    expect_true(wr_side_ready && rd_side_ready, "handshake completed within 24 cycles of each clock");
+    if ($time - start > longest_handshake_ps) longest_handshake_ps = $time - start;
   endtask
 
   initial begin
@@ -229,6 +293,10 @@ module prim_fifo_tb;
     short_resets = 0;
     wclk_cycles = 0;
     full_cycles = 0;
+    rd_closes = 0;
+    wr_edges_in_read_reset = 0;
+    rd_edges_in_write_reset = 0;
+    longest_handshake_ps = 0;
     write_percent = 70;
     read_percent = 60;
 
@@ -286,11 +354,13 @@ module prim_fifo_tb;
       check_handshake();
     end
 
-    // drain
+    // traffic after the last reset, then drain
+    #2000000;
     producing = 1'b0;
     read_percent = 100;
     #2000000;
-    expect_true(expected.size() == 0, "FIFO drained");
+    expect_true(last_read == next_value - 1, "every word after the last reset read");
+    flushed += expected.size();
     expect_true(pushed == popped + flushed, "beat count");
     expect_true(
         popped > 10000 && full_cycles > 1000 && write_resets > 10 && read_resets > 10 && both_resets > 10 &&
@@ -300,6 +370,7 @@ module prim_fifo_tb;
              popped, flushed, full_cycles);
     $display("%s: resets %0d write, %0d read, %0d both, %0d shorter than a slow cycle", name,
              write_resets, read_resets, both_resets, short_resets);
+    $display("%s: longest handshake after a release %0d ps", name, longest_handshake_ps);
     $display("%s: %0d checks, %0d failed", name, checks, failed);
     if (failed != 0 || checks == 0) $fatal(1, "prim_fifo failed");
     $finish;

@@ -58,9 +58,11 @@ module prs_ingress
 
   assign fifo_wr_valid = s_axis_tvalid & (~ing_discard_q | ing_frame_start);
 
-  // the reset input closes the port directly as well. In a two-state simulation a synchronizer output that
-  // powers up low never falls, so the flops behind it keep their power-up value until the first clock edge.
-  assign s_axis_tready = fifo_wr_ready & ing_rst_n;
+  // Both reset inputs close the port directly as well. The write side learns of a core reset only
+  // through its synchronizer, and in a two-state simulation a synchronizer output that powers up low
+  // never falls, so the flops behind it keep their power-up value until the first clock edge. A beat
+  // written in the cycles before the write side closes is cleared with its pointer.
+  assign s_axis_tready = fifo_wr_ready & ing_rst_n & core_rst_n;
 
   prs_async_fifo #(
       .DATA_W    (BEAT_W),
