@@ -29,7 +29,7 @@ module prs_async_fifo #(
     return binary ^ (binary >> 1);
   endfunction
 
-  logic wr_init_q;
+  logic wr_down_q;
   logic wr_req_q;
   logic wr_open_q;
   logic wr_peer_ack;
@@ -92,12 +92,12 @@ module prs_async_fifo #(
 
   always_ff @(posedge wclk or negedge wrst_n) begin
     if (!wrst_n) begin
-      wr_init_q <= 1'b1;
+      wr_down_q <= 1'b1;
       wr_req_q  <= 1'b0;
       wr_open_q <= 1'b0;
-    end else if (wr_init_q) begin
-      if (!wr_peer_ack && wr_peer_steady) begin
-        wr_init_q <= 1'b0;
+    end else if (wr_down_q) begin
+      if (!wr_peer_ack) begin
+        wr_down_q <= 1'b0;
         wr_req_q  <= 1'b1;
       end
     end else if (wr_req_q) begin
@@ -110,8 +110,8 @@ module prs_async_fifo #(
         wr_req_q  <= !wr_peer_up;
       end
     end else if (!wr_peer_up) begin
+      wr_down_q <= 1'b1;
       wr_open_q <= 1'b0;
-      wr_req_q  <= 1'b1;
     end
   end
 
@@ -193,7 +193,7 @@ module prs_async_fifo #(
   );
 
   // A write reset clears the write pointer at once. The far pointer is held one cycle more than
-  // the request, so the port is closed before any bit of that jump is compared.
+  // the open flag, so the port is closed before any bit of that jump is compared.
   always_ff @(posedge rclk or negedge rrst_n) begin
     if (!rrst_n) begin
       rd_wr_ptr_gray_q <= '0;
