@@ -512,3 +512,23 @@ built. Each was fixed and has its test.
      - ``test-cfar-fifo_fail`` (two bits inverted among the kind, tag and
        half of each entry kind, nine cases), ``prs_cfar_fifo_place/prove``,
        and the entry checker of ``prs_cfar`` in every simulation with it
+   * - 52
+     - The FIFO cleared the reset-status flops of both sides with either
+       reset, so an ingress reset reached flops of ``core_clk`` at any
+       instant, and ``prs_ingress`` sampled the fall of the read port in
+       several flops at one edge. With the fall before the edge at the open
+       flag and after it at the reset flag, the reset was lost and the open
+       frame was later aborted with ``FRAME_START`` or ``CHIRP_COUNT``, and
+       a beat already taken could be presented again. A core reset reached
+       the write side in the same way.
+     - serious
+     - Each reset clears only its own side, and the other side sees it
+       through a synchronizer. The write side leads a request and
+       acknowledge after either reset, and each side closes its port and
+       clears its pointer before the handshake lets it open. The read side
+       holds the far write pointer one cycle longer than the write side's
+       open flag, so it closes before it can compare a pointer cleared by a
+       write reset. ``s_axis_tready`` is gated by both reset inputs.
+     - ``prs_async_fifo/prove`` (synchronizers that take a change one edge
+       late), ``test-ingress-resets``, ``test-prim-fifo``,
+       ``test-top-resets``, ``test-top-reset_edges``

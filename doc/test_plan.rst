@@ -21,6 +21,10 @@ Tests
    * - ``test-prim``
      - ``prim_*_tb``
      - SECDED codecs, RAM wrappers, asynchronous FIFO, ECC report merge
+   * - ``test-ingress-resets``
+     - ``ingress_tb``
+     - ``prs_ingress`` under ingress and core resets at random instants,
+       with synchronizers that take a change one cycle late at random
    * - ``test-dfe``
      - ``prs_dfe_tb``
      - ``prs_ingress`` and ``prs_dfe``: framing checks, decimation,
@@ -126,6 +130,42 @@ Tests
    * - ``test-model*``
      - none
      - the reference model against NumPy, no RTL
+
+Reset crossings
+~~~~~~~~~~~~~~~
+
+``test-ingress-resets`` builds two copies of ``prs_ingress`` on the same
+inputs, each behind the reset synchronizers of the top level, with a
+testbench stand-in for the synchronizer wrapper. A bit that changed in the
+second half of the period before an edge is taken at its old or its new
+value, so every flag and pointer bit that crosses reaches its first flop in
+one of two cycles. Each reset is placed on an edge of the other clock: it
+reaches one copy just before that edge and the other just after it. Every
+flop that samples what the reset changed (the prefetch, open and reset flags
+and read pointers of the core side, the discard flag and write pointers of
+the ingress side, and the first stage of each synchronizer) then takes the
+value of either copy at random, and both copies go on from the result. A
+source streams frames of 48 beats, each beat carrying a serial number, and a
+sequencer model grants every frame start. 400 resets follow on seed 5, three
+quarters of them ingress resets in a frame that the core side has open, the
+others core resets at random instants. The capture stream must present every
+beat of a frame once and in order, close each cut frame with
+``INGRESS_RESET`` and log the reason once, and close every other frame good.
+``s_axis_tready`` must rise within 400 core cycles of each release. A
+watchdog stops the run after 4 million core cycles. The bound checkers are
+not built into this testbench, because their reference models do not follow
+the flops that it sets.
+
+``test-prim-fifo`` runs the FIFO alone with resets of either side or both in
+mid-traffic, some shorter than a cycle of the slow clock. After a side has
+closed, the first word it reads must be the first of a write session begun
+after the close, and later words must follow in order. Each side must close
+within three of its own cycles of the other side's reset, and the handshake
+must complete within 24 cycles of each clock.
+
+``prs_async_fifo/prove`` proves the same order rules on a two-entry FIFO
+with both clocks and both resets free and a synchronizer stand-in that lets
+every bit take a change one edge late.
 
 Meetings
 ~~~~~~~~
