@@ -12,7 +12,7 @@ TEST_TARGETS += test-ingress-resets
 
 .PHONY: test-ingress-resets
 
-$(INGRESS_BUILD)/Vingress_tb: $(INGRESS_SOURCES)
+$(INGRESS_BUILD)/Vingress_tb: $(INGRESS_SOURCES) $(COVERAGE_MODE) $(COVERAGE_CONFIG)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert -Wno-fatal -Wno-lint \
 	  -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" $(COVERAGE_VFLAGS) -y dv/models \
