@@ -530,7 +530,31 @@ built. Each was fixed and has its test.
      - ``test-axi`` (injections into the three buffers and into single-beat
        bursts with partial strobes, strobes checked on every beat and the
        poison bit on every response), ``test-top-ecc_front_buffers`` (a
-       double-bit error in a ring write), and
+       double-bit error in a ring write), ``test-top-ecc_wbuf_capture``,
+       ``test-top-ecc_wbuf_doppler`` and ``test-top-ecc_wbuf_record`` (the
+       reported cases, with the strobe rule checked on every beat of every
+       top-level case), ``test-top-ring_poison`` (record writes that fail
+       once or twice, with an error, poison or both), and
        the assertions ``a_w_strb_run`` and ``a_w_strb_full`` of the
        ``prs_axi`` checker and ``close_clean`` of the ``prs_post`` checker in
        every simulation with these units
+   * - 53
+     - The FIFO cleared the reset-status flops of both sides with either
+       reset, so an ingress reset reached flops of ``core_clk`` at any
+       instant, and ``prs_ingress`` sampled the fall of the read port in
+       several flops at one edge. With the fall before the edge at the open
+       flag and after it at the reset flag, the reset was lost and the open
+       frame was later aborted with ``FRAME_START`` or ``CHIRP_COUNT``, and
+       a beat already taken could be presented again. A core reset reached
+       the write side in the same way.
+     - serious
+     - Each reset clears only its own side, and the other side sees it
+       through a synchronizer. The write side leads a request and
+       acknowledge after either reset, and each side closes its port and
+       clears its pointer before the handshake lets it open. The read side
+       holds the far write pointer one cycle longer than the write side's
+       open flag, so it closes before it can compare a pointer cleared by a
+       write reset. ``s_axis_tready`` is gated by both reset inputs.
+     - ``prs_async_fifo/prove`` (synchronizers that take a change one edge
+       late), ``test-ingress-resets``, ``test-prim-fifo``,
+       ``test-top-resets``, ``test-top-reset_edges``
