@@ -83,4 +83,11 @@ if { $ing_domain } {
   # unrelated clocks means nothing for hold
   set_false_path -hold -from [get_clocks ing_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks ing_clk]
+
+  # The core reset input closes s_axis_tready asynchronously. Its release cannot open the port,
+  # because the FIFO handshake keeps it closed for several cycles of both clocks after it.
+  set ready_port [get_ports -quiet s_axis_tready]
+  if { [llength $ready_port] > 0 } {
+    set_false_path -from [get_ports core_rst_n] -to $ready_port
+  }
 }
