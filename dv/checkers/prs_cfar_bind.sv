@@ -20,6 +20,8 @@ bind prs_cfar prs_cfar_chk u_prs_cfar_chk (
     .fifo_push_kind   (fifo_in.kind),
     .fifo_push_tag    (fifo_in.tag),
     .fifo_push_half   (fifo_in.half),
+    .fifo_push_status (prs_fstat_e'(fifo_in.payload[$bits(marker_t)-1-:2])),
+    .fifo_push_reason (prs_reason_e'(fifo_in.payload[$bits(marker_t)-3-:5])),
     .fifo_pop         (u_fifo.pop),
     .fifo_drop        (u_fifo.drop),
     .out_failed       (fifo_out_failed),

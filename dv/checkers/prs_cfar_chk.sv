@@ -25,6 +25,8 @@ module prs_cfar_chk
     input prs_kind_e      fifo_push_kind,
     input prs_tag_t       fifo_push_tag,
     input logic           fifo_push_half,
+    input prs_fstat_e     fifo_push_status,
+    input prs_reason_e    fifo_push_reason,
     input logic           fifo_pop,
     input logic           fifo_drop,
     input logic           out_failed,
@@ -165,7 +167,7 @@ module prs_cfar_chk
       out_valid && out_data.kind == KIND_DATA |->
       (out_data.dop_bin >> out_line_log2_q) == DOP_W'(out_data.band_shift));
 
-  // the payload of a failed marker is passed as read, and a failed detection is dropped
+  // the counts and flags of a failed marker are passed as read, and a failed detection is dropped
   logic out_lost_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -265,12 +267,14 @@ module prs_cfar_chk
   a_fifo_report_frame :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_ecc_valid |-> fifo_ecc_tag == model_report_tag_q);
 
-  // every record leaves with the kind, tag and half pushed with its entry, failed or not, and
-  // only a failed detection is dropped
+  // every record leaves with the kind, tag and half pushed with its entry, and a marker with its
+  // status and reason, failed or not, and only a failed detection is dropped
   typedef struct packed {
-    prs_kind_e kind;
-    prs_tag_t  tag;
-    logic      half;
+    prs_kind_e   kind;
+    prs_tag_t    tag;
+    logic        half;
+    prs_fstat_e  status;
+    prs_reason_e reason;
   } model_entry_t;
 
   logic [6:0] model_popped_q;
@@ -289,7 +293,13 @@ module prs_cfar_chk
 
   always_ff @(posedge clk) begin
     if (fifo_push) begin
-      model_entries_q[model_pushed_q] <= '{kind: fifo_push_kind, tag: fifo_push_tag, half: fifo_push_half};
+      model_entries_q[model_pushed_q] <= '{
+          kind: fifo_push_kind,
+          tag: fifo_push_tag,
+          half: fifo_push_half,
+          status: fifo_push_status,
+          reason: fifo_push_reason
+      };
     end
   end
 
@@ -297,6 +307,11 @@ module prs_cfar_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid |-> out_data.kind == model_out.kind && out_data.tag == model_out.tag &&
       out_data.half == model_out.half);
+
+  a_out_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && model_out.kind != KIND_DATA |->
+      out_data.status == model_out.status && out_data.reason == model_out.reason);
 
   a_out_drop :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_drop |-> model_out.kind == KIND_DATA);

@@ -15,7 +15,7 @@ timeout 300
 smtbmc bitwuzla
 
 [script]
-read_slang -Werror=port-width-trunc --top prs_cfar_fifo -G DEPTH=8 -G WIDTH=3 -G TAG_W=2 -G FRAMES=4 prs_secded_enc.sv prs_secded_dec.sv prs_ram_core_flop_1r1w.sv prs_ram_1r1w.sv prs_cfar_fifo.sv prs_cfar_fifo_frame_fv.sv
+read_slang -Werror=port-width-trunc --top prs_cfar_fifo -G DEPTH=8 -G WIDTH=3 -G TAG_W=2 -G MARKER_W=2 -G FRAMES=4 prs_secded_enc.sv prs_secded_dec.sv prs_ram_core_flop_1r1w.sv prs_ram_1r1w.sv prs_cfar_fifo.sv prs_cfar_fifo_frame_fv.sv
 prep -top prs_cfar_fifo
 check -assert
 

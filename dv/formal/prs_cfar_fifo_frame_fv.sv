@@ -1,7 +1,8 @@
 module prs_cfar_fifo_frame_fv #(
-    parameter int DEPTH  = 8,
-    parameter int TAG_W  = 2,
-    parameter int FRAMES = 4
+    parameter int DEPTH    = 8,
+    parameter int TAG_W    = 2,
+    parameter int MARKER_W = 2,
+    parameter int FRAMES   = 4
 ) (
     input logic                                                 clk,
     input logic                                                 rst_n,
@@ -18,7 +19,7 @@ module prs_cfar_fifo_frame_fv #(
     input logic [$clog2(FRAMES)-1:0]                            read_segment,
     input logic [   $clog2(DEPTH):0]                            write_ptr,
     input logic [   $clog2(DEPTH):0]                            read_ptr,
-    input logic [        FRAMES-1:0][TAG_W+2*$clog2(DEPTH)+3:0] frames,
+    input logic [        FRAMES-1:0][TAG_W+2*MARKER_W+2*$clog2(DEPTH)+3:0] frames,
     input logic [$clog2(FRAMES)-1:0]                            frame_head,
     input logic [$clog2(FRAMES)-1:0]                            frame_tail,
     input logic [         TAG_W-1:0]                            read_tag,
@@ -31,11 +32,13 @@ module prs_cfar_fifo_frame_fv #(
 
   // the queue slots as prs_cfar_fifo packs them
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             half;
-    logic [PTR_W:0]   first;
-    logic [PTR_W:0]   last;
-    logic             closed;
+    logic [TAG_W-1:0]    tag;
+    logic                half;
+    logic [MARKER_W-1:0] start_marker;
+    logic [MARKER_W-1:0] end_marker;
+    logic [PTR_W:0]      first;
+    logic [PTR_W:0]      last;
+    logic                closed;
   } frame_t;
 
   frame_t [FRAMES-1:0] slot;
@@ -268,9 +271,10 @@ module prs_cfar_fifo_frame_fv #(
 endmodule
 
 bind prs_cfar_fifo prs_cfar_fifo_frame_fv #(
-    .DEPTH (DEPTH),
-    .TAG_W (TAG_W),
-    .FRAMES(FRAMES)
+    .DEPTH   (DEPTH),
+    .TAG_W   (TAG_W),
+    .MARKER_W(MARKER_W),
+    .FRAMES  (FRAMES)
 ) u_frame_fv (
     .clk           (clk),
     .rst_n         (rst_n),

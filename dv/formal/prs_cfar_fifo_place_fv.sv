@@ -1,12 +1,13 @@
 module prs_cfar_fifo_place_fv #(
     parameter  int DEPTH   = 4,
     parameter  int WIDTH   = 3,
-    parameter  int TAG_W   = 2,
-    parameter  int FRAMES  = 2,
-    localparam int PTR_W   = $clog2(DEPTH),
-    localparam int CODE_W  = WIDTH + $clog2(WIDTH + $clog2(WIDTH) + 1) + 1,
-    localparam int FRAME_W = TAG_W + 2 * PTR_W + 4,
-    localparam int PLACE_W = TAG_W + 3
+    parameter  int TAG_W    = 2,
+    parameter  int MARKER_W = 2,
+    parameter  int FRAMES   = 2,
+    localparam int PTR_W    = $clog2(DEPTH),
+    localparam int CODE_W   = WIDTH + $clog2(WIDTH + $clog2(WIDTH) + 1) + 1,
+    localparam int FRAME_W  = TAG_W + 2 * MARKER_W + 2 * PTR_W + 4,
+    localparam int PLACE_W  = TAG_W + MARKER_W + 3
 ) (
     input logic                                   clk,
     input logic                                   rst_n,
@@ -15,6 +16,7 @@ module prs_cfar_fifo_place_fv #(
     input logic                                   push_last,
     input logic [         TAG_W-1:0]              push_tag,
     input logic                                   push_half,
+    input logic [      MARKER_W-1:0]              push_marker,
     input logic                                   frames_full,
     input logic                                   out_valid,
     input logic                                   out_ready,
@@ -23,6 +25,7 @@ module prs_cfar_fifo_place_fv #(
     input logic                                   out_last,
     input logic [         TAG_W-1:0]              out_tag,
     input logic                                   out_half,
+    input logic [      MARKER_W-1:0]              out_marker,
     input logic [           PTR_W:0]              count,
     input logic                                   inj_arm,
     input logic [           PTR_W:0]              write_ptr,
@@ -48,19 +51,29 @@ module prs_cfar_fifo_place_fv #(
   localparam int FRAME_INDEX_W = $clog2(FRAMES);
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             half;
-    logic [PTR_W:0]   first;
-    logic [PTR_W:0]   last;
-    logic             closed;
+    logic [TAG_W-1:0]    tag;
+    logic                half;
+    logic [MARKER_W-1:0] start_marker;
+    logic [MARKER_W-1:0] end_marker;
+    logic [PTR_W:0]      first;
+    logic [PTR_W:0]      last;
+    logic                closed;
   } frame_t;
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             half;
-    logic             first;
-    logic             last;
+    logic [TAG_W-1:0]    tag;
+    logic                half;
+    logic [MARKER_W-1:0] marker;
+    logic                first;
+    logic                last;
   } place_t;
+
+  // the marker fields of an entry count only on a first or last entry
+  function automatic logic same_place(input place_t actual, input place_t expected);
+    return actual.tag == expected.tag && actual.half == expected.half &&
+        actual.first == expected.first && actual.last == expected.last &&
+        (!(expected.first || expected.last) || actual.marker == expected.marker);
+  endfunction
 
   frame_t [FRAMES-1:0] slot;
   place_t read_place_q;
@@ -120,6 +133,10 @@ module prs_cfar_fifo_place_fv #(
   logic               watch_last_q;
   logic [  TAG_W-1:0] watch_tag_q;
   logic               watch_half_q;
+  logic [MARKER_W-1:0] watch_marker_q;
+  logic [MARKER_W-1:0] push_place_marker;
+
+  assign push_place_marker = push_first || push_last ? push_marker : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -130,6 +147,7 @@ module prs_cfar_fifo_place_fv #(
       watch_last_q    <= 1'b0;
       watch_tag_q     <= '0;
       watch_half_q    <= 1'b0;
+      watch_marker_q  <= '0;
     end else begin
       if (push) begin
         pushed_q <= pushed_q + 1'b1;
@@ -143,6 +161,7 @@ module prs_cfar_fifo_place_fv #(
         watch_last_q    <= push_last;
         watch_tag_q     <= push_first ? push_tag : open_tag_q;
         watch_half_q    <= push_first ? push_half : open_half_q;
+        watch_marker_q  <= push_place_marker;
       end
     end
   end
@@ -153,7 +172,8 @@ module prs_cfar_fifo_place_fv #(
       a_place :
       assert (!out_valid || popped_q != watch_index || (watch_written_q &&
           out_first == watch_first_q && out_last == watch_last_q && out_tag == watch_tag_q &&
-          out_half == watch_half_q));
+          out_half == watch_half_q && (!(watch_first_q || watch_last_q) ||
+          out_marker == watch_marker_q)));
       a_no_failed : assert (!out_valid || !out_failed);
     end
   end
@@ -175,6 +195,7 @@ module prs_cfar_fifo_place_fv #(
       entry_q[write_ptr[PTR_W-1:0]] <= '{
           tag: push_first ? push_tag : open_tag_q,
           half: push_first ? push_half : open_half_q,
+          marker: push_place_marker,
           first: push_first,
           last: push_last
       };
@@ -271,7 +292,11 @@ module prs_cfar_fifo_place_fv #(
         entries_placed &= entry_q[entry_pointer[PTR_W-1:0]].tag == slot[entry_slot].tag &&
             entry_q[entry_pointer[PTR_W-1:0]].half == slot[entry_slot].half &&
             entry_q[entry_pointer[PTR_W-1:0]].last ==
-            (slot[entry_slot].closed && slot[entry_slot].last == entry_pointer);
+            (slot[entry_slot].closed && slot[entry_slot].last == entry_pointer) &&
+            (!entry_q[entry_pointer[PTR_W-1:0]].first ||
+            entry_q[entry_pointer[PTR_W-1:0]].marker == slot[entry_slot].start_marker) &&
+            (!entry_q[entry_pointer[PTR_W-1:0]].last ||
+            entry_q[entry_pointer[PTR_W-1:0]].marker == slot[entry_slot].end_marker);
         words_clean &= !word_uncorrectable[entry_pointer[PTR_W-1:0]];
       end
     end
@@ -281,7 +306,7 @@ module prs_cfar_fifo_place_fv #(
     for (int j = 0; j < 2; j++) begin
       entry_pointer = read_ptr - in_flight + (PTR_W + 1)'(j);
       if (2'(j) < stage_count) begin
-        stage_matches &= stage[stage_head^1'(j)] == entry_q[entry_pointer[PTR_W-1:0]] &&
+        stage_matches &= same_place(stage[stage_head^1'(j)], entry_q[entry_pointer[PTR_W-1:0]]) &&
             !stage_failed[stage_head^1'(j)];
       end
     end
@@ -313,13 +338,20 @@ module prs_cfar_fifo_place_fv #(
       i_positions : assert (positions_ordered);
       i_window : assert (window_firsts == positions);
       i_entries : assert (entries_placed && words_clean);
-      i_read : assert (!ram_data_valid || read_place_q == entry_q[read_ptr[PTR_W-1:0]-1'b1]);
+      i_read :
+      assert (!ram_data_valid || same_place(read_place_q, entry_q[read_ptr[PTR_W-1:0]-1'b1]));
       i_read_code : assert (!ram_data_valid || !read_code_uncorrectable);
       i_stage : assert (stage_matches);
       i_watch :
       assert (watch_distance >= COUNT_W'(count) || (watch_written_q &&
           entry_q[watch_index[PTR_W-1:0]] == place_t
-'{tag: watch_tag_q, half: watch_half_q, first: watch_first_q, last: watch_last_q}
+'{
+              tag: watch_tag_q,
+              half: watch_half_q,
+              marker: watch_marker_q,
+              first: watch_first_q,
+              last: watch_last_q
+          }
       ));
     end
   end
@@ -327,10 +359,11 @@ module prs_cfar_fifo_place_fv #(
 endmodule
 
 bind prs_cfar_fifo prs_cfar_fifo_place_fv #(
-    .DEPTH (DEPTH),
-    .WIDTH (WIDTH),
-    .TAG_W (TAG_W),
-    .FRAMES(FRAMES)
+    .DEPTH   (DEPTH),
+    .WIDTH   (WIDTH),
+    .TAG_W   (TAG_W),
+    .MARKER_W(MARKER_W),
+    .FRAMES  (FRAMES)
 ) u_place_fv (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -339,6 +372,7 @@ bind prs_cfar_fifo prs_cfar_fifo_place_fv #(
     .push_last     (push_last),
     .push_tag      (push_tag),
     .push_half     (push_half),
+    .push_marker   (push_marker),
     .frames_full   (frames_full),
     .out_valid     (out_valid),
     .out_ready     (out_ready),
@@ -347,6 +381,7 @@ bind prs_cfar_fifo prs_cfar_fifo_place_fv #(
     .out_last      (out_last),
     .out_tag       (out_tag),
     .out_half      (out_half),
+    .out_marker    (out_marker),
     .count         (count),
     .inj_arm       (inj_arm),
     .write_ptr     (write_ptr_q),

@@ -33,7 +33,7 @@ $(CFAR_BUILD)/fifo_frame_reduced/Vcfar_fifo_frame_tb: $(CFAR_SOURCES) dv/tests/c
 test-cfar-fifo_frame_reduced: $(CFAR_BUILD)/fifo_frame_reduced/Vcfar_fifo_frame_tb
 	timeout 300 $< +verilator+rand+reset+2 +verilator+seed+$(CFAR_SEED) $(COVERAGE_PLUSARGS)
 
-# failed words of every kind in the detection FIFO, with a corrupt kind, tag or half
+# failed words of every kind in the detection FIFO, with a corrupt kind, tag, half, status or reason
 $(CFAR_BUILD)/fifo_fail/Vcfar_fifo_fail_tb: $(CFAR_SOURCES) dv/tests/cfar/cfar_fifo_fail_tb.sv \
   $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
 	mkdir -p $(@D)

@@ -75,6 +75,12 @@ module prs_cfar
     prs_cap_stats_t   stats;
   } marker_t;
 
+  // the marker fields kept by the frame queue of the fifo
+  typedef struct packed {
+    prs_fstat_e  status;
+    prs_reason_e reason;
+  } outcome_t;
+
   typedef struct packed {
     prs_kind_e            kind;
     prs_tag_t             tag;
@@ -124,6 +130,8 @@ module prs_cfar
   logic fifo_out_last;
   prs_tag_t fifo_out_tag;
   logic fifo_out_half;
+  outcome_t fifo_in_outcome;
+  outcome_t fifo_out_outcome;
   logic [$clog2(FIFO_DEPTH):0] fifo_count;
   logic fifo_full;
   logic fifo_frames_full;
@@ -562,6 +570,10 @@ module prs_cfar
     end
   end
 
+  assign fifo_in_outcome = state_q == ST_IDLE ?
+      '{status: in_beat.status, reason: in_beat.reason} :
+      '{status: marker.status, reason: marker.reason};
+
   logic fifo_ecc_corr;
   logic fifo_ecc_uncorr;
   logic [5:0] fifo_ecc_addr;
@@ -573,10 +585,11 @@ module prs_cfar
       regs_cfar_ecc_inj.inst == '0;
 
   prs_cfar_fifo #(
-      .DEPTH (FIFO_DEPTH),
-      .WIDTH (ENTRY_W),
-      .TAG_W ($bits(prs_tag_t)),
-      .FRAMES(FIFO_FRAMES)
+      .DEPTH   (FIFO_DEPTH),
+      .WIDTH   (ENTRY_W),
+      .TAG_W   ($bits(prs_tag_t)),
+      .MARKER_W($bits(outcome_t)),
+      .FRAMES  (FIFO_FRAMES)
   ) u_fifo (
       .clk        (core_clk),
       .rst_n      (core_rst_n),
@@ -586,6 +599,7 @@ module prs_cfar
       .push_last  (state_q == ST_END),
       .push_tag   (fifo_in.tag),
       .push_half  (fifo_in.half),
+      .push_marker(fifo_in_outcome),
       .frames_full(fifo_frames_full),
       .out_valid  (fifo_out_valid),
       .out_ready  (angle_cfar_ready),
@@ -595,6 +609,7 @@ module prs_cfar
       .out_last   (fifo_out_last),
       .out_tag    (fifo_out_tag),
       .out_half   (fifo_out_half),
+      .out_marker (fifo_out_outcome),
       .count      (fifo_count),
       .ecc_corr   (fifo_ecc_corr),
       .ecc_uncorr (fifo_ecc_uncorr),
@@ -605,7 +620,9 @@ module prs_cfar
       .inj_done   (fifo_inj_done)
   );
 
-  // output record, with the kind and frame of a failed marker rebuilt from the frame queue
+  // Output record, with the kind, frame, status and reason of a failed marker rebuilt from the
+  // frame queue. Its counts and statistics are passed as read, because a frame with a failed
+  // marker is recorded aborted or dropped and its record keeps neither.
   marker_t out_marker;
   prs_cfar_hit_t out_hit;
   prs_kind_e out_kind;
@@ -638,8 +655,8 @@ module prs_cfar
       cfar_angle_data.dop_lo     = out_hit.dop_lo;
       cfar_angle_data.dop_hi     = out_hit.dop_hi;
     end else begin
-      cfar_angle_data.status     = out_marker.status;
-      cfar_angle_data.reason     = out_marker.reason;
+      cfar_angle_data.status     = fifo_out_failed ? fifo_out_outcome.status : out_marker.status;
+      cfar_angle_data.reason     = fifo_out_failed ? fifo_out_outcome.reason : out_marker.reason;
       cfar_angle_data.det_count  = out_marker.det_count;
       cfar_angle_data.drop_count = out_marker.drop_count;
       cfar_angle_data.drop_fifo  = out_marker.drop_fifo;

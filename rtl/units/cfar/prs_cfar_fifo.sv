@@ -1,8 +1,9 @@
 module prs_cfar_fifo #(
-    parameter int DEPTH  = 64,
-    parameter int WIDTH  = 232,
-    parameter int TAG_W  = 18,
-    parameter int FRAMES = 8
+    parameter int DEPTH    = 64,
+    parameter int WIDTH    = 232,
+    parameter int TAG_W    = 18,
+    parameter int MARKER_W = 7,
+    parameter int FRAMES   = 8
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -12,6 +13,7 @@ module prs_cfar_fifo #(
     input  logic                     push_last,
     input  logic [        TAG_W-1:0] push_tag,
     input  logic                     push_half,
+    input  logic [     MARKER_W-1:0] push_marker,
     output logic                     frames_full,
     output logic                     out_valid,
     input  logic                     out_ready,
@@ -21,6 +23,7 @@ module prs_cfar_fifo #(
     output logic                     out_last,
     output logic [        TAG_W-1:0] out_tag,
     output logic                     out_half,
+    output logic [     MARKER_W-1:0] out_marker,
     output logic [  $clog2(DEPTH):0] count,
     output logic                     ecc_corr,
     output logic                     ecc_uncorr,
@@ -39,19 +42,22 @@ module prs_cfar_fifo #(
   end
 
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             half;
-    logic [PTR_W:0]   first;
-    logic [PTR_W:0]   last;
-    logic             closed;
+    logic [TAG_W-1:0]    tag;
+    logic                half;
+    logic [MARKER_W-1:0] start_marker;
+    logic [MARKER_W-1:0] end_marker;
+    logic [PTR_W:0]      first;
+    logic [PTR_W:0]      last;
+    logic                closed;
   } frame_t;
 
-  // what the frame queue says of an entry
+  // what the frame queue says of an entry, the marker fields of a start or end entry only
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
-    logic             half;
-    logic             first;
-    logic             last;
+    logic [TAG_W-1:0]    tag;
+    logic                half;
+    logic [MARKER_W-1:0] marker;
+    logic                first;
+    logic                last;
   } place_t;
 
   // count covers the ram and the two-entry output stage
@@ -114,7 +120,8 @@ module prs_cfar_fifo #(
 
   // The frame and the place of a read in it are taken from a queue of frame segments, one per
   // first entry, and never from the entry itself, because the kind and tag bits of an
-  // uncorrectable word cannot be trusted.
+  // uncorrectable word cannot be trusted. The segment also keeps the marker fields pushed with
+  // its start and end entries (status and reason in prs_cfar) for the same reason.
   frame_t [FRAMES-1:0] frames_q;
   logic [FRAME_INDEX_W-1:0] frame_head_q;
   logic [FRAME_INDEX_W-1:0] frame_tail_q;
@@ -128,6 +135,7 @@ module prs_cfar_fifo #(
   logic read_started_q;
   logic [FRAME_INDEX_W-1:0] read_index;
   logic read_last;
+  logic [MARKER_W-1:0] read_marker;
   place_t read_place;
   place_t read_place_q;
 
@@ -142,11 +150,14 @@ module prs_cfar_fifo #(
 
   // the very first read after reset opens the head segment, every later one is reached
   assign read_index = frame_reached ? frame_next : frame_head_q;
+  assign read_marker = frame_reached ? frames_q[frame_next].start_marker :
+      read_started_q ? frames_q[frame_head_q].end_marker : frames_q[frame_head_q].start_marker;
   assign read_last = !frame_reached && frames_q[read_index].closed &&
       frames_q[read_index].last == read_ptr_q;
   assign read_place = '{
           tag: frames_q[read_index].tag,
           half: frames_q[read_index].half,
+          marker: read_marker,
           first: frame_reached || !read_started_q,
           last: read_last
       };
@@ -159,14 +170,17 @@ module prs_cfar_fifo #(
         frames_q[frame_tail_q] <= '{
             tag: push_tag,
             half: push_half,
+            start_marker: push_marker,
+            end_marker: '0,
             first: write_ptr_q,
             last: '0,
             closed: 1'b0
         };
       end
       if (frame_close) begin
-        frames_q[frame_open].last   <= write_ptr_q;
-        frames_q[frame_open].closed <= 1'b1;
+        frames_q[frame_open].end_marker <= push_marker;
+        frames_q[frame_open].last       <= write_ptr_q;
+        frames_q[frame_open].closed     <= 1'b1;
       end
     end
   end
@@ -261,6 +275,7 @@ module prs_cfar_fifo #(
   assign out_last = stage_place_q[stage_head_q].last;
   assign out_tag = stage_place_q[stage_head_q].tag;
   assign out_half = stage_place_q[stage_head_q].half;
+  assign out_marker = stage_place_q[stage_head_q].marker;
 
   // the count is kept in a register of its own, because the full flag behind it holds back the
   // whole cfar evaluation in the same cycle
