@@ -510,7 +510,7 @@ built. Each was fixed and has its test.
        the queue. A failing marker leaves with those fields rebuilt, and a
        failing detection is dropped.
      - ``test-cfar-fifo_fail`` (two bits inverted among the kind, tag and
-       half of each entry kind, nine cases), ``prs_cfar_fifo_place/prove``,
+       half of each entry kind, ten cases), ``prs_cfar_fifo_place/prove``,
        and the entry checker of ``prs_cfar`` in every simulation with it
    * - 52
      - A beat read uncorrectable from a write buffer of ``prs_axi`` left the
@@ -534,3 +534,19 @@ built. Each was fixed and has its test.
        the assertions ``a_w_strb_run`` and ``a_w_strb_full`` of the
        ``prs_axi`` checker and ``close_clean`` of the ``prs_post`` checker in
        every simulation with these units
+   * - 53
+     - A failing start or end marker of the detection FIFO left with its
+       status and reason as read. With the status bits of a good frame's end
+       marker read as dropped, ``prs_angle`` did not override the status and
+       ``prs_post`` recorded the frame dropped with reason ``NONE``, so
+       FRAMES_ABORTED did not step. A status read as good on a frame aborted
+       for another reason lost that first reason to ``ECC_DATA``.
+     - serious
+     - Each frame segment of the queue also keeps the status and reason
+       pushed with its start and end markers, and a failing marker leaves
+       with them. Counts and statistics stay as read, because the frame is
+       recorded aborted or dropped and its record keeps none of them.
+     - ``test-cfar-fifo_fail`` (status and reason bits of end markers of
+       five kinds of frame and of start markers of three, 23 cases),
+       ``prs_cfar_fifo_place/prove``, and the assertion ``a_out_outcome``
+       of the ``prs_cfar`` checker in every simulation with it

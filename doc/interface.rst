@@ -2384,16 +2384,21 @@ marker can wait while the FIFO holds entries of seven or more frames. The
 report is presented three cycles after the data
 of the failing read leaves the RAM.
 
-The kind, tag and half of a failing word never reach ``prs_angle``. The
-queue also keeps the half of each frame and the positions of its start and
-end markers, so the kind, tag and half of every entry are known without its
-word. A failing start or end marker leaves with its kind, tag and half taken
-from the queue and its other fields as read. A failing detection is dropped.
-Its cycle at the head of the FIFO passes with ``cfar_angle_valid`` low, and
-the end marker of its frame still counts it in its detection count. Every
-other entry, of that frame and of later ones, leaves as it would without the
-failure, so no frame start or end is lost or added and no record names
-another frame.
+The kind, tag and half of a failing word never reach ``prs_angle``, and
+neither do the status and reason of a failing marker. The queue also keeps
+the half of each frame, the positions of its start and end markers and the
+status and reason pushed with each marker, so these fields of every entry
+are known without its word. A failing start or end marker leaves with its
+kind, tag, half, status and reason taken from the queue. Its counts, drop
+flags, maximum exponent and statistics are passed as read, and they reach no
+frame record. The report aborts the frame with ``ECC_DATA`` unless it was
+aborted or dropped before, in which case its first reason stays, and the
+record of an aborted or dropped frame keeps none of these fields. A failing
+detection is dropped. Its cycle at the head of the FIFO passes with
+``cfar_angle_valid`` low, and the end marker of its frame still counts it in
+its detection count. Every other entry, of that frame and of later ones,
+leaves as it would without the failure, so no frame start or end is lost or
+added and no record names another frame.
 
 A word of the write buffers of ``prs_axi`` (``AXI_WBUF``) holds the data of
 one write beat, and its frame is that of the burst. An uncorrectable read

@@ -281,10 +281,14 @@ Weaknesses of the design
        testbench could reach it.
    * - Failed detection FIFO entry
      - A failed marker of the ``prs_cfar`` detection FIFO leaves with its
-       kind, tag and half rebuilt from the frame queue, but its status,
-       reason, counts and statistics are passed as read.
-     - Its frame is aborted with ``ECC_DATA``, so those fields reach no
-       record, but no test corrupts them.
+       kind, tag, half, status and reason rebuilt from the frame queue, but
+       its counts, drop flags, maximum exponent and statistics are passed
+       as read.
+     - Its frame is recorded aborted or dropped, so those fields reach no
+       record. ``test-cfar-fifo_fail`` corrupts a detection count at the
+       unit output only. No top-level case corrupts the counts or drop
+       flags, because ECC_INJECT inverts data bits 0 and 1, which lie in the
+       statistics.
    * - Detection FIFO frame queue
      - A start marker waits while the detection FIFO holds entries of seven
        or more frames.

@@ -56,11 +56,19 @@ Tests
      - ``cfar_fifo_fail_tb``
      - ``prs_cfar`` detection FIFO: a start marker, a detection and an end
        marker that fail with two of their kind, tag and half bits inverted in
-       the RAM, three cases of each, between a dropped frame and a good one
-       with three targets each. A monitor takes the records as the input of
-       ``prs_angle`` does, and every frame must be seen once with its own
-       tag and half, one detection fewer for a failing detection, and the
-       report must name the failing frame
+       the RAM, three cases of each and a detection of a truncated frame,
+       between a dropped frame and a good one with three targets each.
+       Then 23 markers that fail with two status and reason bits inverted:
+       end markers of frames that are good, truncated by ``max_dets``,
+       aborted by a broadcast in mid-frame, or that arrive aborted or
+       dropped, so that each status pushed is read as each of the other
+       three, and start markers of frames that arrive good, aborted or
+       dropped. A monitor takes the records as the input of ``prs_angle``
+       does, and every frame must be seen once with its own tag and half,
+       one detection fewer for a failing detection, every marker with the
+       status and reason it was pushed with, and every end marker read
+       correctly with the detection count of its frame. The report must
+       name the failing frame
    * - ``test-cfar-modes_reduced``
      - ``cfar_modes_tb``
      - ``prs_cfar`` built at its reduced sizes (``MAX_RANGE_LOG2`` = 7,
