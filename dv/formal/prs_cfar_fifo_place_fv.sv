@@ -1,6 +1,6 @@
 module prs_cfar_fifo_place_fv #(
-    parameter  int DEPTH   = 4,
-    parameter  int WIDTH   = 3,
+    parameter  int DEPTH    = 4,
+    parameter  int WIDTH    = 3,
     parameter  int TAG_W    = 2,
     parameter  int MARKER_W = 2,
     parameter  int FRAMES   = 2,
@@ -126,13 +126,13 @@ module prs_cfar_fifo_place_fv #(
   end
 
   // the place of the watched entry as it was pushed
-  logic [COUNT_W-1:0] pushed_q;
-  logic [COUNT_W-1:0] popped_q;
-  logic               watch_written_q;
-  logic               watch_first_q;
-  logic               watch_last_q;
-  logic [  TAG_W-1:0] watch_tag_q;
-  logic               watch_half_q;
+  logic [ COUNT_W-1:0] pushed_q;
+  logic [ COUNT_W-1:0] popped_q;
+  logic                watch_written_q;
+  logic                watch_first_q;
+  logic                watch_last_q;
+  logic [   TAG_W-1:0] watch_tag_q;
+  logic                watch_half_q;
   logic [MARKER_W-1:0] watch_marker_q;
   logic [MARKER_W-1:0] push_place_marker;
 
