@@ -34,8 +34,19 @@ TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(TOP_CPP))
 TOP_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/top
 
 # The case files do little work per cycle, so they are compiled at -O1: the harness built in 99 CPU seconds
-# against 141 at -O2, and ecc_table_windows ran as fast.
-$(TOP_BUILD)/o/dv/tests/top/%.o: TOP_CASE_OPT := -O1
+# against 141 at -O2, and ecc_table_windows ran as fast. Most of the rest was the parse of the bench header
+# and of what it includes, so the case files share it precompiled.
+TOP_PCH := $(TOP_BUILD)/pch/top_pch.h
+$(TOP_BUILD)/o/dv/tests/top/%.o: TOP_CASE_OPT := -O1 -Winvalid-pch -include $(TOP_PCH)
+$(filter $(TOP_BUILD)/o/dv/tests/top/%,$(TOP_OBJS)): $(TOP_PCH).gch
+
+# The header is compiled with the flags of the case files, or the compiler ignores it and reads the text
+# header instead. It is built from a header of its own that includes the bench header, because a header
+# compiled on its own takes its #pragma once for a mistake.
+$(TOP_PCH).gch: $(TOP_HEADERS) $(VTOP_STAMP)
+	mkdir -p $(dir $@)
+	echo '#include "top_bench.h"' > $(TOP_PCH)
+	$(CXX) $(VTOP_CXXFLAGS) -O1 $(TOP_INCLUDES) -x c++-header -o $@ $(TOP_PCH)
 
 $(TOP_BUILD)/o/%.o: %.cpp $(TOP_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
