@@ -10,6 +10,9 @@ COVERAGE ?= 0
 TOP_FILELIST := rtl/prs_top.f
 MODEL_DIR := dv/models
 
+# the words of a file list, read by make itself rather than by a shell at every parse
+filelist = $(filter-out -f,$(strip $(file <$(1))))
+
 TEST_TARGETS :=
 
 # unit testbenches: the evaluation code optimized, the one-time set-up code not, so that a build
@@ -77,7 +80,12 @@ coverage_points = $(if $(filter 1,$(COVERAGE)),$(foreach unit,$(1),dv/checkers/p
   dv/checkers/prs_$(unit)_cov_bind.sv))
 
 # one verilated model of the top level, shared by every top-level test binary
+# The query starts a Perl interpreter, so it runs once and the recursive makes take the result from the
+# environment.
+ifndef VERILATOR_ROOT_DIR
 VERILATOR_ROOT_DIR := $(shell $(VERILATOR) --getenv VERILATOR_ROOT)
+endif
+export VERILATOR_ROOT_DIR
 VTOP_DIR := $(BUILD)/vtop
 VTOP_OBJ := $(VTOP_DIR)/obj
 VTOP_STAMP := $(VTOP_DIR)/stamp
@@ -112,10 +120,12 @@ $(VTOP_STAMP): $(VTOP_SOURCES)
 	  || (grep -E 'error' $(VTOP_DIR)/compile.log | head -40; exit 1)
 	touch $@
 
+# the recipe line of every target that needs the model, so that a test starts no make of its own for it
+VTOP_ONCE = mkdir -p $(BUILD) && flock $(BUILD)/vtop.lock $(MAKE) --no-print-directory $(VTOP_STAMP)
+
 .PHONY: vtop
 vtop:
-	mkdir -p $(BUILD)
-	flock $(BUILD)/vtop.lock $(MAKE) --no-print-directory $(VTOP_STAMP)
+	$(VTOP_ONCE)
 
 # the model's source list first, because other lists name it in prerequisites
 include dv/tests/model/model.mk

@@ -1,8 +1,8 @@
 ANGLE_BUILD := $(BUILD)/angle
 ANGLE_SIM := $(ANGLE_BUILD)/Vprs_angle_tb
 ANGLE_SEED ?= 1
-ANGLE_RTL := $(shell cat rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv $(shell cat rtl/units/angle/prs_angle.f) \
-    $(shell cat rtl/units/post/prs_post.f)
+ANGLE_RTL := $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
+    $(call filelist,rtl/units/angle/prs_angle.f) $(call filelist,rtl/units/post/prs_post.f)
 ANGLE_DV := $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
     $(filter-out %_bind.sv,$(wildcard dv/checkers/prs_angle_*.sv)) dv/checkers/prs_angle_bind.sv \
     dv/checkers/prs_post_chk.sv dv/checkers/prs_post_bind.sv dv/checkers/prs_post_prop.sv \

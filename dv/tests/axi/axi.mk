@@ -1,7 +1,7 @@
 AXI_BUILD := $(BUILD)/axi
 AXI_SEED ?= 1
-AXI_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
-  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/axi/prs_axi.f) \
+AXI_SOURCES := $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(call filelist,rtl/units/axi/prs_axi.f) \
   dv/checkers/prs_axi_chk.sv dv/checkers/prs_axi_bind.sv dv/checkers/prs_axi_ids_prop.sv \
   dv/checkers/prs_axi_arb_prop.sv dv/checkers/prs_prop_binds.sv dv/tests/axi/prs_axi_tb.sv
 

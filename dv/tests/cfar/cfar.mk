@@ -1,7 +1,7 @@
 CFAR_BUILD := $(BUILD)/cfar
 CFAR_SEED ?= 1
-CFAR_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv $(wildcard $(MODEL_DIR)/*.sv) \
-  $(shell cat rtl/units/cfar/prs_cfar.f) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
+CFAR_SOURCES = $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv $(wildcard $(MODEL_DIR)/*.sv) \
+  $(call filelist,rtl/units/cfar/prs_cfar.f) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/checkers/prs_cfar_prop.sv \
   dv/checkers/prs_cfar_fifo_prop.sv dv/checkers/prs_cfar_fifo_frame_chk.sv dv/checkers/prs_prop_binds.sv
 

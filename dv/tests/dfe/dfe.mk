@@ -6,7 +6,7 @@ DFE_CHECKERS := dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_ram_chk.sv dv/
     dv/checkers/prs_dfe_chk.sv dv/checkers/prs_dfe_bind.sv \
     dv/checkers/prs_async_fifo_prop.sv dv/checkers/prs_prop_binds.sv
 DFE_MODEL := $(wildcard dv/model/prs_model*.cpp)
-DFE_SOURCES := $(DFE_FILELISTS) $(shell cat $(DFE_FILELISTS)) rtl/prs_pkg.sv $(DFE_CHECKERS) \
+DFE_SOURCES := $(DFE_FILELISTS) $(foreach list,$(DFE_FILELISTS),$(call filelist,$(list))) rtl/prs_pkg.sv $(DFE_CHECKERS) \
     dv/tests/dfe/prs_dfe_tb.sv dv/tests/dfe/dfe_main.cpp dv/model/prs_dfe_coef.h dv/model/prs_model.h $(DFE_MODEL)
 
 # the run takes seconds against minutes of build, so the evaluation code is compiled at -O1

@@ -1,7 +1,7 @@
 DFFT_BUILD := $(BUILD)/dfft
 DFFT_SEED ?= 1
-DFFT_SOURCES = $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
-  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/dfft/prs_dfft.f) $(shell cat rtl/units/cfar/prs_cfar.f) \
+DFFT_SOURCES = $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(call filelist,rtl/units/dfft/prs_dfft.f) $(call filelist,rtl/units/cfar/prs_cfar.f) \
   dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
   dv/checkers/prs_dfft_chk.sv dv/checkers/prs_dfft_bind.sv \
   dv/checkers/prs_cfar_chk.sv dv/checkers/prs_cfar_bind.sv dv/checkers/prs_cfar_prop.sv \

@@ -25,7 +25,7 @@ e2e-build:
 	$(E2E_BUILD_ONCE)
 
 # the cases run in parallel under make test, so one of them builds and the others wait
-E2E_BUILD_ONCE = $(MAKE) --no-print-directory vtop && mkdir -p $(E2E_BUILD) \
+E2E_BUILD_ONCE = $(VTOP_ONCE) && mkdir -p $(E2E_BUILD) \
   && flock $(E2E_BUILD).lock $(MAKE) --no-print-directory $(E2E_BIN)
 
 $(addprefix test-e2e-,$(filter-out accuracy_sqnr,$(E2E_CASES))): test-e2e-%:

@@ -41,7 +41,7 @@ $(SCENE_CHECK): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) dv/tb/prs_scene.cpp dv
 
 .PHONY: test-model-scene
 test-model-scene:
-	$(MAKE) --no-print-directory vtop
+	$(VTOP_ONCE)
 	$(MAKE) --no-print-directory $(SCENE_CHECK)
 	$(SCENE_CHECK) $(MODEL_BUILD)
 

@@ -1,7 +1,7 @@
 RFFT_BUILD := $(BUILD)/rfft
 RFFT_SIM := $(RFFT_BUILD)/Vprs_rfft_tb
 RFFT_SOURCES := rtl/prim/prs_prim.f rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv rtl/units/rfft/prs_rfft.f \
-    $(shell cat rtl/units/rfft/prs_rfft.f) $(wildcard rtl/prim/*.sv) $(wildcard $(MODEL_DIR)/*.sv) \
+    $(call filelist,rtl/units/rfft/prs_rfft.f) $(wildcard rtl/prim/*.sv) $(wildcard $(MODEL_DIR)/*.sv) \
     dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
     dv/checkers/prs_rfft_chk.sv dv/checkers/prs_rfft_line_chk.sv dv/checkers/prs_rfft_bind.sv \
     dv/tests/rfft/prs_rfft_tb.sv dv/tests/rfft/rfft_main.cpp

@@ -1,7 +1,7 @@
 SEQ_BUILD := $(BUILD)/seq
 SEQ_SEED ?= 1
-SEQ_SOURCES := $(shell sed -e 's/^-f //' rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
-  $(wildcard $(MODEL_DIR)/*.sv) $(shell cat rtl/units/seq/prs_seq.f rtl/units/safe_regs/prs_safe_regs.f) \
+SEQ_SOURCES := $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv \
+  $(wildcard $(MODEL_DIR)/*.sv) $(call filelist,rtl/units/seq/prs_seq.f) $(call filelist,rtl/units/safe_regs/prs_safe_regs.f) \
   dv/checkers/prs_ram_chk.sv dv/checkers/prs_async_fifo_chk.sv dv/checkers/prs_prim_binds.sv \
   dv/checkers/prs_seq_chk.sv dv/checkers/prs_seq_bind.sv \
   dv/checkers/prs_safe_regs_chk.sv dv/checkers/prs_safe_regs_bind.sv \

@@ -24,7 +24,7 @@ $(SWITCH_BIN): $(SWITCH_OBJS) $(VTOP_STAMP)
 .PHONY: build-switch test-switch-short switching
 
 build-switch:
-	$(MAKE) --no-print-directory vtop
+	$(VTOP_ONCE)
 	mkdir -p $(SWITCH_BUILD) $(E2E_BUILD)
 	flock $(E2E_BUILD).lock $(MAKE) --no-print-directory $(SWITCH_BIN)
 

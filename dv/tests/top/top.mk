@@ -57,14 +57,14 @@ $(TOP_BIN): $(TOP_OBJS) $(VTOP_STAMP)
 
 .PHONY: build-top $(addprefix test-top-,$(TOP_CASES))
 
+TOP_BUILD_ONCE = $(VTOP_ONCE) && mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD).lock $(MAKE) --no-print-directory $(TOP_BIN)
+
 build-top:
-	$(MAKE) --no-print-directory vtop
-	mkdir -p $(TOP_BUILD)
-	flock $(TOP_BUILD).lock $(MAKE) --no-print-directory $(TOP_BIN)
+	$(TOP_BUILD_ONCE)
 
 # TOP_OPTS passes case options, for example TOP_OPTS="--opt all=1" for the long version of one case
 $(addprefix test-top-,$(TOP_CASES)): test-top-%:
-	$(MAKE) --no-print-directory build-top
+	$(TOP_BUILD_ONCE)
 	timeout 1200 $(TOP_BIN) --case $* --seed $(TOP_SEED) $(TOP_OPTS)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
