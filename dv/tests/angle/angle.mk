@@ -24,10 +24,10 @@ angle_verilate = mkdir -p $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) -O2
     --top-module prs_angle_tb -Mdir $(1) $(ANGLE_VERILATOR_OPT) \
     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
     $(ANGLE_RTL) $(ANGLE_DV) $(CURDIR)/dv/tests/angle/angle_main.cpp \
-    $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) -o Vprs_angle_tb > $(1)/build.log 2>&1 \
+    $(abspath $(PRS_MODEL_LIB)) -o Vprs_angle_tb > $(1)/build.log 2>&1 \
     || (tail -40 $(1)/build.log; exit 1)
 
-ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
+ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS)
 
 $(ANGLE_SIM): $(ANGLE_DEPS)
 	$(call angle_verilate,$(ANGLE_BUILD),)

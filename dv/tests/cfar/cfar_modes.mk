@@ -1,7 +1,7 @@
 # every CFAR mode against the reference model, on prs_cfar at the reduced size of its layout
 CFAR_MODES_REDUCED_BUILD := $(CFAR_BUILD)/modes_reduced
 CFAR_MODES_SOURCES = $(CFAR_SOURCES) dv/tests/cfar/cfar_modes_tb.sv
-CFAR_MODES_CPP = $(addprefix $(CURDIR)/,dv/tests/cfar/cfar_modes_model.cpp $(PRS_MODEL_SOURCES))
+CFAR_MODES_CPP = $(CURDIR)/dv/tests/cfar/cfar_modes_model.cpp $(abspath $(PRS_MODEL_LIB))
 
 # name and value pairs of syn/reduced.mk as parameter overrides
 cfar_modes_gflags = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) $(call cfar_modes_gflags,$(wordlist 3,$(words $(1)),$(1))))
@@ -9,7 +9,7 @@ cfar_modes_gflags = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) $(call cfar_modes_
 .PHONY: test-cfar-modes_reduced
 
 $(CFAR_MODES_REDUCED_BUILD)/Vcfar_modes_tb: $(CFAR_MODES_SOURCES) dv/tests/cfar/cfar_modes_model.cpp \
-  syn/reduced.mk $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
+  syn/reduced.mk $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
 	mkdir -p $(@D)
 	$(VERILATOR) $(CFAR_VFLAGS) --top-module cfar_modes_tb \
 	  $(call cfar_modes_gflags,$(REDUCED_PARAMS_prs_cfar)) \

@@ -9,15 +9,15 @@ E2E_CASES := ring_basic ring_empty ring_lastbins ring_sizes ring_overlap ring_si
 E2E_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tests/e2e/e2e_bench.cpp dv/tests/e2e/e2e_cases.cpp \
   dv/tests/e2e/e2e_mimo.cpp
 E2E_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) include/prs_regs.h dv/tests/e2e/e2e_bench.h
-E2E_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(E2E_CPP))
+E2E_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(filter-out $(PRS_MODEL_SOURCES),$(E2E_CPP)))
 E2E_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/e2e
 
 $(E2E_BUILD)/o/%.o: %.cpp $(E2E_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
 	$(CXX) $(VTOP_CXXFLAGS) $(E2E_INCLUDES) -c -o $@ $<
 
-$(E2E_BIN): $(E2E_OBJS) $(VTOP_STAMP)
-	$(CXX) -o $@ $(E2E_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
+$(E2E_BIN): $(E2E_OBJS) $(PRS_MODEL_LIB) $(VTOP_STAMP)
+	$(CXX) -o $@ $(E2E_OBJS) $(PRS_MODEL_LIB) $(VTOP_LIBS) $(VTOP_LDLIBS)
 
 .PHONY: e2e-build latency $(addprefix test-e2e-,$(E2E_CASES))
 

@@ -2,6 +2,25 @@ PRS_MODEL_SOURCES = $(wildcard dv/model/prs_model*.cpp)
 PRS_MODEL_HEADERS = dv/model/prs_model.h include/prs_regs.h $(wildcard dv/model/prs_dfe_coef.h)
 PRS_MODEL_CXXFLAGS = -std=c++17 -O2 -Idv/model -Iinclude
 
+# The model is compiled once into an archive that the testbenches link. Testbenches build side by side under
+# make test, so the archive is made under a lock by a make of its own, which finds it up to date when another
+# has just made it.
+PRS_MODEL_LIB := $(BUILD)/model/lib/libprs_model.a
+PRS_MODEL_LIB_OBJS := $(patsubst dv/model/%.cpp,$(BUILD)/model/lib/%.o,$(PRS_MODEL_SOURCES))
+
+ifeq ($(PRS_MODEL_LIB_LOCKED),1)
+$(PRS_MODEL_LIB): $(PRS_MODEL_LIB_OBJS)
+	rm -f $@
+	ar rcs $@ $^
+
+$(BUILD)/model/lib/%.o: dv/model/%.cpp $(PRS_MODEL_HEADERS)
+	$(CXX) $(PRS_MODEL_CXXFLAGS) -c -o $@ $<
+else
+$(PRS_MODEL_LIB): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
+	mkdir -p $(@D)
+	flock $(@D).lock $(MAKE) --no-print-directory PRS_MODEL_LIB_LOCKED=1 $@
+endif
+
 MODEL_BUILD := $(BUILD)/model
 MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
 
@@ -34,10 +53,10 @@ TEST_TARGETS += test-model test-model-ddm_headroom
 # the scene generator includes the harness header, so its check waits for the verilated model
 SCENE_CHECK := $(MODEL_BUILD)/scene_check
 
-$(SCENE_CHECK): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) dv/tb/prs_scene.cpp dv/tb/prs_scene.h dv/tests/model/scene_check.cpp $(VTOP_STAMP)
+$(SCENE_CHECK): $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) dv/tb/prs_scene.cpp dv/tb/prs_scene.h dv/tests/model/scene_check.cpp $(VTOP_STAMP)
 	mkdir -p $(MODEL_BUILD)
-	$(CXX) $(VTOP_CXXFLAGS) -Idv/model -Iinclude -Idv/tb -o $@ $(PRS_MODEL_SOURCES) dv/tb/prs_scene.cpp \
-	  dv/tests/model/scene_check.cpp
+	$(CXX) $(VTOP_CXXFLAGS) -Idv/model -Iinclude -Idv/tb -o $@ dv/tb/prs_scene.cpp dv/tests/model/scene_check.cpp \
+	  $(PRS_MODEL_LIB)
 
 .PHONY: test-model-scene
 test-model-scene:

@@ -10,7 +10,7 @@ SWITCH_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/model/prs_model*.cpp) dv/tes
 SWITCH_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/model/*.h) include/prs_regs.h dv/tests/e2e/e2e_bench.h
 # the harness, model and bench objects are the end-to-end build's, made under its lock
 SWITCH_OWN_CPP := $(wildcard dv/tests/switch/*.cpp)
-SWITCH_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(filter-out $(SWITCH_OWN_CPP),$(SWITCH_CPP))) \
+SWITCH_OBJS := $(patsubst %.cpp,$(E2E_BUILD)/o/%.o,$(filter-out $(SWITCH_OWN_CPP) $(PRS_MODEL_SOURCES),$(SWITCH_CPP))) \
   $(patsubst %.cpp,$(SWITCH_BUILD)/o/%.o,$(SWITCH_OWN_CPP))
 SWITCH_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/e2e
 
@@ -18,8 +18,8 @@ $(SWITCH_BUILD)/o/%.o: %.cpp $(SWITCH_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
 	$(CXX) $(VTOP_CXXFLAGS) $(SWITCH_INCLUDES) -c -o $@ $<
 
-$(SWITCH_BIN): $(SWITCH_OBJS) $(VTOP_STAMP)
-	$(CXX) -o $@ $(SWITCH_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
+$(SWITCH_BIN): $(SWITCH_OBJS) $(PRS_MODEL_LIB) $(VTOP_STAMP)
+	$(CXX) -o $@ $(SWITCH_OBJS) $(PRS_MODEL_LIB) $(VTOP_LIBS) $(VTOP_LDLIBS)
 
 .PHONY: build-switch test-switch-short switching
 

@@ -30,7 +30,7 @@ TOP_CASES += ecc_fifo_marker ecc_fifo_detection fifo_queue ecc_fifo_queue
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
-TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(TOP_CPP))
+TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(filter-out $(PRS_MODEL_SOURCES),$(TOP_CPP)))
 TOP_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/top
 
 # The case files do little work per cycle, so they are compiled at -O1: the harness built in 99 CPU seconds
@@ -52,8 +52,8 @@ $(TOP_BUILD)/o/%.o: %.cpp $(TOP_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
 	$(CXX) $(VTOP_CXXFLAGS) $(TOP_CASE_OPT) $(TOP_INCLUDES) -c -o $@ $<
 
-$(TOP_BIN): $(TOP_OBJS) $(VTOP_STAMP)
-	$(CXX) -o $@ $(TOP_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
+$(TOP_BIN): $(TOP_OBJS) $(PRS_MODEL_LIB) $(VTOP_STAMP)
+	$(CXX) -o $@ $(TOP_OBJS) $(PRS_MODEL_LIB) $(VTOP_LIBS) $(VTOP_LDLIBS)
 
 .PHONY: build-top $(addprefix test-top-,$(TOP_CASES))
 
