@@ -920,7 +920,9 @@ user and system time of its ``make`` and of every process below it) and the
 sum over the run. A target's time includes the builds it starts: the first
 top-level target to run builds the top-level model and harness, the first
 end-to-end target the end-to-end harness, and every unit target its own
-testbench. The table gives the times of ``.ci/run`` of commit 1102240 from a
+testbench. The reference model is compiled once into an archive that the
+harnesses and unit testbenches link, by the first target that needs it. The
+table gives the times of ``.ci/run`` of commit 1102240 from a
 clean clone on two cores (``taskset -c 0,1``) of the shared machine, with
 coverage, 144 targets and 4606 CPU seconds in all. The CPU time of one target
 varies by up to a factor of two with the load of the machine, so two runs
