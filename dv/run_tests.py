@@ -12,20 +12,28 @@ import time
 # CPU seconds of the targets that take 25 or more in a coverage run, their own build included, which only set
 # the start order; a target left out counts as short
 COST = {
-    "test-top-commit": 710, "test-dfft": 355, "test-angle": 165, "test-top-ecc_dfft_delay_long": 155,
-    "test-e2e-mimo_tdm12_fast": 100, "test-rfft": 95, "test-prim": 95, "test-switch-short": 95,
-    "test-top-safety_dfft_dly": 85, "test-top-ecc_same_cycle": 75, "test-e2e-accuracy_mimo": 70,
-    "test-top-sizes": 70, "test-top-ecc_angle": 70, "test-seq": 65, "test-e2e-mimo_tdm8_padded": 60,
-    "test-top-fullrate": 60, "test-e2e-ring_full": 60, "test-dfe": 55, "test-axi": 55, "test-top-abort_process": 55,
-    "test-top-commit_frame_passed": 55, "test-top-ecc_multi": 50, "test-top-safety_abort_reason": 50,
-    "test-top-framing": 45, "test-top-errpair": 45, "test-top-timing_rule": 45, "test-top-safety_vec": 40,
-    "test-e2e-accuracy_detect": 40, "test-e2e-mimo_ddm_to_tdm": 40, "test-top-ecc_angle_acc": 40,
-    "test-top-abort_doppler": 40, "test-top-safety_band": 35, "test-top-abort_watchdog": 35,
-    "test-e2e-ring_overlap": 35, "test-e2e-mimo_ddm12_k16": 35, "test-top-ecc_dfft_delay": 35,
-    "test-top-ecc_dfft_delay_mid": 35, "test-top-inflight": 30, "test-e2e-axi_error": 30,
-    "test-e2e-mimo_ddm_arm_limit": 30, "test-top-capture_512": 30, "test-top-ecc_cfar": 30,
-    "test-top-ecc_absent": 30, "test-top-reset_edges": 30, "test-top-watchdog": 30, "test-e2e-ring_sizes": 25,
-    "test-e2e-mimo_tdm4_padded": 25, "test-top-resets": 25
+    "test-top-commit": 415, "test-dfft": 235, "test-top-ecc_dfft_delay_long": 135, "test-angle": 130,
+    "test-dfft-reduced": 120, "test-e2e-mimo_tdm12_fast": 95, "test-top-close_refused": 75, "test-top-fifo_queue": 75,
+    "test-top-ecc_fifo_queue": 75, "test-top-ecc_fifo_marker": 75, "test-top-safety_dfft_dly": 70, "test-rfft": 65,
+    "test-prim": 65, "test-switch-short": 60, "test-e2e-accuracy_mimo": 55, "test-top-sizes": 55,
+    "test-angle-reduced": 55, "test-cfar-modes_reduced": 50, "test-cfar-fifo_fail": 50,
+    "test-e2e-mimo_tdm8_padded": 50, "test-top-fullrate": 50, "test-top-ecc_same_cycle": 50,
+    "test-top-commit_frame_passed": 50, "test-top-ecc_fifo_detection": 50, "test-e2e-ring_full": 45,
+    "test-top-ecc_angle": 45, "test-top-ecc_fifo_frame": 45, "test-cfar-fifo_frame": 45, "test-top-abort_process": 45,
+    "test-top-inflight_worst": 40, "test-top-inflight_timing": 40, "test-rfft-reduced": 40, "test-top-ecc_multi": 40,
+    "test-seq-reduced": 40, "test-top-errpair": 40, "test-axi": 40, "test-seq": 40,
+    "test-top-ecc_dfft_delay_stage2": 40, "test-e2e-accuracy_detect": 40, "test-top-timing_rule": 35,
+    "test-top-safety_acc": 35, "test-top-framing": 35, "test-top-safety_abort_reason": 35,
+    "test-top-safety_rwin_dly": 35, "test-top-ecc_dfft_delay": 35, "test-top-ready_powerup": 35,
+    "test-top-ecc_dfft_delay_mid": 35, "test-e2e-mimo_ddm_to_tdm": 35, "test-top-close_stray_beat": 35,
+    "test-top-late_close_ring": 35, "test-top-abort_doppler": 30, "test-top-late_close_doppler": 30,
+    "test-top-late_close_gather": 30, "test-top-ecc_cfar_band_double": 30, "test-top-ring_tail_check": 30,
+    "test-top-ecc_angle_acc": 30, "test-top-ecc_cfar": 30, "test-e2e-mimo_ddm_arm_limit": 30,
+    "test-top-ecc_cfar_band": 30, "test-top-spec_table_iq_slots": 30, "test-top-spec_table_cal_slots": 30,
+    "test-top-errpair_sources": 30, "test-top-safety_vec": 30, "test-e2e-mimo_ddm12_k16": 30,
+    "test-e2e-axi_error": 30, "test-top-safety_band": 30, "test-e2e-ring_overlap": 30, "test-top-reset_edges": 30,
+    "test-top-abort_watchdog": 25, "test-top-ecc_cfar_fold": 25, "test-top-capture_512": 25, "test-top-watchdog": 25,
+    "test-top-safety_overrun_stall": 25, "test-dfe": 25
 }
 
 
