@@ -1,8 +1,8 @@
 ANGLE_BUILD := $(BUILD)/angle
 ANGLE_SIM := $(ANGLE_BUILD)/Vprs_angle_tb
 ANGLE_SEED ?= 1
-ANGLE_RTL := $(shell cat rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv $(shell cat rtl/units/angle/prs_angle.f) \
-    $(shell cat rtl/units/post/prs_post.f)
+ANGLE_RTL := $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv \
+    $(call filelist,rtl/units/angle/prs_angle.f) $(call filelist,rtl/units/post/prs_post.f)
 ANGLE_DV := $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv \
     $(filter-out %_bind.sv,$(wildcard dv/checkers/prs_angle_*.sv)) dv/checkers/prs_angle_bind.sv \
     dv/checkers/prs_post_chk.sv dv/checkers/prs_post_bind.sv dv/checkers/prs_post_prop.sv \
@@ -24,10 +24,10 @@ angle_verilate = mkdir -p $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) -O2
     --top-module prs_angle_tb -Mdir $(1) $(ANGLE_VERILATOR_OPT) \
     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
     $(ANGLE_RTL) $(ANGLE_DV) $(CURDIR)/dv/tests/angle/angle_main.cpp \
-    $(addprefix $(CURDIR)/,$(PRS_MODEL_SOURCES)) -o Vprs_angle_tb > $(1)/build.log 2>&1 \
+    $(abspath $(PRS_MODEL_LIB)) -o Vprs_angle_tb > $(1)/build.log 2>&1 \
     || (tail -40 $(1)/build.log; exit 1)
 
-ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS)
+ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS)
 
 $(ANGLE_SIM): $(ANGLE_DEPS)
 	$(call angle_verilate,$(ANGLE_BUILD),)

@@ -32,30 +32,41 @@ TOP_CASES += ecc_wbuf_capture ecc_wbuf_doppler ecc_wbuf_record
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
 TOP_HEADERS := $(wildcard dv/tb/*.h) $(wildcard dv/tests/top/*.h) $(PRS_MODEL_HEADERS)
-TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(TOP_CPP))
+TOP_OBJS := $(patsubst %.cpp,$(TOP_BUILD)/o/%.o,$(filter-out $(PRS_MODEL_SOURCES),$(TOP_CPP)))
 TOP_INCLUDES := -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(CURDIR)/dv/tb -I$(CURDIR)/dv/tests/top
 
 # The case files do little work per cycle, so they are compiled at -O1: the harness built in 99 CPU seconds
-# against 141 at -O2, and ecc_table_windows ran as fast.
-$(TOP_BUILD)/o/dv/tests/top/%.o: TOP_CASE_OPT := -O1
+# against 141 at -O2, and ecc_table_windows ran as fast. Most of the rest was the parse of the bench header
+# and of what it includes, so the case files share it precompiled.
+TOP_PCH := $(TOP_BUILD)/pch/top_pch.h
+$(TOP_BUILD)/o/dv/tests/top/%.o: TOP_CASE_OPT := -O1 -Winvalid-pch -include $(TOP_PCH)
+$(filter $(TOP_BUILD)/o/dv/tests/top/%,$(TOP_OBJS)): $(TOP_PCH).gch
+
+# The header is compiled with the flags of the case files, or the compiler ignores it and reads the text
+# header instead. It is built from a header of its own that includes the bench header, because a header
+# compiled on its own takes its #pragma once for a mistake.
+$(TOP_PCH).gch: $(TOP_HEADERS) $(VTOP_STAMP)
+	mkdir -p $(dir $@)
+	echo '#include "top_bench.h"' > $(TOP_PCH)
+	$(CXX) $(VTOP_CXXFLAGS) -O1 $(TOP_INCLUDES) -x c++-header -o $@ $(TOP_PCH)
 
 $(TOP_BUILD)/o/%.o: %.cpp $(TOP_HEADERS) $(VTOP_STAMP)
 	mkdir -p $(dir $@)
 	$(CXX) $(VTOP_CXXFLAGS) $(TOP_CASE_OPT) $(TOP_INCLUDES) -c -o $@ $<
 
-$(TOP_BIN): $(TOP_OBJS) $(VTOP_STAMP)
-	$(CXX) -o $@ $(TOP_OBJS) $(VTOP_LIBS) $(VTOP_LDLIBS)
+$(TOP_BIN): $(TOP_OBJS) $(PRS_MODEL_LIB) $(VTOP_STAMP)
+	$(CXX) -o $@ $(TOP_OBJS) $(PRS_MODEL_LIB) $(VTOP_LIBS) $(VTOP_LDLIBS)
 
 .PHONY: build-top $(addprefix test-top-,$(TOP_CASES))
 
+TOP_BUILD_ONCE = $(VTOP_ONCE) && mkdir -p $(TOP_BUILD) && flock $(TOP_BUILD).lock $(MAKE) --no-print-directory $(TOP_BIN)
+
 build-top:
-	$(MAKE) --no-print-directory vtop
-	mkdir -p $(TOP_BUILD)
-	flock $(TOP_BUILD).lock $(MAKE) --no-print-directory $(TOP_BIN)
+	$(TOP_BUILD_ONCE)
 
 # TOP_OPTS passes case options, for example TOP_OPTS="--opt all=1" for the long version of one case
 $(addprefix test-top-,$(TOP_CASES)): test-top-%:
-	$(MAKE) --no-print-directory build-top
+	$(TOP_BUILD_ONCE)
 	timeout 1200 $(TOP_BIN) --case $* --seed $(TOP_SEED) $(TOP_OPTS)
 
 TEST_TARGETS += $(addprefix test-top-,$(TOP_CASES))
