@@ -120,14 +120,14 @@ synth-prs_rfft-parts`` (see below).
        ``angle_cfar_ready`` output, 273 ps of logic between the two port
        budgets
    * - ``prs_post``
-     - 70,158
-     - 10,798
-     - +106.7 (+3.2 before the abort broadcast was registered on entry)
+     - 69,953
+     - 10,768
+     - +55.2
      - ``axi_post_wrsp`` input to the write data of the record buffer macro
    * - ``prs_axi``
-     - 45,432 (47,621 before the registered request stage)
-     - 10,380
-     - +19.6 (-45.4 before)
+     - 47,133
+     - 10,542
+     - +37.1
      - write ID pending register to the in-flight count
    * - ``prs_seq``
      - 63,620 (61,275 before the frame-start register)
@@ -813,8 +813,9 @@ unknown. No delays are annotated, so the check is functional only.
      - Result
    * - ``prs_ingress``, synthesized (``make synth-prs_ingress``)
      - passed, ``s_axis_tready`` low in each reset and high after it
-   * - ``prs_axi``, synthesized (``make pnr-prs_axi``)
-     - passed
+   * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
+     - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
+       28 CPU seconds
    * - ``prs_safe_regs``, synthesized (``make synth-prs_safe_regs``)
      - passed, 4,430 output samples of 10 outputs, none unknown. The unit
        has the core reset only, so the ingress phases do not apply.
@@ -825,11 +826,10 @@ unknown. No delays are annotated, so the check is functional only.
      - passed, 1,772 output samples of 4 outputs, none unknown. 840 MB and
        25 CPU seconds in Icarus
    * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
-     - passed, 2,215 output samples of 5 outputs, none unknown. 760 MB and
-       18 CPU seconds
-   * - ``prs_post``, routed (``6_final.v`` of ``make pnr-prs_post``, copied
-       by ``syn/netlist_names.py`` and named by ``GATE_NETLIST``)
-     - passed, 2,215 output samples of 5 outputs, none unknown
+     - passed, 2,215 output samples of 5 outputs, none unknown. 750 MB and
+       20 CPU seconds
+   * - ``prs_post``, routed
+     - not run on the current RTL, which has no layout yet
    * - ``prs_cube_wr``, synthesized (``make gate-xreset
        GATE_TOP=prs_cube_wr``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 310 MB and
@@ -837,14 +837,13 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_top``, the whole block
      - not run, no netlist
 
-The gate model of the same routed netlist (``make test-angle-gate``, with
-``GATE_NETLIST_prs_post`` naming the copy) passed ``test-angle`` with its
-256,437 checks, as the synthesized one does.
-
-The routed ``prs_post`` netlist, written hierarchically by the flow, gives
+The routed ``prs_post`` netlist, written hierarchically by the flow, gave
 two cell instances the names of ports of their divider module, which Verilog
 forbids and which Icarus and Yosys refuse. ``syn/netlist_names.py`` writes a
-copy with those instances renamed, and the check runs on the copy.
+copy with those instances renamed, and the check is run on the copy. The
+routed netlist of the RTL before poisoned record writes were written again
+passed the check and, as a gate model, ``test-angle``. Neither was run on a
+routed netlist of the current RTL.
 
 ``prs_seq``, ``prs_post`` and ``prs_cube_wr`` have the core reset only, so
 the ingress phases do not apply to them either. ``post_angle_ready`` of
