@@ -87,9 +87,9 @@ synth-prs_rfft-parts`` (see below).
      - row select of the reorder RAM (``read_row_q``) through its SECDED
        decoder into ``ram_corr_q``, 45 cells deep
    * - ``prs_cube_wr``
-     - 26,516
-     - 5,147
-     - +151.1
+     - 21,870
+     - 4,448
+     - +176.1
      - range FFT data input to the exponent address
    * - ``prs_dfft``
      - 1,413,181 (1,436,014 after ``repair_design``)
@@ -832,8 +832,8 @@ unknown. No delays are annotated, so the check is functional only.
      - not run on the current RTL, which has no layout yet
    * - ``prs_cube_wr``, synthesized (``make gate-xreset
        GATE_TOP=prs_cube_wr``)
-     - passed, 1,772 output samples of 4 outputs, none unknown. 310 MB and
-       7 CPU seconds
+     - passed, 1,772 output samples of 4 outputs, none unknown. 260 MB and
+       6 CPU seconds
    * - ``prs_top``, the whole block
      - not run, no netlist
 
