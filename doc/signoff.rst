@@ -70,9 +70,9 @@ synth-prs_rfft-parts`` (see below).
      - Worst slack core_clk (ps)
      - Worst path
    * - ``prs_ingress``
-     - 16,729
-     - 2,582
-     - +766.0 (ing_clk +1,556.2)
+     - 16,749
+     - 2,586
+     - +766.0 (ing_clk +1,566.7)
      - abort input to the abort reason register
    * - ``prs_dfe``
      - 324,377 (461,483 before the polyphase filters)
@@ -811,8 +811,13 @@ unknown. No delays are annotated, so the check is functional only.
 
    * - Netlist
      - Result
-   * - ``prs_ingress``, synthesized (``make synth-prs_ingress``)
-     - passed, ``s_axis_tready`` low in each reset and high after it
+   * - ``prs_ingress``, synthesized (``make gate-xreset
+       GATE_TOP=prs_ingress``)
+     - passed, 3,368 output samples of 4 outputs in the six phases (both
+       resets together, the core reset alone and the ingress reset alone,
+       each asserted and released), none unknown. ``s_axis_tready`` was low
+       at the end of each reset and high at the end of each release. 210 MB
+       and 4 CPU seconds
    * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
      - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
        28 CPU seconds
@@ -855,12 +860,13 @@ These are unit results. The requirement is for the whole block, which has
 no netlist. The top-level test on gate models below runs six units as
 netlists inside the RTL of the others.
 
-The ``prs_axi`` netlist of 46,352 cells took 450 MB to compile in Icarus and
-250 MB to run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and
-80 MB, about 8 KB and 6 KB more per cell. That is 38 GB and 27 GB for the
-4.7 million cells of the block's last synthesis. Verilator took 1.3 GB and
-wrote 58 MB of C++ for the ``prs_axi`` netlist, so the whole block would
-need about 130 GB to Verilate and several GB of C++ to compile.
+Icarus peaked at 660 MB for the 47,133-cell ``prs_axi`` netlist and at
+210 MB for the 16,749-cell ``prs_ingress`` netlist, compilation and run
+together, or 13 to 14 KB per cell. That is over 60 GB for the 4.7 million
+cells of the block's last synthesis. Verilator took 1.3 GB and wrote 58 MB
+of C++ for the ``prs_axi`` netlist before the write strobes moved to the
+request, so the whole block would need about 130 GB to Verilate and several
+GB of C++ to compile.
 
 Gate models in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
