@@ -211,7 +211,10 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-The netlists of the last run are listed below. Those made before a
+The netlists of the last run are listed below. The run was not repeated
+after the last RTL changes to ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
+and ``prs_post``, so its figures are those of their earlier netlists. Those
+made before a
 size-parameter commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
 ``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stand for the
 current RTL, because those commits left the Verilator model of the product
@@ -226,19 +229,29 @@ unchanged. Netlists of other builds of the same RTL were named by
      - Netlist
      - Cells
      - Kept by the cut
-   * - ``prs_ingress``, ``prs_dfe``, ``prs_cube_wr``, ``prs_axi``
-     - ``make synth-prs_<unit>`` of the current RTL
-     - 16,729, 324,377, 26,516, 45,432
-     - 13,579, 50,596, 24,347, 35,587
+   * - ``prs_dfe``
+     - ``make synth-prs_dfe`` of the current RTL
+     - 324,377
+     - 50,596
+   * - ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
+     - ``make synth-prs_<unit>`` before the write strobes moved to the
+       request and each reset cleared only its own side of the ingress FIFO
+     - 16,729, 26,516, 45,432
+     - 13,579, 24,347, 35,587
    * - ``prs_cfar``
      - ``make synth-prs_cfar`` of the current RTL, with failed detection
        FIFO entries rebuilt from the frame queue
      - 348,489
      - 151,458
-   * - ``prs_post``, ``prs_safe_regs``
-     - ``make synth-prs_<unit>`` of the current RTL
-     - 70,158, 11,258
-     - 20,510, 10,648
+   * - ``prs_post``
+     - ``make synth-prs_post`` before poisoned record writes were written
+       again
+     - 70,158
+     - 20,510
+   * - ``prs_safe_regs``
+     - ``make synth-prs_safe_regs`` of the current RTL
+     - 11,258
+     - 10,648
    * - ``prs_seq``
      - ``make synth-prs_seq`` before its built-size parameters
      - 63,620
