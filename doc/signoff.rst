@@ -921,40 +921,41 @@ reduced sizes.
      - 202,712
      - 5,861
      - 4 ``fakeram7_2048x39``, 5 ``fakeregfile_128x64``
-     - 34, 1.5 GB
+     - 29, 1.5 GB
    * - ``prs_post``
-     - 70,158
-     - 168,117
-     - 10,757
+     - 69,953
+     - 166,409
+     - 10,767
      - 5 ``fakeregfile_64x64``
-     - 32, 1.3 GB
+     - 30, 1.3 GB
    * - ``prs_axi``
-     - 45,432
-     - 145,432
-     - 5,478
+     - 47,133
+     - 150,908
+     - 5,708
      - 15 ``fakeregfile_128x64``
-     - 27, 1.2 GB
+     - 24, 1.2 GB
    * - ``prs_safe_regs``
      - 11,258
      - 37,491
      - 1,519
      - none
-     - 4, 0.2 GB
+     - 5, 0.2 GB
    * - ``prs_ingress``
-     - 16,729
-     - 46,290
-     - 3,036
+     - 16,749
+     - 46,369
+     - 3,049
      - none
      - 8, 0.4 GB
    * - ``prs_cube_wr``
-     - 26,516
-     - 66,969
-     - 4,294
+     - 21,870
+     - 53,137
+     - 3,307
      - 5 ``fakeregfile_128x64``
-     - 11, 0.4 GB
+     - 9, 0.3 GB
 
 The cell counts are those of ``make synth-prs_<unit>`` on the current RTL,
-the same as in the synthesis table.
+the same as in the synthesis table. The CPU seconds and memory are those
+of ``make gate-model-prs_<unit>`` run for one unit at a time.
 
 Top level on gate models
 ~~~~~~~~~~~~~~~~~~~~~~~~
