@@ -967,14 +967,22 @@ harness, reference model, seeds and checks of ``make test``. It prints
 which units are gate models. ``TOP_GATE_UNITS`` can name fewer units, to
 find which model a failure follows, and ``TOP_GATE_CASES`` other cases. The
 target is outside ``make test`` and CI, because it needs ``FLOW_HOME`` and a
-synthesis of each unit. Each case printed the same lines as on the RTL
-model (``make test-top-<case>``), checks and core cycles included, except
-the peak fill of the elastic buffer that ``prs_cube_wr_chk`` prints at the
-end of an RTL run and that is left out here. The netlists therefore follow
-their RTL cycle for cycle at every point that the harness sees.
+synthesis of each unit.
 
-.. list-table:: ``make test-top-gate`` (the first six cases) and ``make
-   test-top-gate TOP_GATE_CASES="..."`` (the rest), seed 1
+The table gives the six default cases of ``make test-top-gate``, 13 cases
+run with ``make test-top-gate TOP_GATE_CASES="..."`` in two groups, and
+``ecc_wbuf_record``, ``ring_poison`` and ``ing_reset_phase`` in a third.
+Every case was also run on the RTL model with ``make test-top-<case>``.
+Each gate case printed the same lines as its RTL case, checks and core
+cycles included, except the peak fill of the elastic buffer that
+``prs_cube_wr_chk`` prints at the end of an RTL run and that is left out
+here. The netlists therefore follow their RTL cycle for cycle at every point
+that the harness sees. The gate CPU seconds are those of the case binary,
+and the RTL CPU seconds include about 0.7 seconds of the up-to-date check of
+``make``.
+
+.. list-table:: ``make test-top-gate`` with its six default cases and with
+   ``TOP_GATE_CASES``, seed 1
    :header-rows: 1
 
    * - Case
@@ -986,28 +994,28 @@ their RTL cycle for cycle at every point that the harness sees.
      - register accesses over APB
      - passed, 206 checks
      - 612, the same
-     - 1 and 1
+     - under 1 and under 1
    * - ``capture_128``
      - two 128-point frames from the ingress to the ring
      - passed, 34 checks
      - 61,958, the same
-     - 22 and 10
+     - 16 and 9
    * - ``drain``
      - one frame, then no input
      - passed, 21 checks
      - 44,423, the same
-     - 11 and 7
+     - 12 and 6
    * - ``meet_commit_abort``
      - a ``COMMIT`` write around the abort of a frame by an error response
      - passed, 60 checks
-     - 48,654, the same
-     - 17 and 8
+     - 48,663, the same
+     - 14 and 7
    * - ``abort_capture``
      - a capture abort by one of framing, timeout, ECC and AXI error
        (chosen by the seed), then a clean frame
      - passed, 88 checks
-     - 134,259, the same
-     - 39 and 19
+     - 134,261, the same
+     - 38 and 19
    * - ``meet_regs``
      - register writes around the events that set the bits
      - passed, 205 checks
@@ -1017,71 +1025,87 @@ their RTL cycle for cycle at every point that the harness sees.
      - framing errors at the ingress, each frame flagged and the next exact
      - passed, 132 checks
      - 218,699, the same
-     - 65 and 33
+     - 59 and 30
    * - ``resets``
      - each reset alone in mid-traffic
      - passed, 78 checks
-     - 151,452, the same
-     - 39 and 21
+     - 151,524, the same
+     - 38 and 21
    * - ``reset_edges``
      - accesses in the first cycle after each reset
      - passed, 95 checks
-     - 158,256, the same
-     - 50 and 24
+     - 158,366, the same
+     - 40 and 21
    * - ``ready_powerup``
      - 64 power-ups from random state, ``s_axis_tready`` and the control outputs in and after reset
      - passed, 5 checks
      - not counted by the case, the same checks
-     - 23 and 11
+     - 20 and 12
    * - ``chirp_timeout``
      - a chirp timeout abort
      - passed, 44 checks
      - 73,565, the same
-     - 16 and 10
+     - 20 and 10
    * - ``spec_commit_capture``
      - commit registers rewritten just after ``COMMIT``
      - passed, 41 checks
      - 47,775, the same
-     - 10 and 7
+     - 12 and 7
    * - ``regs_locks``
      - settings written while a frame runs, then a ring restart
      - passed, 56 checks
      - 78,967, the same
-     - 26 and 14
+     - 21 and 11
    * - ``errpair``
      - the error pair and its sources
      - passed, 132 checks
-     - 239,400, the same
-     - 55 and 33
+     - 239,402, the same
+     - 65 and 33
    * - ``ecc_shadow``
      - ECC errors in the shadow RAM of ``prs_seq``
      - passed, 63 checks
      - 104,366, the same
-     - 24 and 14
+     - 29 and 15
    * - ``ecc_data_post``
      - a double-bit error in the record buffer of ``prs_post``
      - passed, 30 checks
      - 61,975, the same
-     - 22 and 9
+     - 16 and 9
    * - ``ecc_data_cube``
      - a double-bit error in the buffer of ``prs_cube_wr``
      - passed, 30 checks
      - 60,789, the same
-     - 17 and 10
+     - 17 and 8
    * - ``overrun``
      - a capture overrun abort, then an exact frame
      - passed, 22 checks
      - 60,455, the same
-     - 14 and 11
+     - 15 and 8
    * - ``commit``
      - commits at random cycles under traffic
-     - passed, 359 checks
-     - 593,504, the same
-     - 155 and 85
+     - passed, 363 checks
+     - 594,759, the same
+     - 163 and 75
+   * - ``ecc_wbuf_record``
+     - a frame record write answered SLVERR and held while a double-bit
+       injection into the ring port's write buffer is armed
+     - passed, 46 checks
+     - 78,766, the same
+     - 21 and 11
+   * - ``ring_poison``
+     - frame record writes read uncorrectable from the ring port's write
+       buffer, once or twice, with an error, poison or both
+     - passed, 99 checks
+     - 300,106, the same
+     - 78 and 40
+   * - ``ing_reset_phase``
+     - the ingress reset at two points of the stream, at any phase of both
+       clocks
+     - passed, 55 checks
+     - 45,082, the same
+     - 15 and 6
 
-``make test-top-gate TOP_SEED=2`` passed its six cases as well, again with
-the lines of the RTL runs of that seed (``abort_capture`` took 150,689 core
-cycles and ``meet_commit_abort`` 48,527, the other four as with seed 1).
+Seed 2 was not run on the current netlists.
 
 The harness presets the reset synchronizers of ``prs_top`` and
 ``prs_ingress`` to their reset-released value, because a synchronizer
@@ -1091,10 +1115,10 @@ register to preset, so the preset is left out when ``PRS_GATE_INGRESS`` is
 defined. Its flops then take the reset at the first ``ing_clk`` edge, while
 the ingress reset is still asserted.
 
-The model took 260 CPU seconds and 3.9 GB to Verilate (against 38 seconds
-and 0.4 GB for the RTL model of ``make build-top``) and 463 CPU seconds to
-compile with ``JOBS=2``, at most 1.2 GB per compiler, or 876 CPU seconds
-with the harness.
+The model took 248 CPU seconds and 3.9 GB to Verilate (against 38 seconds
+and 0.4 GB for the RTL model of ``make build-top``) and 384 CPU seconds to
+compile with ``JOBS=2``, at most 1.2 GB per compiler. The whole build,
+harness included, took about 720 CPU seconds.
 
 Checks left out
 ~~~~~~~~~~~~~~~
@@ -1179,8 +1203,8 @@ test`` and CI, and with the binds into the gate model left out as above.
        ``prs_seq_commit_prop``
    * - ``test-axi-gate``
      - ``prs_axi``
-     - passed, 17 of 17 phases, 3,387,044 checks, 181,850 cycles
-     - 109, 0.8 GB
+     - passed, 19 of 19 phases, 3,616,003 checks, 188,103 cycles
+     - 87, 0.8 GB
      - ``prs_axi_chk``, ``prs_axi_ids_prop`` (two binds),
        ``prs_axi_arb_prop``
    * - ``test-dfe-gate``
@@ -1190,8 +1214,8 @@ test`` and CI, and with the binds into the gate model left out as above.
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
-     - passed, 256,437 checks, 74 batches
-     - 296, 1.2 GB
+     - passed, 255,890 checks, 74 batches
+     - 325, 1.4 GB
      - ``prs_post_chk``, ``prs_post_prop``
 
 Each gate run printed exactly the lines of its RTL run. ``prs_cube_wr`` has
@@ -1202,7 +1226,8 @@ at elaboration with the size message.
 
 The gate models are of the netlists before placement (``1_2_yosys.v``), so
 buffering, resizing and clock trees of the layout are not in them. A routed
-netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none was run. Verilator simulates two states with random initial values, so the
+netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none of the
+current RTL was run. Verilator simulates two states with random initial values, so the
 runs above check function from random initial values, not X
 propagation, which the Icarus check covers for the reset sequence. No
 delays are annotated, so neither check is a timing check.
