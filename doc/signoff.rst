@@ -59,7 +59,13 @@ Results by unit
 
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
 current RTL, except ``prs_rfft``, which comes from ``make
-synth-prs_rfft-parts`` (see below).
+synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
+``prs_post``, ``prs_axi``, ``prs_seq`` and ``prs_safe_regs`` were run with
+the present ``syn/constraints.sdc``, and in each run every port delay of the
+written constraints names a flip-flop clock pin of the unit as its
+reference. The clocks are ideal before placement, so the reference arrival
+is zero and the minimum delays are not timed. The figures of the other
+units, which were not run again, therefore hold under these constraints.
 
 .. list-table::
    :header-rows: 1
@@ -1209,8 +1215,8 @@ test`` and CI, and with the binds into the gate model left out as above.
        ``prs_axi_arb_prop``
    * - ``test-dfe-gate``
      - ``prs_ingress``
-     - passed, 542,279 checks, 197,654 core cycles
-     - 48, 0.3 GB
+     - passed, 542,366 checks, 197,712 core cycles
+     - 39, 0.4 GB
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
@@ -1218,7 +1224,10 @@ test`` and CI, and with the binds into the gate model left out as above.
      - 325, 1.4 GB
      - ``prs_post_chk``, ``prs_post_prop``
 
-Each gate run printed exactly the lines of its RTL run. ``prs_cube_wr`` has
+Each gate run printed exactly the lines of its RTL run (``make test-axi``,
+``make test-dfe`` and ``make test-angle``). ``test-seq-gate`` was not run
+again, because ``prs_seq`` and ``prs_safe_regs`` did not change and their
+netlists have the same cells as before. ``prs_cube_wr`` has
 no testbench of its own, and ``test-seq-reduced`` and the other reduced
 builds cannot take a gate model, because their sizes differ from the
 netlist's. A wrapper built with ``-GWBUF_DEPTH=64`` on ``prs_axi`` stopped
