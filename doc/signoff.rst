@@ -880,8 +880,8 @@ no netlist. The top-level test on gate models below runs six units as
 netlists inside the RTL of the others.
 
 Icarus peaked at 660 MB for the 47,133-cell ``prs_axi`` netlist and at
-210 MB for the 16,749-cell ``prs_ingress`` netlist, compilation and run
-together, or 13 to 14 KB per cell. That is over 60 GB for the 4.7 million
+210 MB for the 16,749-cell ``prs_ingress`` netlist (the larger of
+compilation and run), or 13 to 14 KB per cell. That is over 60 GB for the 4.7 million
 cells of the block's last synthesis. Verilator took 1.3 GB and wrote 58 MB
 of C++ for the ``prs_axi`` netlist before the write strobes moved to the
 request, so the whole block would need about 130 GB to Verilate and several
@@ -1227,7 +1227,7 @@ test`` and CI, and with the binds into the gate model left out as above.
 Each gate run printed exactly the lines of its RTL run (``make test-axi``,
 ``make test-dfe`` and ``make test-angle``). ``test-seq-gate`` was not run
 again, because ``prs_seq`` and ``prs_safe_regs`` did not change and their
-netlists have the same cells as before. ``prs_cube_wr`` has
+netlists have the same cell counts as before. ``prs_cube_wr`` has
 no testbench of its own, and ``test-seq-reduced`` and the other reduced
 builds cannot take a gate model, because their sizes differ from the
 netlist's. A wrapper built with ``-GWBUF_DEPTH=64`` on ``prs_axi`` stopped
