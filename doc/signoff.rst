@@ -1111,7 +1111,9 @@ and the RTL CPU seconds include about 0.7 seconds of the up-to-date check of
      - 45,082, the same
      - 15 and 6
 
-Seed 2 was not run on the current netlists.
+``make test-top-gate TOP_SEED=2`` passed its six cases as well, again with
+the lines of the RTL runs of that seed (``abort_capture`` took 150,689 core
+cycles and ``meet_commit_abort`` 48,595, the other four as with seed 1).
 
 The harness presets the reset synchronizers of ``prs_top`` and
 ``prs_ingress`` to their reset-released value, because a synchronizer
