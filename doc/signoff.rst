@@ -840,7 +840,8 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
      - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
        28 CPU seconds
-   * - ``prs_safe_regs``, synthesized (``make synth-prs_safe_regs``)
+   * - ``prs_safe_regs``, synthesized (``make gate-xreset
+       GATE_TOP=prs_safe_regs``)
      - passed, 4,430 output samples of 10 outputs, none unknown. The unit
        has the core reset only, so the ingress phases do not apply.
    * - ``prs_safe_regs``, routed (``6_final.v`` of ``make
@@ -848,7 +849,7 @@ unknown. No delays are annotated, so the check is functional only.
      - passed, 4,430 output samples of 10 outputs, none unknown
    * - ``prs_seq``, synthesized (``make gate-xreset GATE_TOP=prs_seq``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 840 MB and
-       25 CPU seconds in Icarus
+       30 CPU seconds in Icarus
    * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
      - passed, 2,215 output samples of 5 outputs, none unknown. 750 MB and
        20 CPU seconds
