@@ -59,7 +59,13 @@ Results by unit
 
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
 current RTL, except ``prs_rfft``, which comes from ``make
-synth-prs_rfft-parts`` (see below).
+synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
+``prs_post``, ``prs_axi``, ``prs_seq`` and ``prs_safe_regs`` were run with
+the present ``syn/constraints.sdc``, and in each run every port delay of the
+written constraints names a flip-flop clock pin of the unit as its
+reference. The clocks are ideal before placement, so the reference arrival
+is zero and the minimum delays are not timed. The figures of the other
+units, which were not run again, therefore hold under these constraints.
 
 .. list-table::
    :header-rows: 1
@@ -70,9 +76,9 @@ synth-prs_rfft-parts`` (see below).
      - Worst slack core_clk (ps)
      - Worst path
    * - ``prs_ingress``
-     - 16,729
-     - 2,582
-     - +766.0 (ing_clk +1,556.2)
+     - 16,749
+     - 2,586
+     - +766.0 (ing_clk +1,566.7)
      - abort input to the abort reason register
    * - ``prs_dfe``
      - 324,377 (461,483 before the polyphase filters)
@@ -87,9 +93,9 @@ synth-prs_rfft-parts`` (see below).
      - row select of the reorder RAM (``read_row_q``) through its SECDED
        decoder into ``ram_corr_q``, 45 cells deep
    * - ``prs_cube_wr``
-     - 26,516
-     - 5,147
-     - +151.1
+     - 21,870
+     - 4,448
+     - +176.1
      - range FFT data input to the exponent address
    * - ``prs_dfft``
      - 1,413,181 (1,436,014 after ``repair_design``)
@@ -120,14 +126,14 @@ synth-prs_rfft-parts`` (see below).
        ``angle_cfar_ready`` output, 273 ps of logic between the two port
        budgets
    * - ``prs_post``
-     - 70,158
-     - 10,798
-     - +106.7 (+3.2 before the abort broadcast was registered on entry)
+     - 69,953
+     - 10,768
+     - +55.2
      - ``axi_post_wrsp`` input to the write data of the record buffer macro
    * - ``prs_axi``
-     - 45,432 (47,621 before the registered request stage)
-     - 10,380
-     - +19.6 (-45.4 before)
+     - 47,133
+     - 10,542
+     - +37.1
      - write ID pending register to the in-flight count
    * - ``prs_seq``
      - 63,620 (61,275 before the frame-start register)
@@ -211,7 +217,10 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-The netlists of the last run are listed below. Those made before a
+The netlists of the last run are listed below. The run was not repeated
+after the last RTL changes to ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
+and ``prs_post``, so its figures are those of their earlier netlists. Those
+made before a
 size-parameter commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
 ``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stand for the
 current RTL, because those commits left the Verilator model of the product
@@ -226,19 +235,29 @@ unchanged. Netlists of other builds of the same RTL were named by
      - Netlist
      - Cells
      - Kept by the cut
-   * - ``prs_ingress``, ``prs_dfe``, ``prs_cube_wr``, ``prs_axi``
-     - ``make synth-prs_<unit>`` of the current RTL
-     - 16,729, 324,377, 26,516, 45,432
-     - 13,579, 50,596, 24,347, 35,587
+   * - ``prs_dfe``
+     - ``make synth-prs_dfe`` of the current RTL
+     - 324,377
+     - 50,596
+   * - ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
+     - ``make synth-prs_<unit>`` before the write strobes moved to the
+       request and each reset cleared only its own side of the ingress FIFO
+     - 16,729, 26,516, 45,432
+     - 13,579, 24,347, 35,587
    * - ``prs_cfar``
      - ``make synth-prs_cfar`` of the current RTL, with failed detection
        FIFO entries rebuilt from the frame queue
      - 348,489
      - 151,458
-   * - ``prs_post``, ``prs_safe_regs``
-     - ``make synth-prs_<unit>`` of the current RTL
-     - 70,158, 11,258
-     - 20,510, 10,648
+   * - ``prs_post``
+     - ``make synth-prs_post`` before poisoned record writes were written
+       again
+     - 70,158
+     - 20,510
+   * - ``prs_safe_regs``
+     - ``make synth-prs_safe_regs`` of the current RTL
+     - 11,258
+     - 10,648
    * - ``prs_seq``
      - ``make synth-prs_seq`` before its built-size parameters
      - 63,620
@@ -811,11 +830,18 @@ unknown. No delays are annotated, so the check is functional only.
 
    * - Netlist
      - Result
-   * - ``prs_ingress``, synthesized (``make synth-prs_ingress``)
-     - passed, ``s_axis_tready`` low in each reset and high after it
-   * - ``prs_axi``, synthesized (``make pnr-prs_axi``)
-     - passed
-   * - ``prs_safe_regs``, synthesized (``make synth-prs_safe_regs``)
+   * - ``prs_ingress``, synthesized (``make gate-xreset
+       GATE_TOP=prs_ingress``)
+     - passed, 3,368 output samples of 4 outputs in the six phases (both
+       resets together, the core reset alone and the ingress reset alone,
+       each asserted and released), none unknown. ``s_axis_tready`` was low
+       at the end of each reset and high at the end of each release. 210 MB
+       and 4 CPU seconds
+   * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
+     - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
+       28 CPU seconds
+   * - ``prs_safe_regs``, synthesized (``make gate-xreset
+       GATE_TOP=prs_safe_regs``)
      - passed, 4,430 output samples of 10 outputs, none unknown. The unit
        has the core reset only, so the ingress phases do not apply.
    * - ``prs_safe_regs``, routed (``6_final.v`` of ``make
@@ -823,28 +849,26 @@ unknown. No delays are annotated, so the check is functional only.
      - passed, 4,430 output samples of 10 outputs, none unknown
    * - ``prs_seq``, synthesized (``make gate-xreset GATE_TOP=prs_seq``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 840 MB and
-       25 CPU seconds in Icarus
+       30 CPU seconds in Icarus
    * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
-     - passed, 2,215 output samples of 5 outputs, none unknown. 760 MB and
-       18 CPU seconds
-   * - ``prs_post``, routed (``6_final.v`` of ``make pnr-prs_post``, copied
-       by ``syn/netlist_names.py`` and named by ``GATE_NETLIST``)
-     - passed, 2,215 output samples of 5 outputs, none unknown
+     - passed, 2,215 output samples of 5 outputs, none unknown. 750 MB and
+       20 CPU seconds
+   * - ``prs_post``, routed
+     - not run on the current RTL, which has no layout yet
    * - ``prs_cube_wr``, synthesized (``make gate-xreset
        GATE_TOP=prs_cube_wr``)
-     - passed, 1,772 output samples of 4 outputs, none unknown. 310 MB and
-       7 CPU seconds
+     - passed, 1,772 output samples of 4 outputs, none unknown. 260 MB and
+       6 CPU seconds
    * - ``prs_top``, the whole block
      - not run, no netlist
 
-The gate model of the same routed netlist (``make test-angle-gate``, with
-``GATE_NETLIST_prs_post`` naming the copy) passed ``test-angle`` with its
-256,437 checks, as the synthesized one does.
-
-The routed ``prs_post`` netlist, written hierarchically by the flow, gives
+The routed ``prs_post`` netlist, written hierarchically by the flow, gave
 two cell instances the names of ports of their divider module, which Verilog
 forbids and which Icarus and Yosys refuse. ``syn/netlist_names.py`` writes a
-copy with those instances renamed, and the check runs on the copy.
+copy with those instances renamed, and the check is run on the copy. The
+routed netlist of the RTL before poisoned record writes were written again
+passed the check and, as a gate model, ``test-angle``. Neither was run on a
+routed netlist of the current RTL.
 
 ``prs_seq``, ``prs_post`` and ``prs_cube_wr`` have the core reset only, so
 the ingress phases do not apply to them either. ``post_angle_ready`` of
@@ -856,12 +880,13 @@ These are unit results. The requirement is for the whole block, which has
 no netlist. The top-level test on gate models below runs six units as
 netlists inside the RTL of the others.
 
-The ``prs_axi`` netlist of 46,352 cells took 450 MB to compile in Icarus and
-250 MB to run, and the 16,729-cell ``prs_ingress`` netlist 210 MB and
-80 MB, about 8 KB and 6 KB more per cell. That is 38 GB and 27 GB for the
-4.7 million cells of the block's last synthesis. Verilator took 1.3 GB and
-wrote 58 MB of C++ for the ``prs_axi`` netlist, so the whole block would
-need about 130 GB to Verilate and several GB of C++ to compile.
+Icarus peaked at 660 MB for the 47,133-cell ``prs_axi`` netlist and at
+210 MB for the 16,749-cell ``prs_ingress`` netlist (the larger of
+compilation and run), or 13 to 14 KB per cell. That is over 60 GB for the 4.7 million
+cells of the block's last synthesis. Verilator took 1.3 GB and wrote 58 MB
+of C++ for the ``prs_axi`` netlist before the write strobes moved to the
+request, so the whole block would need about 130 GB to Verilate and several
+GB of C++ to compile.
 
 Gate models in Verilator
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -903,40 +928,41 @@ reduced sizes.
      - 202,712
      - 5,861
      - 4 ``fakeram7_2048x39``, 5 ``fakeregfile_128x64``
-     - 34, 1.5 GB
+     - 29, 1.5 GB
    * - ``prs_post``
-     - 70,158
-     - 168,117
-     - 10,757
+     - 69,953
+     - 166,409
+     - 10,767
      - 5 ``fakeregfile_64x64``
-     - 32, 1.3 GB
+     - 30, 1.3 GB
    * - ``prs_axi``
-     - 45,432
-     - 145,432
-     - 5,478
+     - 47,133
+     - 150,908
+     - 5,708
      - 15 ``fakeregfile_128x64``
-     - 27, 1.2 GB
+     - 24, 1.2 GB
    * - ``prs_safe_regs``
      - 11,258
      - 37,491
      - 1,519
      - none
-     - 4, 0.2 GB
+     - 5, 0.2 GB
    * - ``prs_ingress``
-     - 16,729
-     - 46,290
-     - 3,036
+     - 16,749
+     - 46,369
+     - 3,049
      - none
      - 8, 0.4 GB
    * - ``prs_cube_wr``
-     - 26,516
-     - 66,969
-     - 4,294
+     - 21,870
+     - 53,137
+     - 3,307
      - 5 ``fakeregfile_128x64``
-     - 11, 0.4 GB
+     - 9, 0.3 GB
 
 The cell counts are those of ``make synth-prs_<unit>`` on the current RTL,
-the same as in the synthesis table.
+the same as in the synthesis table. The CPU seconds and memory are those
+of ``make gate-model-prs_<unit>`` run for one unit at a time.
 
 Top level on gate models
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -948,14 +974,22 @@ harness, reference model, seeds and checks of ``make test``. It prints
 which units are gate models. ``TOP_GATE_UNITS`` can name fewer units, to
 find which model a failure follows, and ``TOP_GATE_CASES`` other cases. The
 target is outside ``make test`` and CI, because it needs ``FLOW_HOME`` and a
-synthesis of each unit. Each case printed the same lines as on the RTL
-model (``make test-top-<case>``), checks and core cycles included, except
-the peak fill of the elastic buffer that ``prs_cube_wr_chk`` prints at the
-end of an RTL run and that is left out here. The netlists therefore follow
-their RTL cycle for cycle at every point that the harness sees.
+synthesis of each unit.
 
-.. list-table:: ``make test-top-gate`` (the first six cases) and ``make
-   test-top-gate TOP_GATE_CASES="..."`` (the rest), seed 1
+The table gives the six default cases of ``make test-top-gate``, 13 cases
+run with ``make test-top-gate TOP_GATE_CASES="..."`` in two groups, and
+``ecc_wbuf_record``, ``ring_poison`` and ``ing_reset_phase`` in a third.
+Every case was also run on the RTL model with ``make test-top-<case>``.
+Each gate case printed the same lines as its RTL case, checks and core
+cycles included, except the peak fill of the elastic buffer that
+``prs_cube_wr_chk`` prints at the end of an RTL run and that is left out
+here. The netlists therefore follow their RTL cycle for cycle at every point
+that the harness sees. The gate CPU seconds are those of the case binary,
+and the RTL CPU seconds include about 0.7 seconds of the up-to-date check of
+``make``.
+
+.. list-table:: ``make test-top-gate`` with its six default cases and with
+   ``TOP_GATE_CASES``, seed 1
    :header-rows: 1
 
    * - Case
@@ -967,28 +1001,28 @@ their RTL cycle for cycle at every point that the harness sees.
      - register accesses over APB
      - passed, 206 checks
      - 612, the same
-     - 1 and 1
+     - under 1 and under 1
    * - ``capture_128``
      - two 128-point frames from the ingress to the ring
      - passed, 34 checks
      - 61,958, the same
-     - 22 and 10
+     - 16 and 9
    * - ``drain``
      - one frame, then no input
      - passed, 21 checks
      - 44,423, the same
-     - 11 and 7
+     - 12 and 6
    * - ``meet_commit_abort``
      - a ``COMMIT`` write around the abort of a frame by an error response
      - passed, 60 checks
-     - 48,654, the same
-     - 17 and 8
+     - 48,663, the same
+     - 14 and 7
    * - ``abort_capture``
      - a capture abort by one of framing, timeout, ECC and AXI error
        (chosen by the seed), then a clean frame
      - passed, 88 checks
-     - 134,259, the same
-     - 39 and 19
+     - 134,261, the same
+     - 38 and 19
    * - ``meet_regs``
      - register writes around the events that set the bits
      - passed, 205 checks
@@ -998,71 +1032,89 @@ their RTL cycle for cycle at every point that the harness sees.
      - framing errors at the ingress, each frame flagged and the next exact
      - passed, 132 checks
      - 218,699, the same
-     - 65 and 33
+     - 59 and 30
    * - ``resets``
      - each reset alone in mid-traffic
      - passed, 78 checks
-     - 151,452, the same
-     - 39 and 21
+     - 151,524, the same
+     - 38 and 21
    * - ``reset_edges``
      - accesses in the first cycle after each reset
      - passed, 95 checks
-     - 158,256, the same
-     - 50 and 24
+     - 158,366, the same
+     - 40 and 21
    * - ``ready_powerup``
      - 64 power-ups from random state, ``s_axis_tready`` and the control outputs in and after reset
      - passed, 5 checks
      - not counted by the case, the same checks
-     - 23 and 11
+     - 20 and 12
    * - ``chirp_timeout``
      - a chirp timeout abort
      - passed, 44 checks
      - 73,565, the same
-     - 16 and 10
+     - 20 and 10
    * - ``spec_commit_capture``
      - commit registers rewritten just after ``COMMIT``
      - passed, 41 checks
      - 47,775, the same
-     - 10 and 7
+     - 12 and 7
    * - ``regs_locks``
      - settings written while a frame runs, then a ring restart
      - passed, 56 checks
      - 78,967, the same
-     - 26 and 14
+     - 21 and 11
    * - ``errpair``
      - the error pair and its sources
      - passed, 132 checks
-     - 239,400, the same
-     - 55 and 33
+     - 239,402, the same
+     - 65 and 33
    * - ``ecc_shadow``
      - ECC errors in the shadow RAM of ``prs_seq``
      - passed, 63 checks
      - 104,366, the same
-     - 24 and 14
+     - 29 and 15
    * - ``ecc_data_post``
      - a double-bit error in the record buffer of ``prs_post``
      - passed, 30 checks
      - 61,975, the same
-     - 22 and 9
+     - 16 and 9
    * - ``ecc_data_cube``
      - a double-bit error in the buffer of ``prs_cube_wr``
      - passed, 30 checks
      - 60,789, the same
-     - 17 and 10
+     - 17 and 8
    * - ``overrun``
      - a capture overrun abort, then an exact frame
      - passed, 22 checks
      - 60,455, the same
-     - 14 and 11
+     - 15 and 8
    * - ``commit``
      - commits at random cycles under traffic
-     - passed, 359 checks
-     - 593,504, the same
-     - 155 and 85
+     - passed, 363 checks
+     - 594,759, the same
+     - 163 and 75
+   * - ``ecc_wbuf_record``
+     - a frame record write answered SLVERR and held while a double-bit
+       injection into the ring port's write buffer is armed
+     - passed, 46 checks
+     - 78,766, the same
+     - 21 and 11
+   * - ``ring_poison``
+     - frame record writes read uncorrectable from the ring port's write
+       buffer, once or twice, with an error, poison or both
+     - passed, 99 checks
+     - 300,106, the same
+     - 78 and 40
+   * - ``ing_reset_phase``
+     - the ingress reset at two points of the stream, at any phase of both
+       clocks
+     - passed, 55 checks
+     - 45,082, the same
+     - 15 and 6
 
 ``make test-top-gate TOP_SEED=2`` passed its six cases as well, again with
 the lines of the RTL runs of that seed (``abort_capture`` took 150,689 core
-cycles and ``meet_commit_abort`` 48,527, the other four as with seed 1).
+cycles and ``meet_commit_abort`` 48,595, the other four as with seed 1).
 
 The harness presets the reset synchronizers of ``prs_top`` and
 ``prs_ingress`` to their reset-released value, because a synchronizer
@@ -1072,10 +1124,10 @@ register to preset, so the preset is left out when ``PRS_GATE_INGRESS`` is
 defined. Its flops then take the reset at the first ``ing_clk`` edge, while
 the ingress reset is still asserted.
 
-The model took 260 CPU seconds and 3.9 GB to Verilate (against 38 seconds
-and 0.4 GB for the RTL model of ``make build-top``) and 463 CPU seconds to
-compile with ``JOBS=2``, at most 1.2 GB per compiler, or 876 CPU seconds
-with the harness.
+The model took 248 CPU seconds and 3.9 GB to Verilate (against 38 seconds
+and 0.4 GB for the RTL model of ``make build-top``) and 384 CPU seconds to
+compile with ``JOBS=2``, at most 1.2 GB per compiler. The whole build,
+harness included, took about 720 CPU seconds.
 
 Checks left out
 ~~~~~~~~~~~~~~~
@@ -1160,22 +1212,25 @@ test`` and CI, and with the binds into the gate model left out as above.
        ``prs_seq_commit_prop``
    * - ``test-axi-gate``
      - ``prs_axi``
-     - passed, 17 of 17 phases, 3,387,044 checks, 181,850 cycles
-     - 109, 0.8 GB
+     - passed, 19 of 19 phases, 3,616,003 checks, 188,103 cycles
+     - 87, 0.8 GB
      - ``prs_axi_chk``, ``prs_axi_ids_prop`` (two binds),
        ``prs_axi_arb_prop``
    * - ``test-dfe-gate``
      - ``prs_ingress``
-     - passed, 542,279 checks, 197,654 core cycles
-     - 48, 0.3 GB
+     - passed, 542,366 checks, 197,712 core cycles
+     - 39, 0.4 GB
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
-     - passed, 256,437 checks, 74 batches
-     - 296, 1.2 GB
+     - passed, 255,890 checks, 74 batches
+     - 325, 1.4 GB
      - ``prs_post_chk``, ``prs_post_prop``
 
-Each gate run printed exactly the lines of its RTL run. ``prs_cube_wr`` has
+Each gate run printed exactly the lines of its RTL run (``make test-axi``,
+``make test-dfe`` and ``make test-angle``). ``test-seq-gate`` was not run
+again, because ``prs_seq`` and ``prs_safe_regs`` did not change and their
+netlists have the same cell counts as before. ``prs_cube_wr`` has
 no testbench of its own, and ``test-seq-reduced`` and the other reduced
 builds cannot take a gate model, because their sizes differ from the
 netlist's. A wrapper built with ``-GWBUF_DEPTH=64`` on ``prs_axi`` stopped
@@ -1183,7 +1238,8 @@ at elaboration with the size message.
 
 The gate models are of the netlists before placement (``1_2_yosys.v``), so
 buffering, resizing and clock trees of the layout are not in them. A routed
-netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none was run. Verilator simulates two states with random initial values, so the
+netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none of the
+current RTL was run. Verilator simulates two states with random initial values, so the
 runs above check function from random initial values, not X
 propagation, which the Icarus check covers for the reset sequence. No
 delays are annotated, so neither check is a timing check.
