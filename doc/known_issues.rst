@@ -65,6 +65,14 @@ Targets missed or not measured
        result.
      - The flow's own timing step did not finish on these units in the time
        available.
+   * - Timing of ``prs_cfar``
+     - ``make synth-prs_cfar`` was not repeated after the frame queue of the
+       detection FIFO began to keep the status and reason of each marker
+       (133 flops), so its +105.1 ps is that of the earlier RTL.
+     - A product-size synthesis of the unit needs most of the machine's
+       memory, which the layout runs held. The new flops load from the
+       marker inputs and are read on the queue's existing select, whose
+       worst path had +304 ps.
    * - Layout (``make pnr``)
      - Only ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``,
        ``prs_axi`` and ``prs_post`` are laid out clean.
@@ -116,7 +124,7 @@ Targets missed or not measured
      - No whole-block netlist exists. At the reduced sizes the unit figures
        add up to about 2.9 million cells. Icarus needs about 14 GB per
        million cells to compile, and the top-level model with the six
-       control units as gate models (about 667,000 generic gates) took
+       control units as gate models (about 657,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
      - ``.ci/run`` took 49.9 minutes of wall time on two cores, against the
@@ -289,6 +297,14 @@ Weaknesses of the design
        unit output only. No top-level case corrupts the counts or drop
        flags, because ECC_INJECT inverts data bits 0 and 1, which lie in the
        statistics.
+   * - Frame record written again
+     - A frame record whose write is read uncorrectable, from the record
+       buffer of ``prs_post`` or a write buffer of ``prs_axi``, is written
+       again until one write is read correctly, with no bound on the
+       repeats. The frame stays open meanwhile.
+     - The specification states it. A single failing word is met again only
+       after its buffer wraps, so only a RAM that fails on most words
+       repeats the write more than once or twice.
    * - Detection FIFO frame queue
      - A start marker waits while the detection FIFO holds entries of seven
        or more frames.
@@ -622,6 +638,24 @@ Weaknesses of the verification
      - That unit test assumes the FIFO word is tiled over four 64 x 64
        macros, builds only at the product size and decodes the output as
        ``prs_angle`` does without running ``prs_angle``.
+   * - Ingress reset crossing
+     - ``test-ingress-resets`` lets a fixed list of flops (ten of
+       ``core_clk`` and five of ``ing_clk``) take a changing input at its
+       old or new value. A flop not on the list always sees one of them,
+       and the bound checkers are not built into that testbench.
+       ``test-top-ing_reset_phase`` and ``ing-reset-sweep`` place the
+       reset at many phases of both clocks, but a zero-delay simulation
+       cannot show the window between two flops that sample one edge.
+     - The list holds the flops that sample the handshake flags and the
+       read port. ``prs_async_fifo/prove`` lets every synchronizer take a
+       change one edge late.
+   * - Write-buffer corruption at the top level
+     - ECC_INJECT inverts data bits 0 and 1 of a stored word, so the
+       top-level cases corrupt only the type byte of a frame record, never
+       its status or reason bits.
+     - ``test-top-ecc_wbuf_record`` and ``test-top-ring_poison`` show that
+       the record is written again and the published one is exact. The
+       rule does not depend on which bits failed.
    * - Reduced-size unit tests
      - ``test-cfar-fifo_frame_reduced`` is built with ``MAX_DOP_LOG2`` = 5
        only and runs CA-CFAR. ``test-cfar-modes_reduced`` checks every
