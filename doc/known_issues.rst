@@ -74,8 +74,11 @@ Targets missed or not measured
        marker inputs and are read on the queue's existing select, whose
        worst path had +304 ps.
    * - Layout (``make pnr``)
-     - Only ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``,
-       ``prs_axi`` and ``prs_post`` are laid out clean.
+     - On the current RTL and port delays only ``prs_safe_regs`` and
+       ``prs_axi`` are laid out clean. The ``prs_ingress`` run reached
+       global route, and its detailed routing was stopped twice so that the
+       ``prs_axi`` router beside it kept the memory. ``prs_cube_wr`` and
+       ``prs_post`` were clean only on their earlier RTL and port delays.
      - The other runs did not finish or were not made (rows below).
    * - Layout memory
      - Detailed routing needs about 0.43 GB per 1,000 um\ :sup:`2` of die
@@ -127,12 +130,14 @@ Targets missed or not measured
        control units as gate models (about 657,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 49.9 minutes of wall time on two cores, against the
-       half hour that the requirements aim at, and leaves almost no margin
-       under the 50 minutes kept as the project's bound.
-     - The suite with coverage is 82.5 CPU minutes, and its largest cases
+     - ``.ci/run`` took 53.9 minutes of wall time on two cores, over the
+       50 minutes kept as the project's bound and the half hour that the
+       requirements aim at.
+     - The suite with coverage is 86.0 CPU minutes, and its largest cases
        already run the smallest frames that reach their points. The run
-       was made on the shared machine beside a layout, on commit a14354c.
+       was made on the shared machine beside two layouts, on commit
+       9730ae7. Shared build steps were made cheaper (about 2.5 CPU
+       minutes), less than the new cases added.
        A new case must be paid for by shortening another.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 6-core machine

@@ -358,90 +358,69 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - Hold WC / BC (ps)
      - Result
    * - ``make pnr-prs_ingress``
-     - 20,146
-     - 2,862
-     - +564.5 / +864.9
-     - +43.4 / +11.4
-     - clean: every net routed, 0 DRC violations
+     -
+     -
+     -
+     -
+     - not finished: global route done, detailed routing stopped twice for
+       the memory of the ``prs_axi`` router beside it
    * - ``make pnr-prs_safe_regs``
-     - 13,538
-     - 1,663
-     - +21.7 / +264.2
-     - +61.8 / +22.4
-     - clean: all 14,422 signal nets routed, 0 DRC violations, die
-       62.8 µm square at 45.6 % utilization
+     - 13,770
+     - 1,680
+     - +73.4 / +300.9
+     - +59.0 / +20.3
+     - clean: every net routed, 0 DRC violations, 45 % utilization
+   * - ``make pnr-prs_axi PNR_ROUTE_CORES=2``
+     - 55,730
+     - 11,140
+     - +94.3 / +842.9
+     - +45.3 / +2.2
+     - clean: every net routed, 0 DRC violations, 43 % utilization with
+       15 macros
    * - ``make pnr-prs_cube_wr``
-     - 28,037
-     - 5,361
-     - +68.2 / +396.7
-     - +71.3 / +26.3
-     - clean: every net routed, 0 DRC violations, TNS 0 at both corners,
-       die 13,324 µm\ :sup:`2` at 42.1 % utilization with five macros
-   * - ``make pnr-prs_axi``
-     - 53,466
-     - 10,933
-     - +92.5 / +595.0
-     - +58.7 / +20.9
-     - clean: every net routed, 0 DRC violations, die 163 µm square at
-       40 % utilization with 15 macros
-   * - ``make pnr-prs_post PNR_ROUTE_CORES=2``
-     - 71,200
-     - 11,130
-     - +119.3 / +348.4
-     - +52.3 / +16.0
-     - clean: every net routed, 0 DRC violations, die 142.1 µm square at
-       55 % utilization with 5 macros
+     -
+     -
+     -
+     -
+     - not run on the current RTL and constraints
+   * - ``make pnr-prs_post``
+     -
+     -
+     -
+     -
+     - not run on the current RTL and constraints
+   * - ``make pnr-prs_seq``
+     -
+     -
+     -
+     -
+     - not finished (see ``doc/known_issues.rst``)
 
-Cells count everything placed but fill, tap and end cells.
+Cells count everything placed but fill, tap and end cells. The rows with figures are of
+the current RTL of their units and of the constraints above.
 
-The ``prs_ingress`` run was made with a minimum input delay of 10 ps, on a
-tree whose ``prs_ingress`` differs from the current one only in source
-formatting.
+The ``prs_safe_regs`` run has its worst WC setup path from ``apb_paddr``
+through the register decode to the error log (``first_major``), and its
+worst WC hold path inside the error log (``uncorr_first_q`` to
+``ecc_pick_q``). Its reset input has the least recovery slack, +673.0 ps at
+WC. The detailed router needed seven passes (2,823 violations after the
+first, 0 after the last) and took 47 minutes on one thread at a peak of
+4.2 GB.
 
-The ``prs_safe_regs`` run is of the current RTL, with PREADY and PSLVERR
-gated by PSEL, and the port delays above. Its worst setup path at both
-corners runs from ``apb_paddr`` through the register decode to
-``apb_pslverr``, which the two port budgets leave 30 % of the period. Its
-worst hold path at both corners is a register-to-register path inside the
-error log (``uncorr_first_q`` to ``ecc_pick_q``). The detailed router needed
-five iterations (2,619 violations after the first, 0 after the fifth) and
-took 106 minutes beside synthesis and simulation on the shared machine.
+The ``prs_axi`` run routed on two threads. Global routing took 9 minutes
+and detailed routing 1 hour 41 minutes at a peak of 18.2 GB, over eight
+passes (10,952 violations after the first, then 1,211, 673, 16, 7, 6, 6 and
+0), beside simulation runs on the shared machine. The worst WC setup path
+runs inside the read side, from ``u_rd/id_free_q`` to the address queue
+entry ``u_rd/u_ar.entry_q``. The worst hold path at both corners runs from
+``u_wr/read_tag_q`` to the write-buffer ECC event register, with +2.2 ps at
+BC.
 
-The ``prs_cube_wr`` run is of the current RTL of the unit with a minimum
-core input delay of 30 %. Its worst WC setup path runs from ``burst_req_q``
-to the ``cube_axi_wr`` output, which is left 65 % of the period by its port
-budget. Clock-tree synthesis inserted 898 hold buffers on 167 endpoints.
-The detailed router needed seven iterations (6,348 violations after the
-first, 0 after the seventh). The whole run took 3 hours of wall time on two
-cores of the shared machine, 2 hours 12 minutes of it in detailed routing.
-An earlier run with a minimum core input delay of 10 % was stopped
-unfinished in detailed routing.
-
-The ``prs_axi`` run is of the current RTL with a minimum core input delay
-of 30 %. Global routing took 17 minutes, 11.6 of them in pin access, and
-ended with no overflow at 18.5 % usage (M2 31 %, M3 29 %), so the earlier
-run that was stopped in global routing was not stopped by congestion. The
-detailed router peaked at 17.9 GB and needed five iterations (10,872
-violations after the first, 0 after the fifth, 1 hour 13 minutes). Two
-earlier tries of the same run were ended by lack of memory in detailed
-routing, at 13.4 and 14.6 GB, while other runs held the rest of the
-machine. Before the input delay was raised, a run with a minimum of 10 %
-stopped in clock-tree synthesis with RSZ-0060, because the tree's insertion
-delay (490 ps WC) exceeded the 174 ps minimum input delay.
-
-The ``prs_post`` run is of the current RTL (70,158 synthesized cells). Its
-core is packed to 55 % with a placement density of 0.65
-(``PNR_UTILIZATION_prs_post`` and ``PNR_DENSITY_prs_post`` in
-``syn/config.mk``), so its die of 20,193 µm\ :sup:`2` stays below that of
-``prs_axi``. Global routing took 43 minutes, most of it in pin access, and
-ended with no overflow at 15.3 % usage (M2 37 %, M3 28 %), and its timing
-repair inserted 47 hold buffers. Clock-tree synthesis
-inserted 156 hold buffers. Detailed routing ran on two threads, needed five
-iterations (12,131 violations after the first, then 821, 397, 7 and 0) and
-took 1 hour 22 minutes at a peak of 18.9 GB. The worst WC setup path runs
-from ``u_ring/skid_rd_q`` to the ``post_axi_wdat`` output, and the worst hold
-path at both corners from ``u_ring/read_tag_q`` to the ECC event register of
-the ring buffer.
+The earlier layouts of ``prs_cube_wr`` (28,037 cells) and ``prs_post``
+(71,200 cells) were clean at both corners, but on the RTL before the write
+strobes moved to the burst request and before poisoned record writes were
+written again, and with the earlier port delays (a 30 % minimum input
+delay with no far-side insertion). They do not describe the current units.
 
 Router memory
 ~~~~~~~~~~~~~
