@@ -262,7 +262,7 @@ Weaknesses of the design
    * - CFAR storage
      - The CFAR RAMs hold about 0.70 Mbit (line store, fold and unfolded
        lines) against the architecture's estimate of 0.3 Mbit.
-       ``prs_cfar`` holds at most 883,819 bits in macros, flop memories and
+       ``prs_cfar`` holds at most 884,203 bits in macros, flop memories and
        register arrays (``make storage``).
      - The estimate names the line buffers and integrators, while the unit
        also holds the DDM fold and the unfolded lines that the band search
