@@ -65,14 +65,6 @@ Targets missed or not measured
        result.
      - The flow's own timing step did not finish on these units in the time
        available.
-   * - Timing of ``prs_cfar``
-     - ``make synth-prs_cfar`` was not repeated after the frame queue of the
-       detection FIFO began to keep the status and reason of each marker
-       (133 flops), so its +105.1 ps is that of the earlier RTL.
-     - A product-size synthesis of the unit needs most of the machine's
-       memory, which the layout runs held. The new flops load from the
-       marker inputs and are read on the queue's existing select, whose
-       worst path had +304 ps.
    * - Layout (``make pnr``)
      - On the current RTL and port delays only ``prs_safe_regs`` and
        ``prs_axi`` are laid out clean. The ``prs_ingress`` run reached

@@ -60,12 +60,13 @@ Results by unit
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
 current RTL, except ``prs_rfft``, which comes from ``make
 synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
-``prs_post``, ``prs_axi``, ``prs_seq`` and ``prs_safe_regs`` were run with
-the present ``syn/constraints.sdc``, and in each run every port delay of the
-written constraints names a flip-flop clock pin of the unit as its
-reference. The clocks are ideal before placement, so the reference arrival
-is zero and the minimum delays are not timed. The figures of the other
-units, which were not run again, therefore hold under these constraints.
+``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs`` and ``prs_cfar``
+were run with the present ``syn/constraints.sdc``, and with each of their
+netlists every port delay of the written constraints names a flip-flop
+clock pin of the unit as its reference. The clocks are ideal before
+placement, so the reference arrival is zero and the minimum delays are not
+timed. The figures of the other units, which were not run again, therefore
+hold under these constraints.
 
 .. list-table::
    :header-rows: 1
@@ -107,13 +108,13 @@ units, which were not run again, therefore hold under these constraints.
        decoder (about 920 ps) and the OR of the 124 read flags into the
        load enable of ``read_tag_q``
    * - ``prs_cfar``
-     - 348,489 (369,800 after ``repair_design``)
-     - 88,287
-     - +105.1 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
+     - 349,756 (371,078 after ``repair_design``)
+     - 88,416
+     - +76.7 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
        SYNTH_MEMORY=9`` (+111.4 on the same path before failed detection
        FIFO entries were rebuilt from the frame queue, +177.0 before the
        frame queue, +10.2 before the input register slice), worst path in
-       ``u_fifo`` +304.3
+       ``u_fifo`` +394.0
      - ``u_band`` detection valid register to the read enable of a band
        line macro
    * - ``prs_angle``
