@@ -58,7 +58,9 @@ Targets missed or not measured
        logic, with ideal clocks and setup only.
      - A whole-block synthesis needs more memory than the machine has.
        ``make synth-prs_top-stitched`` found no failing path (worst
-       +151.5 ps) with every unit, ``prs_rfft`` from its parts.
+       +151.5 ps) with every unit, ``prs_rfft`` from its parts. That run
+       predates the last RTL changes of seven units and was not repeated
+       (sign-off, Whole block).
    * - Timing before placement
      - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
        has no wire delay and no timing repair, so its slack is not a placed

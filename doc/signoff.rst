@@ -218,16 +218,15 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-The netlists of the last run are listed below. The run was not repeated
-after the last RTL changes to ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
-and ``prs_post``, so its figures are those of their earlier netlists. Those
-made before a
-size-parameter commit of their unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
-``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stand for the
-current RTL, because those commits left the Verilator model of the product
-unchanged. Netlists of other builds of the same RTL were named by
-``STITCH_NETLIST_<unit>``, and the glue was synthesized from the current
-``prs_top``.
+The table below gives the netlist of each unit in the last run. The run
+was not repeated after the RTL changes that the table names, so the figures
+of those units are those of their earlier netlists. A netlist made before a
+size-parameter commit of its unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
+``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stands for the RTL
+after that commit, because those commits left the Verilator model of the
+product unchanged. Netlists of other builds of the same RTL were named by
+``STITCH_NETLIST_<unit>``. The glue was synthesized from ``prs_top`` before
+the write strobes moved to the request.
 
 .. list-table::
    :header-rows: 1
@@ -246,8 +245,9 @@ unchanged. Netlists of other builds of the same RTL were named by
      - 16,729, 26,516, 45,432
      - 13,579, 24,347, 35,587
    * - ``prs_cfar``
-     - ``make synth-prs_cfar`` of the current RTL, with failed detection
-       FIFO entries rebuilt from the frame queue
+     - ``make synth-prs_cfar`` with failed detection FIFO entries rebuilt
+       from the frame queue, before the queue kept the status and reason of
+       each marker
      - 348,489
      - 151,458
    * - ``prs_post``
@@ -260,11 +260,13 @@ unchanged. Netlists of other builds of the same RTL were named by
      - 11,258
      - 10,648
    * - ``prs_seq``
-     - ``make synth-prs_seq`` before its built-size parameters
+     - ``make synth-prs_seq`` before its built-size parameters and before
+       the write strobes moved to the request
      - 63,620
      - 43,333
    * - ``prs_dfft``
-     - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2``
+     - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2`` and before the write
+       strobes moved to the request
      - 1,413,181
      - 239,930
    * - ``prs_angle``
