@@ -9,10 +9,11 @@ namespace {
 
 // power-up from random flop contents, once per start: s_axis_tready is low while both resets are asserted, rises
 // after the reset handshake and stays high while a chirp of beats streams in. The AXI valids, APB ready, interrupts
-// and error pair are low while core_rst_n is asserted, from before the first clock edge on.
+// and error pair are low while core_rst_n is asserted, from before the first clock edge on. CI takes
+// 16 starts, the first 16 of the 64 of --opt all=1.
 void ready_powerup_case(Bench &b) {
   Env &env = b.env;
-  const unsigned starts = case_option("starts", 64);
+  const unsigned starts = case_option("starts", case_option("all", 0) ? 64 : 16);
   unsigned high_in_reset = 0;
   unsigned core_high_in_reset = 0;
   unsigned never_rose = 0;
