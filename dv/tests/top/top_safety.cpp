@@ -120,9 +120,11 @@ void errpair_case(Bench &b) {
   if (!b.bring_up(0, setup)) return;
   const Layout &l = b.host.layout;
 
-  // a minor error alone
-  b.push_good(0, setup, target_scene(600), "frame before the error pair");
-  b.wait_frames(600000);
+  // a minor error alone, behind a good frame with --opt all=1 only
+  if (case_option("all", 0)) {
+    b.push_good(0, setup, target_scene(600), "frame before the error pair");
+    b.wait_frames(600000);
+  }
   env.check(!env.top->err_minor && !env.top->err_major && !env.top->irq_error, "error pair low after bring-up");
   FrameSamples bad = make_frame(p, target_scene(601));
   std::vector<Beat> beats = frame_beats(bad);
@@ -241,13 +243,22 @@ void errpair_case(Bench &b) {
     outcome[offset] = kept ? 1 : removed ? 0 : -1;
   };
 
-  // every offset with --opt all=1; otherwise both ends and a search for the change between them
+  // Every offset with --opt all=1. Otherwise both ends, then the two offsets either side of the change that the
+  // rise of err_major in the first trial predicts, or a search for the change where that rise was not seen.
   if (case_option("all", 0)) {
     for (int offset = first_offset; offset <= last_offset; ++offset) trial(offset);
   } else {
     trial(first_offset);
     trial(last_offset);
+    if (rise_offset > first_offset && rise_offset + 1 < last_offset) {
+      trial(rise_offset);
+      trial(rise_offset + 1);
+    }
     int lo = first_offset, hi = last_offset;
+    for (const auto &o : outcome)
+      if (o.second == 1) lo = std::max(lo, o.first);
+    for (const auto &o : outcome)
+      if (o.second == 0 && o.first > lo) hi = std::min(hi, o.first);
     while (outcome[lo] == 1 && outcome[hi] == 0 && hi - lo > 1) {
       const int mid = (lo + hi) / 2;
       trial(mid);
