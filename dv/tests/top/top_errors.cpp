@@ -10,6 +10,7 @@ struct FramingError {
   const char *name;
   unsigned reason;
   std::function<void(std::vector<Beat> &, unsigned per_chirp, unsigned chirps)> corrupt;
+  unsigned chirps_sent;   // in CI, the chirps sent of the faulty frame, 0 for all of them
 };
 
 void framing_case(Bench &b) {
@@ -20,32 +21,34 @@ void framing_case(Bench &b) {
 
   const FramingError errors[] = {
       {"group bit 0 on the group-1 beat of instant 10, chirp 2", PRS_RSN_GROUP_ORDER,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 21].user &= ~TUSER_GROUP; }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 21].user &= ~TUSER_GROUP; }, 4},
       {"chirp start on instant 10 of chirp 2", PRS_RSN_CHIRP_START,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 20].user |= TUSER_CHIRP_START; }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 20].user |= TUSER_CHIRP_START; }, 4},
       {"chirp start missing on chirp 4", PRS_RSN_CHIRP_START,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v[4 * per].user &= ~TUSER_CHIRP_START; }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v[4 * per].user &= ~TUSER_CHIRP_START; }, 6},
       {"chirp end missing on chirp 2", PRS_RSN_CHIRP_END,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v[3 * per - 1].user &= ~TUSER_CHIRP_END; }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v[3 * per - 1].user &= ~TUSER_CHIRP_END; }, 5},
       {"chirp end on a group-0 beat", PRS_RSN_CHIRP_END,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 40].user |= TUSER_CHIRP_END; }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v[2 * per + 40].user |= TUSER_CHIRP_END; }, 4},
       {"chirp 2 ends at instant 50", PRS_RSN_SAMPLE_COUNT,
        [](std::vector<Beat> &v, unsigned per, unsigned) {
          v[2 * per + 101].user |= TUSER_CHIRP_END;
          v.erase(v.begin() + 2 * per + 102, v.begin() + 3 * per);
-       }},
+       }, 4},
       {"early frame start after 14 of 17 chirps", PRS_RSN_CHIRP_COUNT,
-       [](std::vector<Beat> &v, unsigned per, unsigned chirps) { v.resize(size_t(per) * (chirps - 3)); }},
+       [](std::vector<Beat> &v, unsigned per, unsigned chirps) { v.resize(size_t(per) * (chirps - 3)); }, 0},
       {"frame start in the middle of chirp 5", PRS_RSN_FRAME_START,
-       [](std::vector<Beat> &v, unsigned per, unsigned) { v.resize(size_t(per) * 5 + 60); }},
+       [](std::vector<Beat> &v, unsigned per, unsigned) { v.resize(size_t(per) * 5 + 60); }, 0},
   };
 
-  // one error of each reason, or every error with --opt all=1
+  // One error of each reason, or every error with --opt all=1. In CI a faulty frame ends one chirp after the
+  // chirp that reveals its error, because the ingress discards the rest of an aborted frame anyway.
+  const bool all = case_option("all", 0) != 0;
   std::vector<const FramingError *> chosen;
   for (const FramingError &error : errors) {
     bool seen = false;
     for (const FramingError *c : chosen) seen |= c->reason == error.reason;
-    if (case_option("all", 0) || !seen) chosen.push_back(&error);
+    if (all || !seen) chosen.push_back(&error);
   }
 
   // Each faulty frame follows a good frame that is still in processing and is itself followed by
@@ -56,6 +59,7 @@ void framing_case(Bench &b) {
   for (const FramingError *error : chosen) {
     FrameSamples bad = make_frame(setup.profile, simple_scene(90 + aborted));
     std::vector<Beat> beats = frame_beats(bad);
+    if (!all && error->chirps_sent) beats.resize(size_t(2 * instants) * error->chirps_sent);
     error->corrupt(beats, 2 * instants, setup.profile.Nc);
     push_beats(env.src, beats);
     const uint16_t number = b.next_frame++;
