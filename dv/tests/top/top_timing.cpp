@@ -41,12 +41,13 @@ void timing_rule_case(Bench &b) {
     if (per_frame && ++accepted % per_frame == 0) last_beat.push_back(env.core_cycle);
   };
 
-  // decimation 2 and the frames of decimation 4 after the first run with --opt all=1 only
+  // decimation 2, the fourth frame of decimation 1 and the frames of decimation 4 after the first run with
+  // --opt all=1 only
   const bool all = case_option("all", 0) != 0;
   static std::deque<SlotSetup> setups;
   for (unsigned dec = 0; dec < 3; ++dec) {
     if (dec == 1 && !all) continue;
-    const unsigned count = dec == 2 && !all ? 1 : 4;
+    const unsigned count = all ? 4 : dec == 2 ? 1 : 3;
     prs::Profile p = small_profile(7, dec);
     p.alpha = 6 * 256;
     setups.push_back(prepare_slot(p, b.host.layout.steer(dec)));
