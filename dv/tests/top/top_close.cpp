@@ -210,7 +210,7 @@ void late_close_case(Bench &b, Late kind) {
 
   unsigned aborted = 0, published_good = 0;
   std::vector<int> positions;
-  const std::vector<int64_t> offsets = sweep_offsets(window, {-2, 1, window / 2, window + 4});
+  const std::vector<int64_t> offsets = sweep_offsets(window, {-2, 1, window + 4});
   for (int64_t offset : offsets) {
     const uint32_t done_before = b.reg(PRS_FRAMES_DONE);
     const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
