@@ -9,9 +9,6 @@ namespace prs_tb {
 
 namespace {
 
-// frames that pass through the detection FIFO while the held frame keeps its end marker there
-constexpr unsigned kDroppedFrames = 7;
-
 // rectangular windows and the narrowest CFAR window, so that targets on exact bins three cells apart are
 // each detected once
 prs::Profile queue_profile() {
@@ -71,6 +68,10 @@ struct QueueTrack {
 // takes a double-bit injection, and its read falls behind the held frame's entries.
 void fifo_queue_run(Bench &b, bool hit) {
   b.full = true;
+  const bool all = case_option("all", 0) != 0;
+  // Frames dropped while the held frame keeps its end marker in the FIFO. The sixth is the eighth frame
+  // with entries, so fifo_queue in CI stops there, and the seventh queues behind it otherwise.
+  const unsigned dropped_frames = hit || all ? 7 : 6;
   Env &env = b.env;
   static std::deque<SlotSetup> setups;
   setups.push_back(prepare_slot(queue_profile(), b.host.layout.steer(0)));
@@ -110,9 +111,11 @@ void fifo_queue_run(Bench &b, bool hit) {
     return 0;
   };
 
-  // frame 0 first, then the held frame, the next one and the dropped ones back to back
-  b.push_good(0, setup, pair_scene(801), "leading frame");
-  env.check(b.wait_frames(400000), "leading frame recorded");
+  // a leading frame with hit or --opt all=1, then the held frame, the next one and the dropped ones back to back
+  if (hit || all) {
+    b.push_good(0, setup, pair_scene(801), "leading frame");
+    env.check(b.wait_frames(400000), "leading frame recorded");
+  }
   const uint32_t dropped_before = b.reg(PRS_FRAMES_DROPPED);
   const uint32_t head_before = b.reg(PRS_RING_HEAD);
 
@@ -158,7 +161,7 @@ void fifo_queue_run(Bench &b, bool hit) {
   }
   const uint64_t starts_before = frame_starts;
   std::vector<uint16_t> dropped;
-  for (unsigned k = 0; k < kDroppedFrames; ++k) {
+  for (unsigned k = 0; k < dropped_frames; ++k) {
     push_frame(env.src, make_frame(p, pair_scene(810 + k)));
     dropped.push_back(b.next_frame);
     b.expect_closed(b.next_frame++, 0, prs::kDropped, PRS_RSN_NO_HALF, "queued frame " + std::to_string(k));
@@ -166,7 +169,7 @@ void fifo_queue_run(Bench &b, bool hit) {
 
   // Hold until every frame has entered and the markers have had time to reach the FIFO: the next frame's
   // cube answered, then three CFAR terms, and 20,000 cycles after the last beat.
-  const uint64_t all_starts = starts_before + (hit ? 1 : 2) + kDroppedFrames;
+  const uint64_t all_starts = starts_before + (hit ? 1 : 2) + dropped_frames;
   const bool queued = env.run_until([&] {
     return frame_starts >= all_starts && env.src.queue.empty() && frames[next].writeback_done &&
            env.core_cycle >= frames[next].writeback_done + 3 * cfar_term && env.core_cycle >= last_beat + 20000;
@@ -187,9 +190,9 @@ void fifo_queue_run(Bench &b, bool hit) {
               (unsigned long long)last_beat);
   holding = false;
 
-  // every frame in order, then two more on free halves
+  // every frame in order, then one more on a free half, or two with hit or --opt all=1
   env.check(b.wait_frames(1200000), "held, next and queued frames recorded");
-  b.check_reg(PRS_FRAMES_DROPPED, dropped_before + kDroppedFrames, "FRAMES_DROPPED");
+  b.check_reg(PRS_FRAMES_DROPPED, dropped_before + dropped_frames, "FRAMES_DROPPED");
   if (hit) {
     env.core_hooks[hook] = [] {};
     uint32_t uncorr = 0, major = 0;
@@ -209,7 +212,7 @@ void fifo_queue_run(Bench &b, bool hit) {
                 (unsigned long long)hit_armed, (unsigned long long)hit_rise, (unsigned long long)lifted);
   }
   b.push_good(0, setup, pair_scene(830), "frame after the queue");
-  b.push_good(0, setup, held_scene(831), "second frame after the queue");
+  if (hit || all) b.push_good(0, setup, held_scene(831), "second frame after the queue");
   env.check(b.wait_frames(600000), "frames after the queue recorded");
   b.check_reg(PRS_FRAMES_ABORTED, hit ? 1 : 0, "FRAMES_ABORTED");
   if (!hit) env.check(!env.top->err_major, "err_major low");
