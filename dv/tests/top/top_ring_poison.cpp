@@ -183,9 +183,14 @@ void ring_poison_case(Bench &b) {
   if (!b.bring_up(0, setup)) return;
   const Scene targets = simple_scene(480, 3);
   const Scene empty = simple_scene(481, 0);
+  const bool all = case_option("all", 0) != 0;
 
-  b.push_good(0, setup, targets, "reference frame with targets");
-  env.check(b.wait_frames(400000), "reference frame recorded");
+  // The reference frames run with --opt all=1 only. Each poisoned frame without detections still checks
+  // that its record is its only ring write.
+  if (all) {
+    b.push_good(0, setup, targets, "reference frame with targets");
+    env.check(b.wait_frames(400000), "reference frame recorded");
+  }
   slverr_then_poison(b, setup, targets, 1);
   slverr_then_poison(b, setup, targets, 3);
 
@@ -197,16 +202,19 @@ void ring_poison_case(Bench &b) {
   const SlotSetup &silent = setups.back();
   const uint32_t status = b.host.load_slot(1, silent);
   env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "quiet slot armed (" + hex(status) + ")");
-  RecordWatch reference(b);
-  reference.frame = b.next_frame;
-  reference.addr = record_address(b);
-  reference.attach();
-  b.push_good(1, silent, empty, "reference frame without detections");
-  env.check(b.wait_frames(400000), "reference frame without detections recorded");
-  reference.detach();
-  reference.print("reference frame without detections");
-  const bool no_detections = reference.ring_writes == 1;
-  env.check(no_detections, "frame without detections writes only its frame record");
+  bool no_detections = true;
+  if (all) {
+    RecordWatch reference(b);
+    reference.frame = b.next_frame;
+    reference.addr = record_address(b);
+    reference.attach();
+    b.push_good(1, silent, empty, "reference frame without detections");
+    env.check(b.wait_frames(400000), "reference frame without detections recorded");
+    reference.detach();
+    reference.print("reference frame without detections");
+    no_detections = reference.ring_writes == 1;
+    env.check(no_detections, "frame without detections writes only its frame record");
+  }
   if (no_detections) {
     poison_first(b, 1, silent, empty, false, false);
     poison_first(b, 1, silent, empty, true, false);
