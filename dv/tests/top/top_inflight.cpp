@@ -75,7 +75,14 @@ void inflight_worst_case(Bench &b, bool hold_gather) {
   for (unsigned s = 0; s < 3; ++s) setups.push_back(prepare_slot(p, l.steer(s)));
   const SlotSetup &run_setup = setups[1];
   const SlotSetup &late_setup = setups[2];
-  if (!b.bring_up(0, setups[0])) return;
+  // Without --opt all=1 no slot is loaded at bring-up, so no frame runs ahead of the commit check of slot 1
+  // alone. With it, slot 0 takes effect with a first frame.
+  const bool all = case_option("all", 0) != 0;
+  if (all) {
+    if (!b.bring_up(0, setups[0])) return;
+  } else {
+    b.bring_up_empty();
+  }
   const prs::Profile &q = run_setup.profile;
 
   // a ring limit above its reset value, so that the frame in processing never waits behind the
@@ -171,9 +178,11 @@ void inflight_worst_case(Bench &b, bool hold_gather) {
     }
   });
 
-  // slot 0 takes effect with a first frame, then the commit check of slot 1 runs with no other traffic
-  b.push_good(0, setups[0], simple_scene(1099, 3), "frame on slot 0");
-  b.wait_frames(300000);
+  // the commit check of slot 1 runs with no other traffic
+  if (all) {
+    b.push_good(0, setups[0], simple_scene(1099, 3), "frame on slot 0");
+    b.wait_frames(300000);
+  }
   auto request_commit = [&](unsigned slot) {
     commit_slot = slot;
     commit_request = 0;
