@@ -416,21 +416,24 @@ void sweep_case(Bench &b) {
 
 CaseRegistration sweep_registration("ecc_sweep", named_case("ecc_sweep", sweep_case), Layout(), 40000000);
 
-// samples of the sweep for CI, two more band lines and a third lane with --opt all=1
+// samples of the sweep, one instance each in CI and two to four with --opt all=1
 CaseRegistration band_registration("safety_band", named_case("safety_band", [](Bench &b) {
                                      if (case_option("all", 0))
                                        band_doubles(b, {2, 7, 10, 13});
                                      else
-                                       band_doubles(b, {2, 13});
+                                       band_doubles(b, {13});
                                    }), Layout(), 6000000);
 CaseRegistration vec_registration("safety_vec", named_case("safety_vec", [](Bench &b) {
                                     if (case_option("all", 0))
                                       lane_doubles(b, PRS_RAM_ANGLE_VEC, {5, 18, 27});
                                     else
-                                      lane_doubles(b, PRS_RAM_ANGLE_VEC, {5, 27});
+                                      lane_doubles(b, PRS_RAM_ANGLE_VEC, {27});
                                   }), Layout(), 6000000);
 CaseRegistration acc_registration("safety_acc", named_case("safety_acc", [](Bench &b) {
-                                    lane_doubles(b, PRS_RAM_ANGLE_ACC, {6, 21});
+                                    if (case_option("all", 0))
+                                      lane_doubles(b, PRS_RAM_ANGLE_ACC, {6, 21});
+                                    else
+                                      lane_doubles(b, PRS_RAM_ANGLE_ACC, {21});
                                   }), Layout(), 6000000);
 CaseRegistration steer_reo_registration("safety_steer_reo", named_case("safety_steer_reo", [](Bench &b) {
                                           commit_group(b, kRamSteerReo, {0});
