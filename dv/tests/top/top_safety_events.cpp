@@ -61,8 +61,11 @@ void overrun_stall_case(Bench &b) {
   const SlotSetup &setup = keep(plain_profile(), b.host.layout.steer(0));
   const prs::Profile &p = setup.profile;
   if (!b.bring_up(0, setup)) return;
-  b.push_good(0, setup, simple_scene(1800), "frame before the overrun");
-  b.wait_frames(600000);
+  // a good frame ahead of the overrun with --opt all=1 only
+  if (case_option("all", 0)) {
+    b.push_good(0, setup, simple_scene(1800), "frame before the overrun");
+    b.wait_frames(600000);
+  }
   clear_errors(b);
   const uint32_t dropped_before = b.reg(PRS_FRAMES_DROPPED);
   const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
@@ -185,8 +188,11 @@ void abort_reason_case(Bench &b) {
   b.wait_frames(2500000);
   env.axi.read_due = nullptr;
   env.axi.on_write_addr = nullptr;
-  b.push_good(2, after, simple_scene(1904), "second frame after the abort");
-  b.wait_frames(600000);
+  // a second frame after the abort with --opt all=1 only
+  if (case_option("all", 0)) {
+    b.push_good(2, after, simple_scene(1904), "second frame after the abort");
+    b.wait_frames(600000);
+  }
 
   // the case stands only if the ports show the order it was built for
   const uint64_t rd_done = last_rd_write.count(victim) ? last_rd_write[victim] : 0;
@@ -401,11 +407,11 @@ CaseRegistration overrun_registration("safety_overrun_stall", named_case("safety
                                       Layout(), 4000000);
 CaseRegistration reason_registration("safety_abort_reason", named_case("safety_abort_reason", abort_reason_case), Layout(),
                                      6000000);
-// --opt all=1 takes every corner-turn instance
+// instance 0 in CI, every corner-turn instance with --opt all=1
 CaseRegistration doppler_pair_registration("safety_dwin_ct", named_case("safety_dwin_ct", [](Bench &b) {
                                              std::vector<TableAndData> pairs;
                                              for (unsigned inst = 0; inst < 16; ++inst)
-                                               if (case_option("all", 0) || inst == 0 || inst == 8)
+                                               if (case_option("all", 0) || inst == 0)
                                                  pairs.push_back({PRS_RAM_DWIN, PRS_RAM_DFFT_CT, inst});
                                              table_and_data(b, pairs, 2200);
                                            }), Layout(), 20000000);
