@@ -146,7 +146,7 @@ void run_sites(Bench &b, const std::vector<TableSite> &sites) {
   b.check_src_ready("table slots");
 }
 
-// with --opt all=1 every slot takes both kinds
+// one injection of each kind in CI, in slots 1 and 2; with --opt all=1 every slot takes both kinds
 std::vector<TableSite> sites_for(unsigned ram, std::initializer_list<TableSite> ci) {
   if (!case_option("all", 0)) return ci;
   std::vector<TableSite> all;
@@ -157,11 +157,11 @@ std::vector<TableSite> sites_for(unsigned ram, std::initializer_list<TableSite> 
 }
 
 void spec_table_iq_slots_case(Bench &b) {
-  run_sites(b, sites_for(PRS_RAM_IQ, {{1, PRS_RAM_IQ, 1, true}, {2, PRS_RAM_IQ, 2, false}, {3, PRS_RAM_IQ, 3, true}}));
+  run_sites(b, sites_for(PRS_RAM_IQ, {{1, PRS_RAM_IQ, 1, true}, {2, PRS_RAM_IQ, 2, false}}));
 }
 
 void spec_table_cal_slots_case(Bench &b) {
-  run_sites(b, sites_for(PRS_RAM_CAL, {{1, PRS_RAM_CAL, 6, false}, {2, PRS_RAM_CAL, 1, true}, {3, PRS_RAM_CAL, 3, true}}));
+  run_sites(b, sites_for(PRS_RAM_CAL, {{1, PRS_RAM_CAL, 6, false}, {2, PRS_RAM_CAL, 1, true}}));
 }
 
 CaseRegistration spec_table_iq_slots_registration("spec_table_iq_slots", spec_table_iq_slots_case, Layout(), 400000);
