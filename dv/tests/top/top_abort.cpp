@@ -88,7 +88,8 @@ void watchdog_case(Bench &b) {
   const uint16_t slow = b.next_frame++;
   b.expect_closed(slow, 0, prs::kAborted, PRS_RSN_WATCHDOG, "frame whose Doppler writes are held past the watchdog");
 
-  // hold the writes from the end of capture, which the last tile and the exponent table mark
+  // Hold the writes from the end of capture, which the last tile and the exponent table mark, until 6,000
+  // cycles after the watchdog limit. The watchdog counts from the end of capture, which comes before the hold.
   uint64_t tiles = 0;
   const uint64_t need = uint64_t(setup.profile.R / 4) * setup.profile.Nc;
   auto saved = env.axi.on_write;
@@ -99,7 +100,7 @@ void watchdog_case(Bench &b) {
   env.check(env.run_until([&] { return tiles >= need; }, 400000), "capture of the slow frame written");
   env.run_core(3000);
   env.axi.cfg.hold_from = env.core_cycle;
-  env.axi.cfg.hold_until = env.core_cycle + p.frame_watchdog + 20000;
+  env.axi.cfg.hold_until = env.core_cycle + p.frame_watchdog + 6000;
   env.run_until([&] { return env.core_cycle > env.axi.cfg.hold_until; }, p.frame_watchdog + 30000);
   env.axi.on_write = saved;
   b.push_good(0, setup, simple_scene(313, 3), "frame after the watchdog abort");
