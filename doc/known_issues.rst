@@ -476,9 +476,9 @@ Weaknesses of the verification
        testbench can arm several instances at once, so the data read stays
        good.
    * - CI samples of the ECC cases
-     - CI injects into a sample of the instances (``CFAR_BAND`` 2, 7, 10
-       and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21,
-       ``DFFT_DLY`` 10 at 256 Doppler points).
+     - CI injects into a sample of the instances (``CFAR_BAND`` 13,
+       ``ANGLE_VEC`` 27, ``ANGLE_ACC`` 21, ``DFFT_DLY`` 10 at 256 Doppler
+       points).
      - Every instance is left to ``make ecc-sweep``, for CI time.
    * - CI samples of switching
      - ``test-switch-short`` runs 9 frames and reaches three of the seven
@@ -511,7 +511,8 @@ Weaknesses of the verification
      - Verilator runs an asynchronous reset branch only on a reset edge, so
        flops behind a synchronizer whose random start is low would keep
        their contents to the first clock edge. ``test-top-ready_powerup``
-       checks the outputs in reset over 64 random initial states.
+       checks the outputs in reset over 16 random initial states, and over 64
+       in ``make top-long``.
    * - Saturation burst of ``test-top-capture_blank``
      - It is not known whether the case by itself hits
        ``cov_saturation_across_chirps``, which ``test-top-cover_modes``

@@ -299,7 +299,7 @@ the outputs and places the sweep from there.
        index of RING_SIZE, RING_SIZE + 1 and 0xFFFFF, a tail one past the
        head, one behind the tail and the wrapped complements of head and
        tail, between legal writes equal to the tail, to the head and in
-       between, then, while three frames run, values illegal for any head
+       between, then, while frames run, values illegal for any head
        and heads already read
      - every illegal write gets ``PSLVERR`` and leaves RING_TAIL,
        ``irq_ring`` and the error log unchanged, every legal write is
@@ -971,24 +971,33 @@ cycles more than the drain bound.
        one cycle after the cycle of the read's last beat
      - ``make top-long``: five victim frames, from two cycles before to
        two cycles after
-   * - ``late_close_doppler``, ``late_close_gather``, ``late_close_ring``,
-       ``close_stray_beat``
-     - a reference frame and four frames, the error response or report
-       2 (4 for the stray beat) cycles before, 1 cycle after, *W* / 2 and
-       *W* + 4 cycles after the reference frame record response, where *W*
-       is the time from that response to ``irq_frame`` (10 cycles on seed
-       1). The stray beat enters on the ingress clock, so its report lands
-       within three core cycles of the placed cycle and steps about every
-       fourth core cycle
+   * - ``late_close_doppler``, ``late_close_gather``, ``late_close_ring``
+     - a reference frame and three frames, the error response 2 cycles
+       before, 1 cycle after and *W* + 4 cycles after the reference frame
+       record response, where *W* is the time from that response to
+       ``irq_frame`` (10 cycles on seed 1)
+     - ``make top-long``: every offset from -8 to *W* + 8
+   * - ``close_stray_beat``
+     - a reference frame and four frames, the report 4 cycles before,
+       1 cycle after, *W* / 2 and *W* + 4 cycles after the reference frame
+       record response. The stray beat enters on the ingress clock, so its
+       report lands within three core cycles of the placed cycle and steps
+       about every fourth core cycle
      - ``make top-long``: every offset from -8 to *W* + 8
    * - ``framing``
-     - one framing error of each reason (six errors), each between two good frames
-     - ``make top-long``: all eight errors
+     - one framing error of each reason (six errors), each between two good
+       frames. A faulty frame ends one chirp after the chirp that reveals
+       its error, except where the error is an early frame start
+     - ``make top-long``: all eight errors, every faulty frame sent whole
    * - ``errpair``
-     - clear offsets -3 and +10 and a search for the change between them
-     - ``make top-long``: every offset from -3 to +10. The check that the
-       outcome changes exactly once is made over the offsets tried, so only
-       the long version makes it over the whole range
+     - clear offsets -3 and +10, then the offset at which ``err_major``
+       rose in the -3 trial and the offset after it, which must keep and
+       remove the late error. A search for the change follows where these
+       two do not bracket it
+     - ``make top-long``: a good frame before the error pair, then every
+       offset from -3 to +10. The check that the outcome changes exactly
+       once is made over the offsets tried, so only the long version makes
+       it over the whole range
    * - ``commit_frame_passed``
      - delays 0 and 4,800 cycles and a search, in steps of 200, for the
        end of loading between them, which stops once the end of loading
@@ -1008,7 +1017,7 @@ cycles more than the drain bound.
        no slot loaded before it
      - ``make top-long``: a good frame on slot 0 first
    * - ``timing_rule``
-     - decimation 1 with four frames, decimation 4 with the frame after
+     - decimation 1 with three frames, decimation 4 with the frame after
        idle input
      - ``make top-long``: decimations 1, 2 and 4 with four frames each. In
        CI the bound for frames back to back is checked at decimation 1 only
@@ -1018,12 +1027,12 @@ cycles more than the drain bound.
        ``FRAMES_DONE`` check
      - ``make top-long``: one 1,024-point frame straight after bring-up
    * - ``safety_band``
-     - double-bit into band-line instances 2 and 13, with no good frame
-       ahead of the first victim
+     - double-bit into band-line instance 13, with no good frame ahead of
+       the victim
      - ``make top-long``: instances 2, 7, 10 and 13 behind a good frame.
        ``make ecc-sweep`` takes all 16
    * - ``safety_vec``
-     - double-bit into lane vectors 5 and 27
+     - double-bit into lane vector 27
      - ``make top-long``: lanes 5, 18 and 27. ``make ecc-sweep`` takes all
        32
    * - ``ecc_front``, ``ecc_doppler``, ``ecc_cfar``
@@ -1064,9 +1073,9 @@ cycles more than the drain bound.
      - ``make ecc-sweep``: every instance, two frames after a single-bit
        load, behind a good frame on slot 0
    * - ``spec_table_iq_slots``, ``spec_table_cal_slots``
-     - three injections each, one per slot. I/Q double-bit into slots 1
-       and 3 and single-bit into slot 2, calibration single-bit into slot 1
-       and double-bit into slots 2 and 3
+     - two injections each, one per slot. I/Q double-bit into slot 1 and
+       single-bit into slot 2, calibration single-bit into slot 1 and
+       double-bit into slot 2
      - ``make top-long``: both kinds into each of slots 1 to 3, six
        injections per table
    * - ``ecc_table_windows``
@@ -1085,8 +1094,7 @@ cycles more than the drain bound.
        the first load
      - ``make ecc-sweep``: all 14, behind a good frame on slot 0
    * - ``safety_dwin_ct``
-     - corner-turn instances 0 and 8, with no slot loaded before the
-       first pair
+     - corner-turn instance 0, with no slot loaded before the pair
      - ``make ecc-sweep``: all 16 instances, behind a good frame on slot 0
    * - ``safety_rwin_dly``
      - gaps of 0 and 1 ingress cycles between the two frames
@@ -1121,6 +1129,38 @@ cycles more than the drain bound.
        check of slot 2 while the bursts are held, the release of the ring
        responses, every record in order and a frame on the slot committed
        under load
+   * - ``inflight_worst``, ``inflight_timing``
+     - no slot loaded at bring-up, so the commit check of slot 1 alone is
+       the first activity and F0 the first frame
+     - ``make top-long``: slot 0 loaded at bring-up and a frame on it first
+   * - ``fifo_queue``
+     - no frame ahead of the held frame, six dropped frames, so that the
+       last of them is the eighth frame with entries, and one frame after
+       the queue
+     - ``make top-long``: a leading frame, seven dropped frames and two
+       frames after the queue, as in ``ecc_fifo_queue``
+   * - ``ring_poison``
+     - no reference frames. Every poisoned first write is made in a frame
+       without detections that checks that its record is its only ring
+       write
+     - ``make top-long``: a reference frame with targets first, and a
+       reference frame without detections ahead of the poisoned first
+       writes
+   * - ``ring_tail_check``
+     - two frames with ``RING_TAIL`` writes while they run
+     - ``make top-long``: three frames
+   * - ``safety_acc``
+     - double-bit into accumulator lane 21
+     - ``make top-long``: lanes 6 and 21. ``make ecc-sweep`` takes all 32
+   * - ``safety_overrun_stall``
+     - no good frame ahead of the frame in Doppler during the overrun
+     - ``make top-long``: a good frame first
+   * - ``safety_abort_reason``
+     - the frame that takes the aborted frame's half, and no frame after it
+     - ``make top-long``: a second frame after the abort
+   * - ``ready_powerup``
+     - 16 power-ups from random state
+     - ``make top-long``: 64 power-ups, the first 16 of them those of CI
 
 CPU time
 ~~~~~~~~
@@ -1494,6 +1534,19 @@ coverage. The ``commit_frame_passed``, ``ecc_multi``, ``ecc_table_iq``,
 shortened later. Each was run alone with
 ``COVERAGE=1`` and hit the same cover points as before the cut, and the line
 and branch figures were not measured again.
+
+The CI versions of ``errpair``, ``fifo_queue``, ``framing``,
+``inflight_timing``, ``inflight_worst``, the three ``late_close_*`` cases,
+``ready_powerup``, ``ring_poison``, ``ring_tail_check``, ``safety_abort_reason``,
+``safety_acc``, ``safety_band``, ``safety_dwin_ct``, ``safety_overrun_stall``,
+``safety_vec``, the two ``spec_table_*`` cases, ``timing_rule`` and
+``watchdog`` were shortened after that. Before and after the cut, these and
+34 other top-level cases, 56 in all, were run with ``COVERAGE=1``. They hit
+the same cover points both times, and lost four branches, with five lines
+under two of them, that only random start states of the 48 ``ready_powerup``
+starts no longer run had reached: the failing-read kind of an end marker in
+``prs_cfar``, the smallest-of arm in ``prs_cfar_eval``, the truncation by
+ring drops in ``prs_post`` and the late arm of ``prs_seq_commit``.
 
 Cover points
 ------------
