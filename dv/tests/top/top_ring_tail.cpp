@@ -214,10 +214,9 @@ void ring_tail_check_case(Bench &b) {
   check.write(ring_value(head - 1, size), "one behind the tail of an empty ring");
   check.compare("after the writes with the head still");
 
-  // frames run, two in CI and three with --opt all=1: writes that are illegal for any head, and heads already read
-  const unsigned running = case_option("all", 0) ? 3 : 2;
+  // frames run: writes that are illegal for any head, and heads already read
   check.running = true;
-  for (unsigned k = 0; k < running; ++k) {
+  for (unsigned k = 0; k < 3; ++k) {
     const uint32_t done = b.reg(PRS_FRAMES_DONE);
     run_good(483 + k);
     unsigned step = 0;
@@ -234,9 +233,9 @@ void ring_tail_check_case(Bench &b) {
     idle(b);
   }
   check.running = false;
-  check.compare(std::to_string(running) + " frames with writes while they ran");
+  check.compare("three frames with writes while they ran");
   check.write(ring_value(check.head(), size), "every record read");
-  b.check_reg(PRS_FRAMES_DONE, 2 + running, "FRAMES_DONE");
+  b.check_reg(PRS_FRAMES_DONE, 5, "FRAMES_DONE");
   b.check_reg(PRS_FRAMES_DROPPED, dropped, "FRAMES_DROPPED");
   b.check_reg(PRS_DET_DROPPED, 0, "DET_DROPPED");
   b.check_src_ready("ring tail check");
