@@ -299,7 +299,7 @@ the outputs and places the sweep from there.
        index of RING_SIZE, RING_SIZE + 1 and 0xFFFFF, a tail one past the
        head, one behind the tail and the wrapped complements of head and
        tail, between legal writes equal to the tail, to the head and in
-       between, then, while frames run, values illegal for any head
+       between, then, while three frames run, values illegal for any head
        and heads already read
      - every illegal write gets ``PSLVERR`` and leaves RING_TAIL,
        ``irq_ring`` and the error log unchanged, every legal write is
@@ -1146,9 +1146,6 @@ cycles more than the drain bound.
      - ``make top-long``: a reference frame with targets first, and a
        reference frame without detections ahead of the poisoned first
        writes
-   * - ``ring_tail_check``
-     - two frames with ``RING_TAIL`` writes while they run
-     - ``make top-long``: three frames
    * - ``safety_acc``
      - double-bit into accumulator lane 21
      - ``make top-long``: lanes 6 and 21. ``make ecc-sweep`` takes all 32
@@ -1537,11 +1534,11 @@ and branch figures were not measured again.
 
 The CI versions of ``errpair``, ``fifo_queue``, ``framing``,
 ``inflight_timing``, ``inflight_worst``, the three ``late_close_*`` cases,
-``ready_powerup``, ``ring_poison``, ``ring_tail_check``, ``safety_abort_reason``,
-``safety_acc``, ``safety_band``, ``safety_dwin_ct``, ``safety_overrun_stall``,
-``safety_vec``, the two ``spec_table_*`` cases, ``timing_rule`` and
-``watchdog`` were shortened after that. Before and after the cut, these and
-34 other top-level cases, 56 in all, were run with ``COVERAGE=1``. They hit
+``ready_powerup``, ``ring_poison``, ``safety_abort_reason``, ``safety_acc``,
+``safety_band``, ``safety_dwin_ct``, ``safety_overrun_stall``, ``safety_vec``,
+the two ``spec_table_*`` cases, ``timing_rule`` and ``watchdog`` were
+shortened after that. Before and after the cut, these and 35 other top-level
+cases, 56 in all, were run with ``COVERAGE=1``. They hit
 the same cover points both times, and lost four branches, with five lines
 under two of them, that only random start states of the 48 ``ready_powerup``
 starts no longer run had reached: the failing-read kind of an end marker in

@@ -133,7 +133,7 @@ ing-reset-sweep:
 TOP_LONG_CASES ?= commit framing errpair commit_frame_passed timing_rule safety_band safety_vec capture_1024 \
   meet_axi_frame_errors ecc_multi errpair_sources safety_steer_reo spec_table_iq_slots spec_table_cal_slots \
   late_close_doppler late_close_gather late_close_ring close_stray_beat close_refused fifo_queue inflight_worst \
-  inflight_timing ready_powerup safety_overrun_stall safety_abort_reason ring_poison ring_tail_check safety_acc
+  inflight_timing ready_powerup safety_overrun_stall safety_abort_reason ring_poison safety_acc
 .PHONY: top-long
 top-long:
 	$(MAKE) --no-print-directory build-top
