@@ -1543,7 +1543,10 @@ the same cover points both times, and lost four branches, with five lines
 under two of them, that only random start states of the 48 ``ready_powerup``
 starts no longer run had reached: the failing-read kind of an end marker in
 ``prs_cfar``, the smallest-of arm in ``prs_cfar_eval``, the truncation by
-ring drops in ``prs_post`` and the late arm of ``prs_seq_commit``.
+ring drops in ``prs_post`` and the late arm of ``prs_seq_commit``. Run alone
+with ``COVERAGE=1``, ``test-cfar-fifo_fail``, ``test-cfar-modes_reduced``,
+``test-e2e-ring_full`` and ``test-top-commit_frame_passed`` hit them, one
+each.
 
 Cover points
 ------------
