@@ -548,6 +548,18 @@ Weaknesses of the verification
        case, and the DROP point on ``test-top-cover_modes``, whose
        detection FIFO never fills.
      - Dropping itself is checked only by ``test-dfft``.
+   * - Frame-timing bound behind a held ring write
+     - With one frame dropped behind F0 and F1 instead of four,
+       ``inflight_timing`` failed its bound check on seed 1: the last
+       steering read of N came 34,222 cycles after its last sample, against
+       the rule's 31,820. The dropped frame's ring write was then held for
+       50,000 cycles from about the record of F1, and N's last steering read
+       came as that write was released. With four dropped frames, as the
+       case runs, the held write starts later and N takes 23,413 cycles.
+     - A ring response 50,000 cycles late lies outside the reference system
+       that the rule assumes. The specification does not say whether a held
+       ring write of an earlier frame may delay the steering reads of a
+       later one, and no case checks it.
    * - Range-size cover points
      - The two range-size points could not be met as first written.
      - They required the frame-start request of ``prs_ingress`` and the
