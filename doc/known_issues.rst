@@ -554,7 +554,7 @@ Weaknesses of the verification
        steering read of N came 34,222 cycles after its last sample, against
        the rule's 31,820. The dropped frame's ring write was then held for
        50,000 cycles from about the record of F1, and N's last steering read
-       came as that write was released. With four dropped frames, as the
+       came about when that write was due. With four dropped frames, as the
        case runs, the held write starts later and N takes 23,413 cycles.
      - A ring response 50,000 cycles late lies outside the reference system
        that the rule assumes. The specification does not say whether a held
