@@ -273,7 +273,7 @@ built. Each was fixed and has its test.
      - serious
      - Each unit merges its reports into counts, and every RAM instance has
        its own identifier for injection.
-     - ``test-prim-merge``, ``test-seq`` (error log), ``test-top-ecc_multi``, ``test-top-ecc_same_cycle``, ``test-top-safety_band``, ``test-top-safety_vec`` and ``test-top-safety_acc`` (several instances of one RAM, each armed on its own)
+     - ``test-prim-merge``, ``test-seq`` (error log), ``test-top-ecc_multi``, ``test-top-ecc_same_cycle``, ``test-top-safety_band``, ``test-top-safety_vec`` and ``test-top-safety_acc`` (an instance other than the first in CI, several instances of one RAM, each armed on its own, in ``make top-long``)
    * - 29
      - Table repair named the wrong word for slots 1 to 3 of the Doppler
        window and the I/Q table and for every calibration gain, so a
@@ -283,8 +283,9 @@ built. Each was fixed and has its test.
      - ``test-dfft`` (Doppler window of slot 3), ``test-top-ecc_table_iq``,
        ``test-top-ecc_table_windows`` and ``test-top-ecc_table_cal`` (slot
        0), ``test-top-spec_table_iq_slots`` and
-       ``test-top-spec_table_cal_slots`` (slots 1 to 3, the slot and index
-       in ECC_LAST and the frame after the victim exact)
+       ``test-top-spec_table_cal_slots`` (slots 1 and 2 in CI and 1 to 3 in
+       ``make top-long``, the slot and index in ECC_LAST and the frame after
+       the victim exact)
    * - 30
      - With four in-flight table entries a burst of a fifth frame could wait
        without bound.
