@@ -470,9 +470,9 @@ Weaknesses of the verification
        testbench can arm several instances at once, so the data read stays
        good.
    * - CI samples of the ECC cases
-     - CI injects into a sample of the instances (``CFAR_BAND`` 2, 7, 10
-       and 13, ``ANGLE_VEC`` 5, 18 and 27, ``ANGLE_ACC`` 6 and 21,
-       ``DFFT_DLY`` 10 at 256 Doppler points).
+     - CI injects into a sample of the instances (``CFAR_BAND`` 13,
+       ``ANGLE_VEC`` 27, ``ANGLE_ACC`` 21, ``DFFT_DLY`` 10 at 256 Doppler
+       points).
      - Every instance is left to ``make ecc-sweep``, for CI time.
    * - CI samples of switching
      - ``test-switch-short`` runs 9 frames and reaches three of the seven
@@ -505,7 +505,8 @@ Weaknesses of the verification
      - Verilator runs an asynchronous reset branch only on a reset edge, so
        flops behind a synchronizer whose random start is low would keep
        their contents to the first clock edge. ``test-top-ready_powerup``
-       checks the outputs in reset over 64 random initial states.
+       checks the outputs in reset over 16 random initial states, and over 64
+       in ``make top-long``.
    * - Saturation burst of ``test-top-capture_blank``
      - It is not known whether the case by itself hits
        ``cov_saturation_across_chirps``, which ``test-top-cover_modes``
@@ -541,6 +542,18 @@ Weaknesses of the verification
        case, and the DROP point on ``test-top-cover_modes``, whose
        detection FIFO never fills.
      - Dropping itself is checked only by ``test-dfft``.
+   * - Frame-timing bound behind a held ring write
+     - With one frame dropped behind F0 and F1 instead of four,
+       ``inflight_timing`` failed its bound check on seed 1: the last
+       steering read of N came 34,222 cycles after its last sample, against
+       the rule's 31,820. The dropped frame's ring write was then held for
+       50,000 cycles from about the record of F1, and N's last steering read
+       came about when that write was due. With four dropped frames, as the
+       case runs, the held write starts later and N takes 23,413 cycles.
+     - A ring response 50,000 cycles late lies outside the reference system
+       that the rule assumes. The specification does not say whether a held
+       ring write of an earlier frame may delay the steering reads of a
+       later one, and no case checks it.
    * - Range-size cover points
      - The two range-size points could not be met as first written.
      - They required the frame-start request of ``prs_ingress`` and the
