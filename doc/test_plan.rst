@@ -285,7 +285,7 @@ the outputs and places the sweep from there.
      - the frame watchdog firing in each cycle of a window around the close
        request of ``prs_post``, one frame per cycle, placed by pinning the
        response to the frame record write at the watchdog limit plus an
-       offset (0 to 6 cycles in CI, -8 to 12 with ``--opt all=1``). The
+       offset (0, 1, 4 and 6 cycles in CI, -8 to 12 with ``--opt all=1``). The
        watchdog is the processing time *T* of the frame timing rule at the
        profile's ``max_dets``, with no frame captured alongside
      - every frame's last sample is accepted at one beat per ingress
@@ -762,16 +762,15 @@ hold on a handed-over half keeps its condition).
        bursts in flight
    * - release with a request offered
      - ``test-top-close_refused``
-     - ``a_release_no_burst_offered`` fails at core cycle 263,576: half 0
-       of frame 6 released with a burst of it offered in the cycle before
-       (write port 2, the rewrite of the aborted frame record), and no
-       other assertion fails first. This run and the next used a fixed
-       watchdog of 18,000 cycles, so the present case reaches these frames
-       at later cycles
+     - ``a_release_no_burst_offered`` fails at core cycle 163,868: half 0
+       of frame 2, the frame at offset 4, released with a burst of it
+       offered in the cycle before (write port 2), and no other assertion
+       fails first
    * - release with a request offered
      - ``test-top-close_refused`` with ``--opt all=1``
      - the same assertion fails at core cycle 556,048 for frame 14, the
-       frame at offset 6
+       frame at offset 6. This run used a fixed watchdog of 18,000 cycles,
+       so the present case reaches that frame at a later cycle
    * - release with a request offered
      - ``test-top-abort_at_close``, ``test-top-late_close_doppler``,
        ``test-top-late_close_gather``, ``test-top-late_close_ring``,
@@ -786,8 +785,10 @@ The units stop offering cube bursts of a lost frame within four cycles, and
 the release waits until the half state has shown the abort for five
 cycles, so with this bug a release of an aborted frame's half can still
 meet an offered ring write, such as the rewrite of its frame record as
-aborted. ``test-top-close_refused`` meets it at offset 6 and at no earlier
-offset from -8 on, where the run stops. The cube-port check does not cover ring writes, so the
+aborted. ``test-top-close_refused`` with ``--opt all=1`` meets it at offset
+6 and at no earlier offset from -8 on, where the run stops. In CI it meets
+it at offset 4, in frame 2, so the offset alone does not decide where the
+bug shows. The cube-port check does not cover ring writes, so the
 comparison with the offers is the only check that fails there.
 
 ``test-seq`` asks for the close of a captured frame while a request of the

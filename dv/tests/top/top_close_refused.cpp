@@ -61,10 +61,17 @@ void close_refused_case(Bench &b) {
   // the memory model presents a pinned response in its due cycle, and the handshake can take a few more
   const uint64_t answer_margin = 16;
 
-  // CI runs the cycles next to the crossing, --opt all=1 a wider window
+  // CI runs offsets 0 and 1 on either side of the crossing, 4, where the abort reaches prs_post while it waits
+  // for the answer to its ask, and 6, where the abort comes before the response to the good frame record, which
+  // is then written again. --opt all=1 runs every offset of a wider window.
   const bool all = case_option("all", 0) != 0;
-  const int first = int(case_option("first_offset", all ? 92 : 100)) - 100;
-  const int count = int(case_option("offsets", all ? 21 : 7));
+  std::vector<int> offsets = {0, 1, 4, 6};
+  if (all || case_option("offsets", 0) || case_option("first_offset", 0)) {
+    const int first = int(case_option("first_offset", all ? 92 : 100)) - 100;
+    const int count = int(case_option("offsets", all ? 21 : 7));
+    offsets.clear();
+    for (int k = 0; k < count; ++k) offsets.push_back(first + k);
+  }
   std::vector<bool> outcomes;
   unsigned aborted = 0;
   uint16_t victim = 0;
@@ -80,7 +87,7 @@ void close_refused_case(Bench &b) {
       if (addr >= base && addr < base + p.rd_base) capture_last = env.core_cycle;
     }
   };
-  int offset = first;
+  int offset = offsets.front();
   env.axi.write_due = [&](uint64_t addr, unsigned beats, uint32_t user, uint64_t) -> uint64_t {
     if (uint16_t(user) != victim || record_due || !ring_write(b, addr) || beats != 1) return 0;
     if ((env.mem.read32(addr) & 0xFF) != 0xF1) return 0;
@@ -91,7 +98,8 @@ void close_refused_case(Bench &b) {
     return record_due;
   };
 
-  for (; offset < first + count; ++offset) {
+  for (const int placed : offsets) {
+    offset = placed;
     victim = b.next_frame;
     capture_last = record_written = record_due = record_answer = 0;
     const uint32_t major_before = b.reg(PRS_ERR_MAJOR_COUNT);
