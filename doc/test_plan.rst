@@ -957,7 +957,7 @@ cycles more than the drain bound.
      - ``switching``: 1,004 frames over four seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the
-       frame-start switch point between 2 and 24 cycles after the frame is
+       frame-start switch point between 2 and 16 cycles after the frame is
        queued. The first accepted second commit is followed by its own
        frame. Each later one stays armed into the next trial, whose frame
        shows it taking effect through ``STATUS`` and the frame record, and

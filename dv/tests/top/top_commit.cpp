@@ -361,8 +361,9 @@ void commit_case(Bench &b) {
       env.check(wait_slot(b, first, PRS_SLOT_IDLE, 20000), "superseded slot back to IDLE " + slot_states(b));
     }
   };
-  // the frame start leaves the FIFO some cycles after the ingress accepts it; search the switch point
-  int lo = 2, hi = all ? 160 : 24;
+  // search the switch point. With the port idle the frame-start beat is accepted within two ingress cycles of
+  // queueing and prs_seq takes the start about seven core cycles later, so CI searches up to 16 cycles.
+  int lo = 2, hi = all ? 160 : 16;
   trial(lo);
   trial(hi);
   env.check(outcome[lo] && !outcome[hi], "commit well before the frame start is pending, well after it is accepted");
