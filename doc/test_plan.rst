@@ -993,7 +993,7 @@ cycles more than the drain bound.
    * - ``commit_frame_passed``
      - delays 0 and 4,800 cycles and a search, in steps of 200, for the
        end of loading between them, which stops once the end of loading
-       lies between two delays at most 600 cycles apart
+       lies between two delays at most 1,200 cycles apart
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
    * - ``ecc_multi``
      - the first site is taken by the table load of slot 0 at bring-up,

@@ -65,7 +65,7 @@ void commit_frame_passed_case(Bench &b) {
   };
 
   // every delay with --opt all=1; otherwise both ends and a search for the end of loading between them,
-  // stopped once it is bracketed within three steps
+  // stopped once it is bracketed within six steps
   const unsigned step = 200, last = 4800;
   if (case_option("all", 0)) {
     for (unsigned delay = 0; delay <= last; delay += step) trial(delay);
@@ -73,7 +73,7 @@ void commit_frame_passed_case(Bench &b) {
     trial(0);
     trial(last);
     unsigned lo = 0, hi = last;
-    while (!in_time[lo] && in_time[hi] && hi - lo > 3 * step) {
+    while (!in_time[lo] && in_time[hi] && hi - lo > 6 * step) {
       const unsigned mid = (lo + hi) / 2 / step * step;
       trial(mid);
       (in_time[mid] ? hi : lo) = mid;
