@@ -114,12 +114,12 @@ void watchdog_case(Bench &b) {
   b.check_src_ready("watchdog");
 }
 
-// frame 1 is cut mid-chirp while frame 0 (512 bins) is in its Doppler FFTs; 128-bin frames follow
+// frame 1 is cut mid-chirp while frame 0 (256 bins) is in its Doppler FFTs; 128-bin frames follow
 // in the half that frame 1 gives back
 void abort_doppler_case(Bench &b) {
   Env &env = b.env;
   b.full = true;
-  prs::Profile large = base_profile(9, 0, 1, 17, 5);
+  prs::Profile large = base_profile(8, 0, 1, 17, 5);
   large.alpha = 6 * 256;
   prs::Profile small = small_profile(7);
   small.alpha = 6 * 256;
@@ -131,7 +131,7 @@ void abort_doppler_case(Bench &b) {
   doppler.base = b.host.layout.half[0];
   doppler.bytes = b.host.layout.half_size;
   watch_reads(b, {&doppler});
-  b.push_good(0, setup_large, simple_scene(321, 3), "512-bin frame in Doppler during the abort");
+  b.push_good(0, setup_large, simple_scene(321, 3), "256-bin frame in Doppler during the abort");
 
   // slot 1 for frame 2, committed once slot 0 runs and while frame 0 is still captured
   env.check(env.run_until([&] { return PRS_SLOT_STATE_OF(b.reg(PRS_SLOT_STATE), 0) == PRS_SLOT_ACTIVE; }, 40000),
