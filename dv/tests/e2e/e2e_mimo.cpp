@@ -284,7 +284,7 @@ void mimo_ddm_arm_limit(Env &env) {
   Layout layout;
   Bench b(env, layout);
   b.check_cubes = true;
-  prs::Profile limit = ddm_profile(7, 40, 6, 2, {0, 1, 3});
+  prs::Profile limit = ddm_profile(7, 33, 6, 2, {0, 1, 3});
   limit.dp_guard = 3;
   limit.dp_train_log2 = 2;
   const MimoSlot m = mimo_slot(limit, layout.steer(0));
