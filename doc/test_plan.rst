@@ -890,8 +890,8 @@ version of one top-level case. Every check of a case runs in both versions, on f
 offsets or frames in CI, except where the table says otherwise.
 
 Among the end-to-end cases, the MIMO cases of one profile run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
-``ring_basic`` runs two frames and ``ring_full`` fills the ring with five
-frames of 24 targets and resumes with two. ``ring_basic``, ``ring_empty``,
+``ring_basic`` runs two frames and ``ring_full`` fills the ring with four
+frames of 36 targets and resumes with two. ``ring_basic``, ``ring_empty``,
 ``ring_single`` and ``steer_crc``, whose frames run alone or after an idle
 gap of 5,000 core cycles, have 17 loops. The other single-transmitter cases
 keep 32, and so does ``ring_lastbins``, because at 17 loops its scene gives

@@ -212,14 +212,15 @@ void ring_single(Env &env) {
 
 // ring_full
 
-// two targets on each of 12 range bins, one in each half of the Doppler span, so that a few frames fill the ring
+// three targets on each of 12 range bins, in three parts of the Doppler span, so that a few frames fill the ring
 Scene busy_scene(std::mt19937_64 &rng) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   std::vector<Target> targets;
   for (unsigned k = 0; k < 12; ++k) {
     const double range_bin = 6.0 + 9.5 * k + 2.0 * unit(rng);
-    targets.push_back(target(range_bin, -13.0 + 8.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
-    targets.push_back(target(range_bin, 5.0 + 8.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
+    targets.push_back(target(range_bin, -13.0 + 4.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
+    targets.push_back(target(range_bin, -2.0 + 4.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
+    targets.push_back(target(range_bin, 9.0 + 4.0 * unit(rng), -0.8 + 1.6 * unit(rng), 0.05 + 0.05 * unit(rng)));
   }
   return scene_of(targets, rng());
 }
@@ -235,7 +236,7 @@ void ring_full(Env &env) {
 
   // the host stops reading
   b.host_reads = false;
-  const unsigned stalled = 5;
+  const unsigned stalled = 4;
   for (unsigned f = 0; f < stalled; ++f) b.add_frame(0, s0, busy_scene(rng), "ring_full stalled " + std::to_string(f), f ? 3000 : 0);
   b.run_to_idle(stalled * 60000 + 100000);
   unsigned overflowed = 0, unrecorded = 0;
