@@ -525,7 +525,8 @@ Weaknesses of the verification
        order.
      - The frame-start beat is accepted 3 to 6 cycles after the frame is
        queued, varying between trials. Searches of 2 to 12 and 2 to 18
-       cycles missed the point.
+       cycles missed the point, and the search of 2 to 16 that CI runs
+       hits it on seed 1.
    * - Lane count of ``ecc_same_cycle``
      - With several lanes armed, the case accepts an ``ECC_LAST`` that
        names any lane taken. With one lane armed it requires instance 0,
