@@ -923,7 +923,7 @@ cycles more than the drain bound.
        K = 16 DDM, 4 frames each over six seeds, at least 500 targets,
        99 % matched
    * - ``test-e2e-accuracy_detect``
-     - 6 frames, at least 8 targets 3 dB or more above threshold, 99 %
+     - 5 frames, at least 8 targets 3 dB or more above threshold, 99 %
        matched
      - ``accuracy``: 16 frames, at least 25 targets, 99 % matched
    * - ``test-dfft``

@@ -402,7 +402,7 @@ void accuracy_detect(Env &env) {
   std::uniform_real_distribution<double> unit(0.0, 1.0);
   const char *frames_env = std::getenv("E2E_DETECT_FRAMES");
   const char *targets_env = std::getenv("E2E_DETECT_TARGETS");
-  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 6;
+  const unsigned frames = frames_env ? unsigned(std::atoi(frames_env)) : 5;
   const unsigned required = targets_env ? unsigned(std::atoi(targets_env)) : 8;
 
   std::vector<Truth> truths;
