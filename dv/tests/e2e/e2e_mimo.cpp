@@ -272,10 +272,10 @@ void ddm_case(Env &env, const std::string &name, const prs::Profile &profile) {
 }
 
 void mimo_ddm12_k16(Env &env) {
-  ddm_case(env, "mimo_ddm12_k16", ddm_profile(7, 100, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7}));
+  ddm_case(env, "mimo_ddm12_k16", ddm_profile(7, 80, 7, 4, {0, 5, 10, 15, 4, 9, 14, 3, 8, 13, 2, 7}));
 }
 
-void mimo_ddm4_k8(Env &env) { ddm_case(env, "mimo_ddm4_k8", ddm_profile(7, 48, 6, 3, {0, 3, 5, 6})); }
+void mimo_ddm4_k8(Env &env) { ddm_case(env, "mimo_ddm4_k8", ddm_profile(7, 40, 6, 3, {0, 3, 5, 6})); }
 
 // mimo_ddm_arm_limit: W is a power of two, so the longest legal Doppler arm gives 2 (g_d + t_d) + 1 = W - 1
 
