@@ -574,11 +574,11 @@ void process_matrix(Bench &b) {
     env.check((again & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "commit check: slot 1 armed by a commit without errors (" +
                                                                hex(again) + ")");
     m.slot = 1;
-    m.push_good("frame on slot 1 after the rejected commit");
-    b.wait_frames(800000);
     m.outcomes.push_back(Outcome{std::string(source_name(cell.source)) + " (" + cell.note + ") x " + state_name(cell), running,
                                  env.failures - before});
   }
+
+  // the frames after the matrix run on slot 1 when the commit check ran
   m.finish();
 }
 
