@@ -890,6 +890,7 @@ version of one top-level case. Every check of a case runs in both versions, on f
 offsets or frames in CI, except where the table says otherwise.
 
 Among the end-to-end cases, the MIMO cases of one profile run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
+the DDM frames of ``mimo_ddm12_k16``, ``mimo_ddm4_k8`` and ``mimo_ddm_arm_limit`` have 80, 40 and 33 loops,
 ``ring_basic`` runs two frames and ``ring_full`` fills the ring with four
 frames of 36 targets and resumes with two. ``ring_basic``, ``ring_empty``,
 ``ring_single`` and ``steer_crc``, whose frames run alone or after an idle
