@@ -285,7 +285,7 @@ the outputs and places the sweep from there.
      - the frame watchdog firing in each cycle of a window around the close
        request of ``prs_post``, one frame per cycle, placed by pinning the
        response to the frame record write at the watchdog limit plus an
-       offset (0 to 6 cycles in CI, -8 to 12 with ``--opt all=1``). The
+       offset (0, 1, 4 and 6 cycles in CI, -8 to 12 with ``--opt all=1``). The
        watchdog is the processing time *T* of the frame timing rule at the
        profile's ``max_dets``, with no frame captured alongside
      - every frame's last sample is accepted at one beat per ingress
@@ -762,16 +762,15 @@ hold on a handed-over half keeps its condition).
        bursts in flight
    * - release with a request offered
      - ``test-top-close_refused``
-     - ``a_release_no_burst_offered`` fails at core cycle 263,576: half 0
-       of frame 6 released with a burst of it offered in the cycle before
-       (write port 2, the rewrite of the aborted frame record), and no
-       other assertion fails first. This run and the next used a fixed
-       watchdog of 18,000 cycles, so the present case reaches these frames
-       at later cycles
+     - ``a_release_no_burst_offered`` fails at core cycle 163,868: half 0
+       of frame 2, the frame at offset 4, released with a burst of it
+       offered in the cycle before (write port 2), and no other assertion
+       fails first
    * - release with a request offered
      - ``test-top-close_refused`` with ``--opt all=1``
      - the same assertion fails at core cycle 556,048 for frame 14, the
-       frame at offset 6
+       frame at offset 6. This run used a fixed watchdog of 18,000 cycles,
+       so the present case reaches that frame at a later cycle
    * - release with a request offered
      - ``test-top-abort_at_close``, ``test-top-late_close_doppler``,
        ``test-top-late_close_gather``, ``test-top-late_close_ring``,
@@ -786,8 +785,10 @@ The units stop offering cube bursts of a lost frame within four cycles, and
 the release waits until the half state has shown the abort for five
 cycles, so with this bug a release of an aborted frame's half can still
 meet an offered ring write, such as the rewrite of its frame record as
-aborted. ``test-top-close_refused`` meets it at offset 6 and at no earlier
-offset from -8 on, where the run stops. The cube-port check does not cover ring writes, so the
+aborted. ``test-top-close_refused`` with ``--opt all=1`` meets it at offset
+6 and at no earlier offset from -8 on, where the run stops. In CI it meets
+it at offset 4, in frame 2, so the offset alone does not decide where the
+bug shows. The cube-port check does not cover ring writes, so the
 comparison with the offers is the only check that fails there.
 
 ``test-seq`` asks for the close of a captured frame while a request of the
@@ -889,8 +890,9 @@ version of one top-level case. Every check of a case runs in both versions, on f
 offsets or frames in CI, except where the table says otherwise.
 
 Among the end-to-end cases, the MIMO cases of one profile run one frame, the 4-, 8- and 12-transmitter TDM frames have 17 loops,
-``ring_basic`` runs two frames and ``ring_full`` fills the ring with five
-frames of 24 targets and resumes with two. ``ring_basic``, ``ring_empty``,
+the DDM frames of ``mimo_ddm12_k16``, ``mimo_ddm4_k8`` and ``mimo_ddm_arm_limit`` have 80, 40 and 33 loops,
+``ring_basic`` runs two frames and ``ring_full`` fills the ring with four
+frames of 36 targets and resumes with two. ``ring_basic``, ``ring_empty``,
 ``ring_single`` and ``steer_crc``, whose frames run alone or after an idle
 gap of 5,000 core cycles, have 17 loops. The other single-transmitter cases
 keep 32, and so does ``ring_lastbins``, because at 17 loops its scene gives
@@ -922,7 +924,7 @@ cycles more than the drain bound.
        K = 16 DDM, 4 frames each over six seeds, at least 500 targets,
        99 % matched
    * - ``test-e2e-accuracy_detect``
-     - 6 frames, at least 8 targets 3 dB or more above threshold, 99 %
+     - 5 frames, at least 8 targets 3 dB or more above threshold, 99 %
        matched
      - ``accuracy``: 16 frames, at least 25 targets, 99 % matched
    * - ``test-dfft``
@@ -956,7 +958,7 @@ cycles more than the drain bound.
      - ``switching``: 1,004 frames over four seeds
    * - ``commit``
      - an ``AT_FRAME`` commit one frame ahead, and a search for the
-       frame-start switch point between 2 and 24 cycles after the frame is
+       frame-start switch point between 2 and 16 cycles after the frame is
        queued. The first accepted second commit is followed by its own
        frame. Each later one stays armed into the next trial, whose frame
        shows it taking effect through ``STATUS`` and the frame record, and
@@ -1001,7 +1003,7 @@ cycles more than the drain bound.
    * - ``commit_frame_passed``
      - delays 0 and 4,800 cycles and a search, in steps of 200, for the
        end of loading between them, which stops once the end of loading
-       lies between two delays at most 600 cycles apart
+       lies between two delays at most 1,200 cycles apart
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
    * - ``ecc_multi``
      - the first site is taken by the table load of slot 0 at bring-up,
