@@ -110,9 +110,12 @@ void fifo_queue_run(Bench &b, bool hit) {
     return 0;
   };
 
-  // frame 0 first, then the held frame, the next one and the dropped ones back to back
-  b.push_good(0, setup, pair_scene(801), "leading frame");
-  env.check(b.wait_frames(400000), "leading frame recorded");
+  // frame 0 first, then the held frame, the next one and the dropped ones back to back. The hit run takes its
+  // slots from the held frame's marked start marker and its hit frame is frame 1, so it needs no leading frame.
+  if (!hit) {
+    b.push_good(0, setup, pair_scene(801), "leading frame");
+    env.check(b.wait_frames(400000), "leading frame recorded");
+  }
   const uint32_t dropped_before = b.reg(PRS_FRAMES_DROPPED);
   const uint32_t head_before = b.reg(PRS_RING_HEAD);
 
