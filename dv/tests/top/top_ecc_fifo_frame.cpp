@@ -186,10 +186,11 @@ void run_victim(Bench &b, FifoWatch &watch, const SlotSetup &setup, bool with_ne
   const uint64_t cfar_term = uint64_t(p.rg_guard + p.t_r + 2) * p.N_d * std::max(4u, p.C / 4);
   const uint64_t drain = 3 * cfar_term;
 
-  b.wait_frames(600000);
+  // The first victim is sent straight behind the leading frame, whose record is written long before the arm.
+  if (!with_next) b.wait_frames(600000);
   clear_errors(b);
   const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
-  const uint32_t done_before = b.reg(PRS_FRAMES_DONE);
+  const uint32_t done_before = b.reg(PRS_FRAMES_DONE) + uint32_t(b.expected.size());
   env.check(!env.top->err_major, variant + ": err_major low before the victim");
 
   FrameSamples samples = make_frame(p, victim_scene(seed));
