@@ -63,11 +63,16 @@ void ecc_multi_case(Bench &b) {
     env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot armed (" + hex(status) + ")");
     if (taken < list.size()) env.apb.write(PRS_ECC_INJECT, 0);
   };
-  auto run_frames = [&](const std::string &who, unsigned frames) {
+  // a measurement starts once its first frame start is taken, so that the next slot can be loaded meanwhile
+  auto start_frames = [&](const std::string &who, unsigned frames) {
     b.wait_frames(600000);
     b.env.apb.write(PRS_ERR_CLEAR, PRS_ERR_CLEAR_MINOR | PRS_ERR_CLEAR_MAJOR);
     b.env.apb.write(PRS_ECC_CORR_COUNT, 0);
     for (unsigned k = 0; k < frames; ++k) b.push_good(slot, setups[slot], scene, who);
+    const size_t pushed = env.src.queue.size();
+    env.check(env.run_until([&] { return env.src.queue.size() < pushed; }, 100000), who + ": first frame start taken");
+  };
+  auto finish_frames = [&](const std::string &who) {
     b.wait_frames(600000);
     uint32_t corr = b.reg(PRS_ECC_CORR_COUNT), minor = b.reg(PRS_ERR_MINOR_COUNT);
     env.check(minor == corr, who + ": every corrected read logged as minor (" + std::to_string(corr) + " reads, " +
@@ -88,17 +93,26 @@ void ecc_multi_case(Bench &b) {
     slot = 3;
   }
 
+  // Each slot after the first is loaded while the frame of the slot before runs. Its table words are read only
+  // by frames on that slot.
   unsigned sum = 0;
-  for (const RamSite &site : sites) {
-    const std::string who = "single-bit " + site_name(site) + " alone";
-    load_with({site}, who);
-    const unsigned reads = run_frames(who, 1);
+  const auto alone = [](const RamSite &site) { return "single-bit " + site_name(site) + " alone"; };
+  load_with({sites[0]}, alone(sites[0]));
+  for (size_t k = 0; k < 4; ++k) {
+    const std::string who = alone(sites[k]);
+    start_frames(who, 1);
+    if (k + 1 < 4)
+      load_with({sites[k + 1]}, alone(sites[k + 1]));
+    else
+      load_with({sites[0], sites[1], sites[2], sites[3]}, "four tables");
+    const unsigned reads = finish_frames(who);
     env.check(reads >= 1, who + ": " + std::to_string(reads) + " corrected reads in one frame");
     sum += reads;
   }
+
   // two frames back to back, so Doppler and angle reads of the first meet front-end reads of the second
-  load_with({sites[0], sites[1], sites[2], sites[3]}, "four tables");
-  const unsigned together = run_frames("four tables in one slot", 2);
+  start_frames("four tables in one slot", 2);
+  const unsigned together = finish_frames("four tables in one slot");
   env.check(together == 2 * sum, "four tables in one slot, two frames: " + std::to_string(together) +
                                      " corrected reads, twice the sum of the four alone is " + std::to_string(2 * sum));
   b.check_src_ready("ecc_multi");
