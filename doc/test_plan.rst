@@ -996,7 +996,8 @@ cycles more than the drain bound.
      - ``make top-long``: every delay from 0 to 4,800 in steps of 200
    * - ``ecc_multi``
      - the first site is taken by the table load of slot 0 at bring-up,
-       so no frame runs ahead of the injections
+       so no frame runs ahead of the injections. Each later slot is
+       loaded while the frame of the slot before runs
      - ``make top-long``: a good frame on slot 0 first, then every site
        in a slot of its own
    * - ``errpair_sources``
@@ -1028,36 +1029,57 @@ cycles more than the drain bound.
        32
    * - ``ecc_front``, ``ecc_doppler``, ``ecc_cfar``
      - single-bit into a sample of the instances (first and last of each
-       RAM), double-bit into the first instance
+       RAM), double-bit into the first instance. The single-bit frames of
+       ``ecc_doppler`` run one at a time, because the first takes every
+       site
      - ``make ecc-sweep``: single-bit into every instance, double-bit into
-       the first ten (eight for the corner turn)
+       the first ten (eight for the corner turn), with the single-bit
+       frames back to back
    * - ``ecc_front_delay``, ``ecc_front_buffers``, ``ecc_doppler_ct``,
-       ``ecc_doppler_buffers``, ``ecc_cfar_lines``, ``ecc_cfar_buffers``,
-       ``ecc_dfft_delay_stage2``
+       ``ecc_doppler_buffers``, ``ecc_cfar_lines``, ``ecc_cfar_buffers``
      - double-bit into one or two instances of the group
      - ``make ecc-sweep``: every instance of the group
+   * - ``ecc_dfft_delay_stage2``
+     - double-bit into instance 12 at 128 points. The frame after the
+       victim is the 32-point frame of slot 1, committed once the victim's
+       frame start is taken
+     - ``make ecc-sweep``: instances 5, 12 and 13, each victim followed by
+       a 128-point frame
    * - ``ecc_dfft_delay``
      - with 64 Doppler points single-bit into the first and last line of
-       stage 3 and double-bit into the first
-     - ``make ecc-sweep``: all four stage-3 lines for both kinds, then
-       single-bit into all 16 lines in a 512-point frame. In CI
-       ``ecc_dfft_delay_long`` runs the 512-point frames
-   * - ``ecc_dfft_delay_mid``
-     - stage 2 (instance 4)
-     - ``make ecc-sweep``: stage 2 and stage 1 (instance 11)
+       stage 3 and double-bit into the first. The single-bit frames run one
+       at a time, because the first takes both sites, and the frame after
+       the victim is the 32-point frame of slot 1
+     - ``make ecc-sweep``: all four stage-3 lines for both kinds, with the
+       single-bit frames back to back and every victim followed by a
+       64-point frame, then single-bit into all 16 lines in a 512-point
+       frame
+   * - ``ecc_dfft_delay_mid``, ``ecc_dfft_delay_long``
+     - double-bit into stage 2 (instance 4) at 128 points and into stage 0
+       (instance 9) at 512 points. As in ``ecc_dfft_delay_stage2`` the
+       frame after the victim is the 32-point frame of slot 1. A good
+       512-point frame runs straight ahead of the stage 0 victim, so that
+       CI closes a frame of that size (``cov_doppler512``). The 32-point
+       frame uses no delay line of stages 0 to 3, so in CI no frame reads
+       a victim's line again after the abort, and only the long versions
+       show that line working in the next frame
+     - ``make ecc-sweep``: stage 2, then stage 1 (instance 11), and stage
+       0, each victim followed by a frame of its own size
    * - ``ecc_cfar_band``
-     - single-bit into the first and last instance of each parity
-     - ``make ecc-sweep``: all 16 instances
+     - single-bit into the first and last instance of each parity, one
+       frame at a time
+     - ``make ecc-sweep``: all 16 instances, with the frames back to back
    * - ``ecc_angle``
-     - single-bit into every lane vector, double-bit into the steering
-       buffer
-     - ``make ecc-sweep``: double-bit also into lanes 0 and 31 and the
-       descriptor buffer
+     - single-bit into every lane vector, then into the steering and
+       descriptor buffers one frame at a time, double-bit into the
+       steering buffer
+     - ``make ecc-sweep``: the buffer frames back to back, double-bit also
+       into lanes 0 and 31 and the descriptor buffer
    * - ``ecc_angle_acc``
-     - single-bit into accumulator lanes 0, 15 and 31, double-bit into
-       lane 0
-     - ``make ecc-sweep``: single-bit into every lane, double-bit also
-       into lane 31
+     - single-bit into accumulator lanes 0, 15 and 31, one frame at a
+       time, double-bit into lane 0
+     - ``make ecc-sweep``: single-bit into every lane with the frames back
+       to back, double-bit also into lane 31
    * - ``ecc_table_iq``, ``ecc_table_cal``
      - the last instance, one frame after a single-bit load. The first
        load of slot 0 takes the first injection

@@ -88,11 +88,11 @@ ecc-rfft-1024:
 # double-bit injection into every instance of the RAM table, one group of RAMs per run
 ECC_SWEEP_GROUPS ?= front doppler dfft_dly_stage0 dfft_dly_stage1 dfft_dly_stage2 dfft_dly_stage3 cfar fold band \
   vec acc angle_buffers tables shadow steer_reo
-# then the ECC cases whose CI runs take a sample of their sites, each with every site
+# then the ECC cases whose CI runs take a sample of their sites or a shorter frame after the victim, each whole
 ECC_FULL_CASES ?= ecc_front ecc_front_delay ecc_front_buffers ecc_doppler ecc_doppler_ct ecc_doppler_buffers \
-  ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_stage2 ecc_cfar ecc_cfar_lines ecc_cfar_buffers ecc_cfar_band \
-  ecc_angle ecc_angle_acc ecc_table_iq ecc_table_cal ecc_table_windows ecc_shadow ecc_absent safety_dwin_ct \
-  safety_rwin_dly safety_rfft_pair
+  ecc_dfft_delay ecc_dfft_delay_mid ecc_dfft_delay_stage2 ecc_dfft_delay_long ecc_cfar ecc_cfar_lines ecc_cfar_buffers \
+  ecc_cfar_band ecc_angle ecc_angle_acc ecc_table_iq ecc_table_cal ecc_table_windows ecc_shadow ecc_absent \
+  safety_dwin_ct safety_rwin_dly safety_rfft_pair
 .PHONY: ecc-sweep
 ecc-sweep:
 	$(MAKE) --no-print-directory build-top

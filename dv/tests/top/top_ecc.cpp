@@ -28,10 +28,12 @@ struct Runner {
   const std::vector<Scene> &scenes;
   size_t next_scene = 0;
   bool feeding = true;
+  // one frame at a time, for runs whose sites are all taken by the first frame
+  bool paced = false;
   std::string label;
 
   void feed() {
-    if (!feeding || b.expected.size() >= 2 || b.env.src.queue.size() > 64) return;
+    if (!feeding || b.expected.size() >= (paced ? 1u : 2u) || b.env.src.queue.size() > 64) return;
     b.push_good(watch.slot, *watch.setup, scenes[next_scene++ % scenes.size()], label);
   }
   void advance(uint64_t cycles) {
@@ -160,10 +162,13 @@ void check_crowded(Bench &bench, const SlotSetup &setup, const std::vector<Scene
   }
 }
 
-void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
-                         uint64_t site_limit) {
+namespace {
+
+void single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
+                  uint64_t site_limit, bool paced) {
   Env &env = b.env;
   Runner run{b, watch, scenes};
+  run.paced = paced;
   run.label = "frame under single-bit injections";
   clear_log(b);
   unsigned total = 0;
@@ -189,6 +194,8 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
       env.apb.write(PRS_ECC_INJECT, 0);
       continue;
     }
+    // the frame that wrote the last word also reads it
+    if (&site == &sites.back()) run.feeding = false;
     const bool counted = run.wait_for([&] { return b.reg(PRS_ECC_CORR_COUNT) > corr_before; }, site_limit);
     env.check(counted, who + ": corrected read counted in ECC_CORR_COUNT");
     if (!counted) continue;
@@ -222,6 +229,13 @@ void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> 
   env.check((b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0, "ECC_INJECT not armed after the single-bit run");
   b.check_reg(PRS_FRAMES_ABORTED, 0, "no frame aborted by a corrected error");
   std::printf("  %zu sites, %u corrected reads\n", sites.size(), total);
+}
+
+}  // namespace
+
+void inject_single_chain(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
+                         uint64_t site_limit) {
+  single_chain(b, watch, sites, scenes, site_limit, false);
 }
 
 void inject_double_each(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
@@ -410,9 +424,10 @@ void inject_tables(Bench &b, const std::vector<RamSite> &sites, const prs::Profi
 // injection, from the start of a frame's first batch (vectors, gathered for the second batch) or
 // its second batch (accumulators), and counted together.
 void inject_single_lanes(Bench &b, PortWatch &watch, const std::vector<RamSite> &sites, const std::vector<Scene> &scenes,
-                         unsigned frames) {
+                         unsigned frames, bool paced) {
   Env &env = b.env;
   Runner run{b, watch, scenes};
+  run.paced = paced;
   run.label = "frame under single-bit lane injections";
   clear_log(b);
   size_t next = 0;
@@ -480,16 +495,82 @@ struct Group {
   }
 };
 
+// A double-bit victim of a Doppler size above 32 points on slot 0. A second frame of that size would take most
+// of the run, so the frame after is the 32-point frame of slot 1, committed once the victim's frame start is taken.
+void double_before_short_frame(Bench &b, PortWatch &watch, const RamSite &site, const std::vector<Scene> &scenes,
+                               bool wait_idle = true) {
+  Env &env = b.env;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(ecc_profile(), b.host.layout.steer(1)));
+  const SlotSetup &after = setups.back();
+  Runner run{b, watch, scenes};
+  run.feeding = false;
+  const std::string who = "double-bit " + site_name(site);
+  if (wait_idle) b.wait_frames(1500000);
+  clear_log(b);
+  env.check(!env.top->err_major && !env.top->err_minor && !env.top->irq_error, who + ": error pair low after the clear");
+  const uint32_t aborted_before = b.reg(PRS_FRAMES_ABORTED);
+  const uint64_t starts_before = watch.frame_starts;
+
+  // victim on slot 0, then slot 1 armed for the frame after
+  push_frame(env.src, make_frame(watch.setup->profile, scenes[0]));
+  const uint16_t victim = b.next_frame++;
+  b.expect_closed(victim, 0, prs::kAborted, PRS_RSN_ECC_DATA, who + ", victim");
+  env.check(env.run_until([&] { return watch.frame_starts == starts_before + 1; }, 1500000), who + ": victim frame start taken");
+  const uint32_t status = b.host.load_slot(1, after);
+  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, who + ": slot 1 armed (" + hex(status) + ")");
+  env.check(watch.frame_starts == starts_before + 1, who + ": slot 1 armed before the next frame start");
+  // Behind a frame still in flight both cube halves stay owned until the victim is recorded, and a frame
+  // started earlier would be dropped with NO_HALF.
+  uint16_t next = 0;
+  if (wait_idle) next = b.push_good(1, after, scenes[1], who + ", frame after on slot 1");
+
+  const bool phase = run.wait_for([&] {
+    const FramePorts &f = watch.frames[victim];
+    return f.first_doppler_read && env.core_cycle >= f.first_doppler_read + 3000;
+  }, 1200000);
+  env.check(phase, who + ": victim frame " + std::to_string(victim) + " reached the unit");
+  env.apb.write(PRS_ECC_INJECT, inject_word(site, true));
+  const bool taken = run.wait_for([&] { return (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) == 0; }, 1200000);
+  env.check(taken, who + ": injection taken by a write");
+  if (!taken) env.apb.write(PRS_ECC_INJECT, 0);
+  const bool done = run.wait_for([&] {
+    return std::none_of(b.expected.begin(), b.expected.end(), [&](const Expect &e) { return e.frame == victim; });
+  }, 1500000);
+  env.check(done, who + ": victim frame " + std::to_string(victim) + " recorded");
+  if (!wait_idle) next = b.push_good(1, after, scenes[1], who + ", frame after on slot 1");
+
+  uint32_t uncorr = 0, major = 0;
+  read_pair(b, PRS_ECC_UNCORR_COUNT, PRS_ERR_MAJOR_COUNT, uncorr, major);
+  env.check(uncorr >= 1 && major == uncorr, who + ": ECC_UNCORR_COUNT " + std::to_string(uncorr) +
+                                                " at least 1 and equal to ERR_MAJOR_COUNT " + std::to_string(major));
+  check_last(b, site, true, who);
+  const uint32_t first = b.reg(PRS_ERR_FIRST_MAJOR), last = b.reg(PRS_ERR_LAST_MAJOR);
+  const uint32_t want = PRS_RSN_ECC_DATA | (uint32_t(victim) << PRS_ERR_FRAME_SHIFT);
+  env.check(first == want, who + ": ERR_FIRST_MAJOR ECC_DATA of frame " + std::to_string(victim) + " (" + hex(first) + ")");
+  env.check(last == want, who + ": ERR_LAST_MAJOR the same (" + hex(last) + ")");
+  env.check(env.top->err_major && env.top->irq_error, who + ": err_major and irq_error high");
+  env.check(b.reg(PRS_FRAMES_ABORTED) == aborted_before + 1, who + ": exactly one frame aborted");
+  std::printf("  %s: %u uncorrectable reads\n", who.c_str(), uncorr);
+
+  env.check(b.wait_frames(1500000), who + ": frame " + std::to_string(next) + " after the victim recorded");
+  b.check_reg(PRS_FRAMES_ABORTED, aborted_before + 1, who + ": FRAMES_ABORTED after the frame after");
+}
+
 void run_data_group(Bench &b, const prs::Profile &profile, const Group &singles, const Group &doubles,
-                    const std::vector<Scene> &scenes, uint64_t site_limit) {
+                    const std::vector<Scene> &scenes, uint64_t site_limit, bool paced = false, bool short_after = false) {
   b.full = true;
   static std::deque<SlotSetup> setups;
   setups.push_back(prepare_slot(profile, b.host.layout.steer(0)));
   const SlotSetup &setup = setups.back();
   if (!b.bring_up(0, setup)) return;
   PortWatch watch(b, setup);
-  if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, site_limit);
-  inject_double_each(b, watch, doubles.sites, scenes, site_limit);
+  if (!singles.sites.empty()) single_chain(b, watch, singles.sites, scenes, site_limit, paced);
+  // slot 1 stays armed after the short frame, so it follows a single victim only
+  if (short_after && doubles.sites.size() == 1)
+    double_before_short_frame(b, watch, doubles.sites[0], scenes);
+  else
+    inject_double_each(b, watch, doubles.sites, scenes, site_limit);
   b.check_src_ready("injection run");
 }
 
@@ -558,7 +639,7 @@ Group doppler_sites() {
 void ecc_doppler_case(Bench &b) {
   const Group all = doppler_sites();
   run_data_group(b, ecc_profile(), sampled(all, 0, 99, {0, 15, 16, 23, 24}), sampled(all, 0, 8, {0}), target_scenes(6, 320),
-                 120000);
+                 120000, !case_option("all", 0));
 }
 
 void ecc_doppler_ct_case(Bench &b) {
@@ -576,7 +657,9 @@ void ecc_dfft_delay_case(Bench &b) {
   for (unsigned p = 0; p < 2; ++p) short_lines.add(PRS_RAM_DFFT_DLY, 8 * p + 6, 2, Phase::Doppler);
   prs::Profile p64 = base_profile(7, 0, 1, 33, 6);
   p64.alpha = 6 * 256;
-  run_data_group(b, p64, sampled(short_lines, 0, 99, {0, 3}), sampled(short_lines, 0, 99, {0}), target_scenes(4, 340), 200000);
+  const bool sample = !case_option("all", 0);
+  run_data_group(b, p64, sampled(short_lines, 0, 99, {0, 3}), sampled(short_lines, 0, 99, {0}), target_scenes(4, 340), 200000,
+                 sample, sample);
 
   if (!case_option("all", 0)) return;
   Group all_lines;
@@ -632,14 +715,32 @@ Group cfar_sites() {
   return g;
 }
 
-// double-bit into one delay line of stage s with the smallest Doppler size that uses it
+// double-bit into one delay line of stage s with the smallest Doppler size that uses it, and with --opt all=1
+// a frame after of the same size
 void dfft_stage_double(Bench &b, unsigned stage, unsigned instance) {
   const unsigned dop_log2 = 9 - stage;
   prs::Profile p = base_profile(7, 0, 1, (1u << (dop_log2 - 1)) + 1, dop_log2);
   p.alpha = 6 * 256;
   Group g;
   g.add(PRS_RAM_DFFT_DLY, instance, 1, Phase::Doppler);
-  run_data_group(b, p, Group(), g, target_scenes(2, 345 + stage), 1200000);
+  const std::vector<Scene> scenes = target_scenes(2, 345 + stage);
+  if (case_option("all", 0) || stage != 0) {
+    run_data_group(b, p, Group(), g, scenes, 1200000, false, !case_option("all", 0));
+    return;
+  }
+
+  // A good 512-point frame runs straight ahead of the victim, its Doppler FFTs beside the victim's capture, so
+  // that a frame of that size is closed.
+  b.full = true;
+  static std::deque<SlotSetup> setups;
+  setups.push_back(prepare_slot(p, b.host.layout.steer(0)));
+  const SlotSetup &setup = setups.back();
+  if (!b.bring_up(0, setup)) return;
+  PortWatch watch(b, setup);
+  b.push_good(0, setup, scenes[1], "512-point frame ahead of the victim");
+  b.env.check(b.env.run_until([&] { return watch.frame_starts == 1; }, 100000), "512-point frame start taken");
+  double_before_short_frame(b, watch, g.sites[0], scenes, false);
+  b.check_src_ready("injection run");
 }
 
 // stage 1 with --opt all=1 only; safety_dfft_dly takes a stage 1 line in CI
@@ -650,14 +751,14 @@ void ecc_dfft_delay_mid_case(Bench &b) {
 
 void ecc_dfft_delay_long_case(Bench &b) { dfft_stage_double(b, 0, 9); }
 
-// the other lines of stage 2 at 128 points
+// the other lines of stage 2 at 128 points, all three and each with a 128-point frame after with --opt all=1
 void ecc_dfft_delay_stage2_case(Bench &b) {
   prs::Profile p = base_profile(7, 0, 1, 65, 7);
   p.alpha = 6 * 256;
   Group g;
   g.add(PRS_RAM_DFFT_DLY, 5, 1, Phase::Doppler);
   g.add(PRS_RAM_DFFT_DLY, 12, 2, Phase::Doppler);
-  run_data_group(b, p, Group(), sampled(g, 0, 99, {1}), target_scenes(3, 348), 1200000);
+  run_data_group(b, p, Group(), sampled(g, 0, 99, {1}), target_scenes(3, 348), 1200000, false, !case_option("all", 0));
 }
 
 // CFAR line banks with the widest range window, detection FIFO and the record buffer: single-bit
@@ -728,8 +829,12 @@ void run_angle_group(Bench &b, const Group &lanes, const Group &singles, const G
   if (lanes.sites[0].ram == PRS_RAM_ANGLE_VEC)
     b.env.apb.write(PRS_AXI_RD_CFG(PRS_RD_PORT_GATHER), (1u << PRS_AXI_LIMIT_SHIFT) | 1u);
   PortWatch watch(b, setup);
-  inject_single_lanes(b, watch, lanes.sites, scenes, lanes.sites[0].ram == PRS_RAM_ANGLE_ACC ? 16 : 8);
-  if (!singles.sites.empty()) inject_single_chain(b, watch, singles.sites, scenes, 200000);
+  // Vector lanes keep their frames back to back, because a first frame running alone on seed 1 left some lanes
+  // untaken. The three accumulator lanes of CI are all taken by the first frame.
+  const bool accumulators = lanes.sites[0].ram == PRS_RAM_ANGLE_ACC;
+  const bool sample = !case_option("all", 0);
+  inject_single_lanes(b, watch, lanes.sites, scenes, accumulators ? 16 : 8, accumulators && sample);
+  if (!singles.sites.empty()) single_chain(b, watch, singles.sites, scenes, 200000, sample);
   inject_double_each(b, watch, doubles.sites, scenes, 200000);
   b.check_src_ready("angle injections");
 }
@@ -929,7 +1034,7 @@ prs::Profile ddm_ecc_profile() {
 void ecc_cfar_fold_case(Bench &b) {
   Group g;
   g.add(PRS_RAM_CFAR_FOLD, 0, 1, Phase::Doppler);
-  run_data_group(b, ddm_ecc_profile(), g, g, target_scenes(4, 450), 120000);
+  run_data_group(b, ddm_ecc_profile(), g, g, target_scenes(4, 450), 120000, true);
 }
 
 // Two targets in every range bin from 2 to 125, at folded cells u and u + 4, with u = parity in even
@@ -982,6 +1087,7 @@ void ecc_cfar_band_case(Bench &b) {
   for (unsigned parity = 0; parity < 2; ++parity) {
     const std::vector<Scene> scenes = {band_scene(460 + 2 * parity, parity), band_scene(461 + 2 * parity, parity)};
     Runner run{b, watch, scenes};
+    run.paced = !case_option("all", 0);
     run.label = "DDM frame under band-line injections";
     for (unsigned inst = parity; inst < 16; inst += 2) {
       // the first and last instance of each parity without --opt all=1
@@ -1246,6 +1352,27 @@ void ecc_same_cycle_case(Bench &b) {
     return corr;
   };
 
+  // Slot 1 takes persistent errors in four table RAMs, one after another during its table load. It is loaded
+  // while the 32-lane frame on slot 0 runs, which never reads the tables of slot 1.
+  auto load_tables = [&] {
+    const RamSite table_sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
+                                   {PRS_RAM_DWIN, 0, Phase::Doppler, true},
+                                   {PRS_RAM_CAL, 0, Phase::Gather, true},
+                                   {PRS_RAM_IQ, 0, Phase::Capture, true}};
+    b.host.place_steer(tables);
+    env.check(b.host.write_image(1, tables.image) == 0, "slot 1 image written");
+    size_t next = 0;
+    env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[0], false));
+    b.host.commit(1, tables.seal);
+    for (unsigned k = 0; k < 20000 && next < 4; ++k) {
+      if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) continue;
+      if (++next < 4) env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[next], false));
+    }
+    const uint32_t status = b.host.wait_commit();
+    env.check(next == 4, "four table injections taken by the load of slot 1 (" + std::to_string(next) + ")");
+    env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed (" + hex(status) + ")");
+  };
+
   // one lane, then every lane
   unsigned lane_count[2] = {0, 0}, lanes_taken[2] = {0, 0};
   uint32_t lane_last[2] = {0, 0};
@@ -1255,6 +1382,7 @@ void ecc_same_cycle_case(Bench &b) {
     clear_log(b);
     const uint16_t frame = b.push_good(0, plain, crowded_scene(seed++), who + " armed");
     lanes_taken[pass] = arm_lanes(frame, lanes, who);
+    if (pass) load_tables();
     b.wait_frames(800000);
     lane_count[pass] = counted(who);
     logged_frame(frame, who);
@@ -1279,23 +1407,6 @@ void ecc_same_cycle_case(Bench &b) {
             "32 lanes: ECC_LAST names a corrected ANGLE_VEC read of one of the " + std::to_string(lanes_taken[1]) +
                 " lanes taken (" + hex(lane_last[1]) + ")");
 
-  // slot 1 with persistent errors in four table RAMs, taken one after another by its table load
-  const RamSite table_sites[] = {{PRS_RAM_RWIN, 0, Phase::Capture, true},
-                                 {PRS_RAM_DWIN, 0, Phase::Doppler, true},
-                                 {PRS_RAM_CAL, 0, Phase::Gather, true},
-                                 {PRS_RAM_IQ, 0, Phase::Capture, true}};
-  b.host.place_steer(tables);
-  env.check(b.host.write_image(1, tables.image) == 0, "slot 1 image written");
-  size_t next = 0;
-  env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[0], false));
-  b.host.commit(1, tables.seal);
-  for (unsigned k = 0; k < 20000 && next < 4; ++k) {
-    if (b.reg(PRS_ECC_INJECT) & PRS_ECC_ARM) continue;
-    if (++next < 4) env.apb.write(PRS_ECC_INJECT, inject_word(table_sites[next], false));
-  }
-  const uint32_t status = b.host.wait_commit();
-  env.check(next == 4, "four table injections taken by the load of slot 1 (" + std::to_string(next) + ")");
-  env.check((status & PRS_CS_RESULT_MASK) == PRS_CS_ARMED, "slot 1 armed (" + hex(status) + ")");
   clear_log(b);
   b.push_good(1, tables, crowded_scene(seed++), "frame on slot 1, tables alone");
   b.wait_frames(800000);
