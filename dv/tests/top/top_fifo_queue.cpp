@@ -111,8 +111,9 @@ void fifo_queue_run(Bench &b, bool hit) {
     return 0;
   };
 
-  // a leading frame with hit or --opt all=1, then the held frame, the next one and the dropped ones back to back
-  if (hit || all) {
+  // a leading frame with --opt all=1 only, then the held frame, the next one and the dropped ones back to back.
+  // The hit run takes its slots from the held frame's marked start marker, so neither run needs it in CI.
+  if (all) {
     b.push_good(0, setup, pair_scene(801), "leading frame");
     env.check(b.wait_frames(400000), "leading frame recorded");
   }
