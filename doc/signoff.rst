@@ -60,10 +60,10 @@ Results by unit
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
 current RTL, except ``prs_rfft``, which comes from ``make
 synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
-``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs`` and ``prs_cfar``
-were run with the present ``syn/constraints.sdc``, and with each of their
-netlists every port delay of the written constraints names a flip-flop
-clock pin of the unit as its reference. The clocks are ideal before
+``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs``, ``prs_cfar`` and
+``prs_dfft`` were run with the present ``syn/constraints.sdc``, and with
+each of their netlists every port delay of the written constraints names a
+flip-flop clock pin of the unit as its reference. The clocks are ideal before
 placement, so the reference arrival is zero and the minimum delays are not
 timed. The figures of the other units, which were not run again, therefore
 hold under these constraints.
@@ -99,8 +99,8 @@ hold under these constraints.
      - +176.1
      - range FFT data input to the exponent address
    * - ``prs_dfft``
-     - 1,413,181 (1,436,014 after ``repair_design``)
-     - 298,921
+     - 1,413,154 (1,435,987 after ``repair_design``)
+     - 298,919
      - +189.3 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
        SYNTH_MEMORY=9`` (-213.0 before the RAM read reports were registered
        ahead of ``u_ecc_hold``)
@@ -197,8 +197,8 @@ read-address bit with 192 loads. The unbuffered timing was not run again.
 
 On one core of the shared machine, synthesis of ``prs_angle`` took 35
 minutes (3.3 GB peak) and its buffered timing 20 minutes, and synthesis of
-``prs_dfft`` took 25 minutes (2.9 GB peak) and its buffered timing 19
-minutes.
+``prs_dfft`` took 25 minutes (2.9 GB peak) and its buffered timing 17
+minutes (6.7 GB peak).
 
 Whole block
 ~~~~~~~~~~~
