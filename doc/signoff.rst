@@ -191,9 +191,11 @@ information were registered ahead of the merge, the unit failed by 30.4 ps
 (TNS -127.5 ps, 9 endpoints) on the path from a vector RAM macro through
 its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That path now
 has a register of its own at its end, and the worst path into
-``u_ecc_merge`` has +1,010.3 ps. The 4,744.0 ps the earlier tree failed by
-with no net buffered was the missing buffer tree of one vector RAM
-read-address bit with 192 loads. The unbuffered timing was not run again.
+``u_ecc_merge`` has +1,010.3 ps. With no net buffered (``make
+synth-prs_angle SYNTH_LEAN=prs_angle SYNTH_MEMORY=9``) the current RTL
+fails by 4,744.0 ps, as the earlier tree did, on the missing buffer tree of
+a vector RAM read-address bit (``vec_raddr_e1``) with 192 loads. Its
+netlist has the 1,475,639 cells of the table.
 
 On one core of the shared machine, synthesis of ``prs_angle`` took 35
 minutes (3.3 GB peak) and its buffered timing 20 minutes, and synthesis of
