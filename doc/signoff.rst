@@ -228,7 +228,9 @@ size-parameter commit of its unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
 after that commit, because those commits left the Verilator model of the
 product unchanged. Netlists of other builds of the same RTL were named by
 ``STITCH_NETLIST_<unit>``. The glue was synthesized from ``prs_top`` before
-the write strobes moved to the request.
+the write strobes moved to the request. The later netlists of ``prs_cfar``
+and ``prs_dfft`` in the unit table were not stitched, so every figure of
+this section is still of the netlists below.
 
 .. list-table::
    :header-rows: 1
