@@ -60,10 +60,10 @@ Results by unit
 The table gives each unit's figures from ``make synth-prs_<unit>`` on the
 current RTL, except ``prs_rfft``, which comes from ``make
 synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
-``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs`` and ``prs_cfar``
-were run with the present ``syn/constraints.sdc``, and with each of their
-netlists every port delay of the written constraints names a flip-flop
-clock pin of the unit as its reference. The clocks are ideal before
+``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs``, ``prs_cfar`` and
+``prs_dfft`` were run with the present ``syn/constraints.sdc``, and with
+each of their netlists every port delay of the written constraints names a
+flip-flop clock pin of the unit as its reference. The clocks are ideal before
 placement, so the reference arrival is zero and the minimum delays are not
 timed. The figures of the other units, which were not run again, therefore
 hold under these constraints.
@@ -99,8 +99,8 @@ hold under these constraints.
      - +176.1
      - range FFT data input to the exponent address
    * - ``prs_dfft``
-     - 1,413,181 (1,436,014 after ``repair_design``)
-     - 298,921
+     - 1,413,154 (1,435,987 after ``repair_design``)
+     - 298,919
      - +189.3 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
        SYNTH_MEMORY=9`` (-213.0 before the RAM read reports were registered
        ahead of ``u_ecc_hold``)
@@ -191,14 +191,16 @@ information were registered ahead of the merge, the unit failed by 30.4 ps
 (TNS -127.5 ps, 9 endpoints) on the path from a vector RAM macro through
 its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That path now
 has a register of its own at its end, and the worst path into
-``u_ecc_merge`` has +1,010.3 ps. The 4,744.0 ps the earlier tree failed by
-with no net buffered was the missing buffer tree of one vector RAM
-read-address bit with 192 loads. The unbuffered timing was not run again.
+``u_ecc_merge`` has +1,010.3 ps. With no net buffered (``make
+synth-prs_angle SYNTH_LEAN=prs_angle SYNTH_MEMORY=9``) the current RTL
+fails by 4,744.0 ps, as the earlier tree did, on the missing buffer tree of
+a vector RAM read-address bit (``vec_raddr_e1``) with 192 loads. Its
+netlist has the 1,475,639 cells of the table.
 
 On one core of the shared machine, synthesis of ``prs_angle`` took 35
 minutes (3.3 GB peak) and its buffered timing 20 minutes, and synthesis of
-``prs_dfft`` took 25 minutes (2.9 GB peak) and its buffered timing 19
-minutes.
+``prs_dfft`` took 25 minutes (2.9 GB peak) and its buffered timing 17
+minutes (6.7 GB peak).
 
 Whole block
 ~~~~~~~~~~~
@@ -226,7 +228,9 @@ size-parameter commit of its unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
 after that commit, because those commits left the Verilator model of the
 product unchanged. Netlists of other builds of the same RTL were named by
 ``STITCH_NETLIST_<unit>``. The glue was synthesized from ``prs_top`` before
-the write strobes moved to the request.
+the write strobes moved to the request. The later netlists of ``prs_cfar``
+and ``prs_dfft`` in the unit table were not stitched, so every figure of
+this section is still of the netlists below.
 
 .. list-table::
    :header-rows: 1
