@@ -79,6 +79,37 @@ COVERAGE_POINTS := $(wildcard dv/checkers/prs_*_cov.sv dv/checkers/prs_*_cov_bin
 coverage_points = $(if $(filter 1,$(COVERAGE)),$(foreach unit,$(1),dv/checkers/prs_$(unit)_cov.sv \
   dv/checkers/prs_$(unit)_cov_bind.sv))
 
+# Verilator's run-time library, compiled once for the unit testbenches built without --timing (plain) and once for
+# those built with it (timing), instead of once in every build folder. A coverage build has archives of its own. Each
+# is made by the generated makefile of a small design, so its compile flags and object list are Verilator's own. The
+# timing archive takes a testbench with delays, because Verilator leaves the timing support out of a design without
+# them.
+VLIB_DIR := $(BUILD)/verilated
+vlib = $(VLIB_DIR)/$(1)$(if $(filter 1,$(COVERAGE)),_coverage)/libverilated.a
+VLIB_DESIGN_plain := --top-module prs_sync rtl/prim/prs_sync.sv
+VLIB_DESIGN_timing := --timing --top-module prim_merge_tb -f rtl/prim/prs_prim.f dv/tests/prim/prim_merge_tb.sv
+
+# Verilator options of a unit build that links the archive of the given kind. Emptying the global object lists keeps
+# the build from compiling its own copy. A build on one job compiles its model in one fast and one slow file, so a
+# precompiled header would be made for a single use and costs more than it saves; the header step is cut down to a
+# preprocessor pass whose output is not read.
+vlib_link = -MAKEFLAGS "VM_GLOBAL_FAST= VM_GLOBAL_SLOW= VK_PCH_I_FAST= VK_PCH_I_SLOW=" \
+  -MAKEFLAGS "CFG_CXXFLAGS_PCH='-E -x c++-header'" -LDFLAGS $(abspath $(call vlib,$(1)))
+
+ifeq ($(VLIB_LOCKED),1)
+$(VLIB_DIR)/%/libverilated.a:
+	rm -rf $(@D)
+	mkdir -p $(@D)
+	$(VERILATOR) --cc $(if $(filter 1,$(COVERAGE)),--coverage-line) --prefix Vlib -Mdir $(@D) \
+	  $(VLIB_DESIGN_$(firstword $(subst _, ,$*))) > $(@D)/build.log 2>&1 || (tail -20 $(@D)/build.log; exit 1)
+	$(MAKE) --no-print-directory -C $(@D) -f Vlib.mk OPT_GLOBAL=-O1 libverilated.a >> $(@D)/build.log 2>&1 \
+	  || (tail -20 $(@D)/build.log; exit 1)
+else
+$(VLIB_DIR)/%/libverilated.a:
+	mkdir -p $(VLIB_DIR)
+	flock $(VLIB_DIR).lock $(MAKE) --no-print-directory VLIB_LOCKED=1 $@
+endif
+
 # one verilated model of the top level, shared by every top-level test binary
 # The query starts a Perl interpreter, so it runs once and the recursive makes take the result from the
 # environment.

@@ -1131,8 +1131,10 @@ sum over the run. A target's time includes the builds it starts: the first
 top-level target to run builds the top-level model and harness, the first
 end-to-end target the end-to-end harness, and every unit target its own
 testbench. The reference model is compiled once into an archive that the
-harnesses and unit testbenches link, by the first target that needs it. The
-table gives the times of ``.ci/run`` of commit 1102240 from a
+harnesses and unit testbenches link, by the first target that needs it.
+Verilator's run-time library is compiled the same way for the unit
+testbenches, once for those built with ``--timing`` and once for the
+others. The table gives the times of ``.ci/run`` of commit 1102240 from a
 clean clone on two cores (``taskset -c 0,1``) of the shared machine, with
 coverage, 144 targets and 4606 CPU seconds in all. The CPU time of one target
 varies by up to a factor of two with the load of the machine, so two runs

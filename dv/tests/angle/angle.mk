@@ -21,13 +21,14 @@ ANGLE_VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
 # other warnings are not fatal here.
 angle_verilate = mkdir -p $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique \
     --x-initial unique -Wno-fatal -Wno-lint -Wno-style -Werror-USERFATAL $(addprefix -G,$(2)) $(COVERAGE_VFLAGS) \
-    --top-module prs_angle_tb -Mdir $(1) $(ANGLE_VERILATOR_OPT) \
+    --top-module prs_angle_tb -Mdir $(1) $(ANGLE_VERILATOR_OPT) $(call vlib_link,plain) \
     -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
     $(ANGLE_RTL) $(ANGLE_DV) $(CURDIR)/dv/tests/angle/angle_main.cpp \
     $(abspath $(PRS_MODEL_LIB)) -o Vprs_angle_tb > $(1)/build.log 2>&1 \
     || (tail -40 $(1)/build.log; exit 1)
 
-ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS)
+ANGLE_DEPS := $(ANGLE_RTL) $(ANGLE_DV) dv/tests/angle/angle_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) \
+  $(call vlib,plain)
 
 $(ANGLE_SIM): $(ANGLE_DEPS)
 	$(call angle_verilate,$(ANGLE_BUILD),)

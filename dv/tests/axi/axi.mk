@@ -11,11 +11,11 @@ AXI_VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
 
 .PHONY: test-axi
 
-$(AXI_BUILD)/Vprs_axi_tb: $(AXI_SOURCES) dv/tests/axi/axi_main.cpp
+$(AXI_BUILD)/Vprs_axi_tb: $(AXI_SOURCES) dv/tests/axi/axi_main.cpp $(call vlib,plain)
 	mkdir -p $(AXI_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module prs_axi_tb -Mdir $(AXI_BUILD) -o Vprs_axi_tb \
-	  $(AXI_VERILATOR_OPT) -CFLAGS "-std=c++17" $(AXI_SOURCES) $(call coverage_points,axi) dv/tests/axi/axi_main.cpp > $(AXI_BUILD)/build.log 2>&1 \
+	  $(AXI_VERILATOR_OPT) $(call vlib_link,plain) -CFLAGS "-std=c++17" $(AXI_SOURCES) $(call coverage_points,axi) dv/tests/axi/axi_main.cpp > $(AXI_BUILD)/build.log 2>&1 \
 	  || (tail -40 $(AXI_BUILD)/build.log; exit 1)
 
 test-axi: $(AXI_BUILD)/Vprs_axi_tb

@@ -9,7 +9,8 @@ cfar_modes_gflags = $(if $(1),-G$(word 1,$(1))=$(word 2,$(1)) $(call cfar_modes_
 .PHONY: test-cfar-modes_reduced
 
 $(CFAR_MODES_REDUCED_BUILD)/Vcfar_modes_tb: $(CFAR_MODES_SOURCES) dv/tests/cfar/cfar_modes_model.cpp \
-  syn/reduced.mk $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
+  syn/reduced.mk $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS) \
+  $(call vlib,timing)
 	mkdir -p $(@D)
 	$(VERILATOR) $(CFAR_VFLAGS) --top-module cfar_modes_tb \
 	  $(call cfar_modes_gflags,$(REDUCED_PARAMS_prs_cfar)) \

@@ -14,11 +14,11 @@ DFE_VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
   -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 # the checkers sample the asynchronous resets in disable iff
-$(DFE_SIM): $(DFE_SOURCES) $(PRS_MODEL_LIB)
+$(DFE_SIM): $(DFE_SOURCES) $(PRS_MODEL_LIB) $(call vlib,plain)
 	@mkdir -p $(DFE_BUILD)
 	$(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	    -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --top-module prs_dfe_tb -Mdir $(DFE_BUILD) \
-	    $(DFE_VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+	    $(DFE_VERILATOR_OPT) $(call vlib_link,plain) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
 	    -f rtl/prim/prs_prim.f rtl/prs_pkg.sv -f rtl/units/ingress/prs_ingress.f -f rtl/units/dfe/prs_dfe.f \
 	    $(DFE_CHECKERS) dv/tests/dfe/prs_dfe_tb.sv $(call coverage_points,dfe) $(CURDIR)/dv/tests/dfe/dfe_main.cpp \
 	    $(abspath $(PRS_MODEL_LIB)) -o Vprs_dfe_tb \

@@ -13,18 +13,19 @@ DFFT_SOURCES = $(call filelist,rtl/prim/prs_prim.f) rtl/prs_pkg.sv rtl/prs_twidd
 # one build folder and extra Verilator arguments
 dfft_verilate = mkdir -p $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique \
   --x-initial unique -Wno-fatal -Wno-lint -Wno-style $(2) --top-module prs_dfft_tb -Mdir $(1) -o Vprs_dfft_tb \
-  $(VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+  $(VERILATOR_OPT) $(call vlib_link,plain) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
   $(DFFT_SOURCES) $(3) dv/tests/dfft/dfft_main.cpp $(abspath $(PRS_MODEL_LIB)) \
   > $(1)/build.log 2>&1 || (tail -40 $(1)/build.log; exit 1)
 
-$(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS)
+$(DFFT_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) \
+  $(call vlib,plain)
 	$(call dfft_verilate,$(DFFT_BUILD),$(COVERAGE_VFLAGS),$(call coverage_points,cfar))
 
 # the unit at the reduced size of its layout (32-point FFTs at most) on its own case list, without coverage
 DFFT_REDUCED_BUILD := $(BUILD)/dfft_reduced
 
 $(DFFT_REDUCED_BUILD)/Vprs_dfft_tb: $(DFFT_SOURCES) dv/tests/dfft/dfft_main.cpp $(PRS_MODEL_LIB) \
-  $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG)
+  $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(call vlib,plain)
 	$(call dfft_verilate,$(DFFT_REDUCED_BUILD),$(COVERAGE_VFLAGS) -Werror-USERFATAL -GMAX_DOP_LOG2=5,$(call coverage_points,cfar))
 
 test-dfft-reduced: $(DFFT_REDUCED_BUILD)/Vprs_dfft_tb

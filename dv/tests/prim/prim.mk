@@ -14,7 +14,7 @@ PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED) $(COVERAGE_PLUS
 PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --assert --x-assign unique --x-initial unique -j 4 \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f rtl/prim/prs_prim.f -y dv/models
 # every delay in the testbenches is non-zero at run time
-PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps
+PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps $(call vlib_link,timing)
 
 TEST_TARGETS += test-prim
 LINT_FILELISTS += rtl/prim/prs_prim.f
@@ -24,28 +24,28 @@ LINT_FILELISTS += rtl/prim/prs_prim.f
 test-prim: test-prim-secded test-prim-ram test-prim-fifo test-prim-merge
 
 $(PRIM_BUILD)/secded/Vprim_secded_tb: $(PRIM_RTL) dv/tests/prim/prim_secded_tb.sv \
-		dv/tests/prim/prim_secded_main.cpp
+		dv/tests/prim/prim_secded_main.cpp $(call vlib,plain)
 	@mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_secded_tb \
+	$(VERILATOR) --cc --exe --build $(PRIM_VFLAGS) $(call vlib_link,plain) --Mdir $(@D) --top-module prim_secded_tb \
 		-o Vprim_secded_tb dv/tests/prim/prim_secded_tb.sv dv/tests/prim/prim_secded_main.cpp \
 		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
 $(PRIM_BUILD)/ram/Vprim_ram_tb: $(PRIM_RTL) $(PRIM_MODELS) $(PRIM_CHECKERS) \
 		dv/tests/prim/prim_ram_tb.sv dv/tests/prim/prim_ram_1p_agent.sv \
-		dv/tests/prim/prim_ram_1r1w_agent.sv
+		dv/tests/prim/prim_ram_1r1w_agent.sv $(call vlib,timing)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_ram_tb \
 		-o Vprim_ram_tb $(PRIM_CHECKERS) dv/tests/prim/prim_ram_1p_agent.sv \
 		dv/tests/prim/prim_ram_1r1w_agent.sv dv/tests/prim/prim_ram_tb.sv \
 		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
-$(PRIM_BUILD)/fifo/Vprim_fifo_tb: $(PRIM_RTL) $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv
+$(PRIM_BUILD)/fifo/Vprim_fifo_tb: $(PRIM_RTL) $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv $(call vlib,timing)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_fifo_tb \
 		-o Vprim_fifo_tb $(PRIM_CHECKERS) dv/tests/prim/prim_fifo_tb.sv \
 		> $(@D)/build.log 2>&1 || (cat $(@D)/build.log; exit 1)
 
-$(PRIM_BUILD)/merge/Vprim_merge_tb: $(PRIM_RTL) dv/tests/prim/prim_merge_tb.sv
+$(PRIM_BUILD)/merge/Vprim_merge_tb: $(PRIM_RTL) dv/tests/prim/prim_merge_tb.sv $(call vlib,timing)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(PRIM_SIM_FLAGS) $(PRIM_VFLAGS) --Mdir $(@D) --top-module prim_merge_tb \
 		-o Vprim_merge_tb dv/tests/prim/prim_merge_tb.sv \

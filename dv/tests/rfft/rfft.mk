@@ -13,14 +13,14 @@ RFFT_VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
 # $(1) build folder, $(2) extra Verilator options
 rfft_verilate = mkdir -p $(1) && $(VERILATOR) --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
     -Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module prs_rfft_tb -Mdir $(1) $(2) \
-    $(RFFT_VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
+    $(RFFT_VERILATOR_OPT) $(call vlib_link,plain) -CFLAGS "-std=c++17 -I$(CURDIR)/dv/model -I$(CURDIR)/include" \
     -f rtl/prim/prs_prim.f rtl/prs_pkg.sv rtl/prs_twiddle_pkg.sv -f rtl/units/rfft/prs_rfft.f \
     $(wildcard $(MODEL_DIR)/*.sv) dv/checkers/prs_ram_chk.sv dv/checkers/prs_prim_binds.sv dv/checkers/prs_ecc_hold_chk.sv dv/checkers/prs_ecc_hold_bind.sv \
     dv/checkers/prs_rfft_chk.sv dv/checkers/prs_rfft_line_chk.sv dv/checkers/prs_rfft_bind.sv dv/tests/rfft/prs_rfft_tb.sv \
     $(CURDIR)/dv/tests/rfft/rfft_main.cpp $(abspath $(PRS_MODEL_LIB)) \
     -o Vprs_rfft_tb
 
-$(RFFT_SIM): $(RFFT_SOURCES) $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS)
+$(RFFT_SIM): $(RFFT_SOURCES) $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) $(call vlib,plain)
 	$(call rfft_verilate,$(RFFT_BUILD),)
 
 .PHONY: test-rfft
@@ -36,7 +36,7 @@ RFFT_REDUCED_BUILD := $(BUILD)/rfft_reduced_$(RFFT_REDUCED_LOG2)
 RFFT_REDUCED_SIM := $(RFFT_REDUCED_BUILD)/Vprs_rfft_tb
 
 $(RFFT_REDUCED_SIM): $(RFFT_SOURCES) $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) $(COVERAGE_MODE) $(COVERAGE_CONFIG) \
-  $(COVERAGE_POINTS)
+  $(COVERAGE_POINTS) $(call vlib,plain)
 	$(call rfft_verilate,$(RFFT_REDUCED_BUILD),-GMAX_RANGE_LOG2=$(RFFT_REDUCED_LOG2))
 
 .PHONY: test-rfft-reduced

@@ -21,13 +21,15 @@ define seq_build
 	mkdir -p $(dir $(1))
 	$(VERILATOR) --cc --exe --build -j $(JOBS) -O2 --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Werror-USERFATAL -Wno-lint -Wno-style $(COVERAGE_VFLAGS) --top-module seq_tb -Mdir $(dir $(1)) \
-	  -o Vseq_tb $(2) $(SEQ_VERILATOR_OPT) -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
+	  -o Vseq_tb $(2) $(SEQ_VERILATOR_OPT) $(call vlib_link,plain) \
+	  -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath include)" \
 	  $(SEQ_SOURCES) $(call coverage_points,seq safe_regs) dv/tests/seq/seq_main.cpp $(abspath $(PRS_MODEL_LIB)) \
 	  > $(dir $(1))build.log 2>&1 \
 	  || (tail -40 $(dir $(1))build.log; exit 1)
 endef
 
-$(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) $(PRS_MODEL_LIB) dv/model/prs_model.h include/prs_regs.h
+$(SEQ_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) $(PRS_MODEL_LIB) dv/model/prs_model.h include/prs_regs.h \
+  $(call vlib,plain)
 	$(call seq_build,$@)
 
 test-seq: $(SEQ_BUILD)/Vseq_tb
@@ -42,7 +44,8 @@ SEQ_REDUCED_SIZES ?= -GMAX_RANGE_LOG2=7 -GMAX_DOP_LOG2=5 -GMAX_BEAMS=16 -GMAX_DE
 
 .PHONY: test-seq-reduced
 
-$(SEQ_REDUCED_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) $(PRS_MODEL_LIB) dv/model/prs_model.h include/prs_regs.h
+$(SEQ_REDUCED_BUILD)/Vseq_tb: $(SEQ_SOURCES) $(SEQ_CPP) $(PRS_MODEL_LIB) dv/model/prs_model.h include/prs_regs.h \
+  $(call vlib,plain)
 	$(call seq_build,$@,$(SEQ_REDUCED_SIZES))
 
 $(SEQ_REDUCED_BUILD)/Vseq_tb: $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(COVERAGE_POINTS)
