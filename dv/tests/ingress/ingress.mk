@@ -15,7 +15,7 @@ TEST_TARGETS += test-ingress-resets
 $(INGRESS_BUILD)/Vingress_tb: $(INGRESS_SOURCES) $(COVERAGE_MODE) $(COVERAGE_CONFIG) $(call vlib,timing)
 	@mkdir -p $(@D)
 	$(VERILATOR) --binary --timing --no-sched-zero-delay --timescale 1ps/1ps --assert -Wno-fatal -Wno-lint \
-	  -Wno-style -j 2 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
+	  -Wno-style -j $(JOBS) -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1" \
 	  $(call vlib_link,timing) $(COVERAGE_VFLAGS) -y dv/models \
 	  --Mdir $(@D) --top-module ingress_tb -o Vingress_tb $(INGRESS_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)

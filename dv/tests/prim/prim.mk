@@ -11,7 +11,7 @@ PRIM_RUN := +verilator+rand+reset+2 +verilator+seed+$(PRIM_SEED) $(COVERAGE_PLUS
 
 # SYNCASYNCNET: the checkers sample the asynchronous resets in disable iff
 # each simulation runs for about a second, so the C++ is compiled without optimization to keep the builds short
-PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --assert --x-assign unique --x-initial unique -j 4 \
+PRIM_VFLAGS := -Wall -Wno-SYNCASYNCNET $(COVERAGE_VFLAGS) --assert --x-assign unique --x-initial unique -j $(JOBS) \
 	-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -f rtl/prim/prs_prim.f -y dv/models
 # every delay in the testbenches is non-zero at run time
 PRIM_SIM_FLAGS := --binary --timing --no-sched-zero-delay --timescale 1ps/1ps $(call vlib_link,timing)
