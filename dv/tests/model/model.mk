@@ -24,9 +24,9 @@ endif
 MODEL_BUILD := $(BUILD)/model
 MODEL_SELFTEST := $(MODEL_BUILD)/model_selftest
 
-$(MODEL_SELFTEST): $(PRS_MODEL_SOURCES) $(PRS_MODEL_HEADERS) dv/model/selftest/model_selftest.cpp
+$(MODEL_SELFTEST): $(PRS_MODEL_LIB) $(PRS_MODEL_HEADERS) dv/model/selftest/model_selftest.cpp
 	mkdir -p $(MODEL_BUILD)
-	$(CXX) $(PRS_MODEL_CXXFLAGS) -Wall -Wextra -o $@ $(PRS_MODEL_SOURCES) dv/model/selftest/model_selftest.cpp
+	$(CXX) $(PRS_MODEL_CXXFLAGS) -Wall -Wextra -o $@ dv/model/selftest/model_selftest.cpp $(PRS_MODEL_LIB)
 
 .PHONY: test-model model-build
 # the self-test binary serves two targets, so one builds it and the other waits
