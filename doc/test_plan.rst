@@ -428,7 +428,8 @@ the reports, counts and aborts and not the handling of a failing word.
      - window and corner-turn reads failing together in every mix of
        corrected and uncorrectable, with the window hold empty, holding a
        corrected report and holding an uncorrectable one, and five mixes
-       with a failing delay-line read in the same cycle
+       with a failing delay-line read in the same cycle. CI runs eight of
+       the 17 mixes (see CI and long versions)
      - every report against the error log rules (counts, named RAM,
        instance and address, three cycles after the forced read), every
        failing read counted once, the frame aborted with the reason of the
@@ -904,7 +905,8 @@ be dropped with ``NO_HALF``. The main lobe of a 17-point Hann window is
 also about 7.5 Doppler bins wide, so it reaches past the one-cell guard into
 the training cells and a target raises its own CA-CFAR threshold.
 
-The unit testbenches have no long version except ``dfft-full``. Each
+The unit testbenches have no long version except ``dfft-full``,
+``dfft-same-cycle`` and ``dfft-band-sweep``. Each
 random traffic phase of ``test-axi`` runs 10,000 to 20,000 cycles, and the
 drain checks of ``test-rfft`` hold the input of the next chirp for 2,000
 cycles more than the drain bound.
@@ -935,11 +937,15 @@ cycles more than the drain bound.
        two-transmitter K = 4 frame of 64 Doppler points, the K = 2 tie at 64
        Doppler points, the 192-channel full-scale frame on the reference
        memory, and double-bit injections into band-line banks 0, 5, 10 and
-       15. The TDM STALL frame has a consumer ready in 0.4 % of cycles, and
-       the slow consumers take detections in 90 % of cycles once every
-       stream of their group has ended
+       15. Of the same-cycle groups it runs the five mixes with a failing
+       delay-line read and three without one, which together meet every
+       pair of hold, window and corner-turn kinds. The TDM STALL frame has a
+       consumer ready in 0.4 % of cycles, and the slow consumers take
+       detections in 90 % of cycles once every stream of their group has
+       ended
      - ``dfft-full`` and ``dfft-band-sweep``: double-bit injections into
-       all 16 band-line banks. ``dfft-full`` also runs the busy and
+       all 16 band-line banks. ``dfft-full`` and ``dfft-same-cycle``: all
+       17 same-cycle mixes. ``dfft-full`` also runs the busy and
        greatest-of frames with three transmitters, ``max_dets`` at 256
        range bins and 128 Doppler points (100 loops), STALL and DROP at 256
        Doppler points, OS at 256 Doppler points, the fold and absent

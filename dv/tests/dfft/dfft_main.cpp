@@ -167,6 +167,7 @@ class Bench {
   }
 
   std::mt19937 random_state() const { return rng_; }
+  uint64_t cycles() const { return cycle_; }
   unsigned max_dop_log2() {
     top_->eval();
     return top_->max_dop_log2;
@@ -1309,15 +1310,17 @@ int main(int argc, char **argv) {
                       cfar1(280, 8, 1024)}},
                     reference);
 
-    std::printf("dfft at %u points: %u checks, %d failures\n", 1u << max_dop_log2, checks, failures);
+    std::printf("dfft at %u points: %u checks, %d failures, %llu cycles\n", 1u << max_dop_log2, checks, failures,
+                (unsigned long long)bench.cycles());
     prs_tb::write_coverage(Verilated::threadContextp());
     return failures ? 1 : 0;
   }
 
   // failing reads of the Doppler window, a corner-turn bank and delay line 6 in one cycle, every mix of
   // corrected and uncorrectable, with and without a window report already held, each followed by a
-  // frame in the other half that must be exact
-  auto same_cycle_groups = [&]() {
+  // frame in the other half that must be exact. Without every mix, the mixes with a delay-line read and
+  // three without one still meet each pair of window, corner-turn and hold kinds.
+  auto same_cycle_groups = [&](bool every_mix) {
     Memory dense = random_memory;
     dense.data = 1.0;
     dense.ready = 1.0;
@@ -1334,8 +1337,16 @@ int main(int argc, char **argv) {
     mixes.push_back({0, 2, 1, 1});
     mixes.push_back({1, 1, 2, 1});
     mixes.push_back({2, 2, 2, 2});
+    auto sampled = [](const Mix &m) {
+      return m.dly != 0 || (m.held == 0 && m.win == 1 && m.ct == 2) || (m.held == 1 && m.win == 2 && m.ct == 1) ||
+             (m.held == 2 && m.win == 1 && m.ct == 1);
+    };
     unsigned frame = 40;
     for (const Mix &m : mixes) {
+      if (!every_mix && !sampled(m)) {
+        frame += 2;
+        continue;
+      }
       Case forced = {std::string("same_cycle_held_") + kinds[m.held] + "_win_" + kinds[m.win] + "_ct_" + kinds[m.ct] +
                          "_dly_" + kinds[m.dly],
                      frame % 4, frame, 0, 7, 1, 40, 6, 3, 0, -1, 3000, cfar0(0, 0, 1, 1, 1, 2), cfar1(400, 4, 1024)};
@@ -1372,7 +1383,7 @@ int main(int argc, char **argv) {
     }
   };
   if (only == "same_cycle" || only == "band_sweep") {
-    if (only == "same_cycle") same_cycle_groups();
+    if (only == "same_cycle") same_cycle_groups(true);
     if (only == "band_sweep") band_groups(true);
     std::printf("dfft %s: %u checks, %d failures\n", only.c_str(), checks, failures);
     prs_tb::write_coverage(Verilated::threadContextp());
@@ -1630,7 +1641,7 @@ int main(int argc, char **argv) {
 
   // the last case draws the same stimulus with or without these groups
   std::mt19937 saved = bench.random_state();
-  same_cycle_groups();
+  same_cycle_groups(full);
   band_groups(full);
   bench.restore_random(saved);
 
@@ -1641,7 +1652,7 @@ int main(int argc, char **argv) {
                        3, 0)},
                   slow_consumer);
 
-  std::printf("dfft: %u checks, %d failures\n", checks, failures);
+  std::printf("dfft: %u checks, %d failures, %llu cycles\n", checks, failures, (unsigned long long)bench.cycles());
   prs_tb::write_coverage(Verilated::threadContextp());
   return failures ? 1 : 0;
 }
