@@ -1505,10 +1505,17 @@ semicolon) as a choice between the new and the old text, made by
 copy is built once with coverage off and must first pass the tests of its rows
 with 0 selected.
 
+The rows on lines of ``prs_angle`` and ``prs_post`` name
+``test-angle-reduced``, those of ``prs_dfft`` and ``prs_cfar`` name
+``test-dfft-reduced``, and those of ``prs_rfft`` name ``test-rfft-reduced``.
+The reduced builds hold every mutated line, kill these rows, and build and
+run in less time than the full-size ones. M06 (``prs_post_ring``) names
+``test-top-ecc``, because ``test-angle-reduced`` passes with it.
+
 The copies are compiled for a short build rather than the fastest run. The
 generated files are larger than in the test builds, the Verilator library
-is not optimized, the top-level harness and the models of the sequencer,
-AXI and range FFT testbenches are compiled at -O1 instead of -O2, and the
+of the top-level copy is not optimized and the unit copies share one build
+of it, the top-level harness is compiled at -O1 instead of -O2, and the
 top-level binary holds only the case files of the cases that its rows name.
 These settings change the C++ compilation only, not the model or the checks,
 and the make variables that carry them are listed in

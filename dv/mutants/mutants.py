@@ -147,8 +147,11 @@ BUILD_TARGETS = {
     "top": "build-top",
     "seq": "build/seq/Vseq_tb",
     "angle": "build/angle/Vprs_angle_tb",
+    "angle-reduced": "build/angle_reduced/Vprs_angle_tb",
     "dfft": "dfft-build",
+    "dfft-reduced": "build/dfft_reduced/Vprs_dfft_tb",
     "rfft": "build/rfft/Vprs_rfft_tb",
+    "rfft-reduced": "build/rfft_reduced_7/Vprs_rfft_tb",
     "axi": "build/axi/Vprs_axi_tb",
     "dfe": "build/dfe/Vprs_dfe_tb",
 }
@@ -156,7 +159,8 @@ BUILD_TARGETS = {
 # compile settings of the copies, passed to every make call in a copy so that a test target never rebuilds;
 # the Verilator library is not optimized, because the runs spend almost no time in it
 SPLIT = "--output-split 20000 --output-split-cfuncs 4000"
-UNIT_OPT = {"seq": "-O1", "axi": "-O1", "rfft": "-O1", "dfe": "-O1", "angle": "-O2", "dfft": "-O2"}
+UNIT_OPT = {"seq": "-O1", "axi": "-O1", "rfft": "-O1", "dfe": "-O1", "angle": "-O2", "dfft": "-O1",
+            "dfft-reduced": "-O1"}
 TOP_OPT = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 TOP_HARNESS_OPT = "-O1"
 
@@ -197,7 +201,10 @@ def make_variables(copy, bench, rows):
     if bench == "top":
         return ["VTOP_SPLIT=" + SPLIT, "VTOP_OPT=" + TOP_OPT, "TOP_CXX_OPT=" + TOP_HARNESS_OPT,
                 "TOP_CPP=" + " ".join(top_sources(copy, rows))]
-    return ['VERILATOR_OPT=%s -MAKEFLAGS "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=-O0"' % (SPLIT, UNIT_OPT.get(bench, "-O2"))]
+    # the unit copies share one build of Verilator's run-time library, beside the copies
+    return ['VERILATOR_OPT=%s -MAKEFLAGS "OPT_FAST=%s OPT_SLOW=-O0 OPT_GLOBAL=-O0"'
+            % (SPLIT, UNIT_OPT.get(bench, "-O2")),
+            "VLIB_DIR=" + os.path.join(os.path.dirname(copy), "verilated")]
 
 
 # the selector comes from a file rather than a plusarg, because the top-level harness does not pass its
