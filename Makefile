@@ -16,9 +16,10 @@ filelist = $(filter-out -f,$(strip $(file <$(1))))
 TEST_TARGETS :=
 
 # unit testbenches: the evaluation code optimized, the one-time set-up code not, so that a build
-# takes minutes on one core
+# takes minutes on one core. With coverage, test-dfft at -O1 ran its 2,419,802 cycles in 124 CPU seconds
+# against 151 at -O2, and it builds faster.
 VERILATOR_OPT := --output-split 4000 --output-split-cfuncs 4000 \
-  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 LINT_FILELISTS :=
 
 .PHONY: all ci lint lint-verilator lint-slang lint-format test elab formal mutants coverage clean
