@@ -1533,12 +1533,11 @@ and fails unless every row is killed or waived, with at most two waivers in
 rows as plain text to copies of their own, with a full build each, and is
 used to check a verdict of the schema.
 
-``make mutants`` on two cores of the shared machine (``taskset``) killed 29
-rows and waived M24 in 33.3 CPU minutes and 21 minutes of wall time. The six
-builds took 16.3 CPU minutes (the top-level model and its harness 8.1), the
-control runs 8.0 (``test-dfft`` alone 5.1) and the 30 rows 9.0. M02 is the
-longest row (3.2 minutes), because ``test-top-capture_512`` fails only when
-it stops waiting for a record after 539,264 cycles.
+``make mutants MUTANT_PARALLEL=2`` (two testbenches at a time) on the
+shared machine killed 29 rows and waived M24 in 10.8 CPU minutes. The six builds took 7.3 CPU minutes (the top-level model
+and its harness 4.4), the control runs 1.2 and the 30 rows 2.3. M02 is the
+longest row (51 CPU seconds), because ``test-top-capture_512`` fails only
+when it stops waiting for a record after 308,896 cycles.
 
 CI run time
 -----------
