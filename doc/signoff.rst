@@ -1512,10 +1512,17 @@ semicolon) as a choice between the new and the old text, made by
 copy is built once with coverage off and must first pass the tests of its rows
 with 0 selected.
 
+The rows on lines of ``prs_angle`` and ``prs_post`` name
+``test-angle-reduced``, those of ``prs_dfft`` and ``prs_cfar`` name
+``test-dfft-reduced``, and those of ``prs_rfft`` name ``test-rfft-reduced``.
+The reduced builds hold every mutated line, kill these rows, and build and
+run in less time than the full-size ones. M06 (``prs_post_ring``) names
+``test-top-ecc``, because ``test-angle-reduced`` passes with it.
+
 The copies are compiled for a short build rather than the fastest run. The
 generated files are larger than in the test builds, the Verilator library
-is not optimized, the top-level harness and the models of the sequencer,
-AXI and range FFT testbenches are compiled at -O1 instead of -O2, and the
+of the top-level copy is not optimized and the unit copies share one build
+of it, the top-level harness is compiled at -O1 instead of -O2, and the
 top-level binary holds only the case files of the cases that its rows name.
 These settings change the C++ compilation only, not the model or the checks,
 and the make variables that carry them are listed in
@@ -1533,12 +1540,11 @@ and fails unless every row is killed or waived, with at most two waivers in
 rows as plain text to copies of their own, with a full build each, and is
 used to check a verdict of the schema.
 
-``make mutants`` on two cores of the shared machine (``taskset``) killed 29
-rows and waived M24 in 33.3 CPU minutes and 21 minutes of wall time. The six
-builds took 16.3 CPU minutes (the top-level model and its harness 8.1), the
-control runs 8.0 (``test-dfft`` alone 5.1) and the 30 rows 9.0. M02 is the
-longest row (3.2 minutes), because ``test-top-capture_512`` fails only when
-it stops waiting for a record after 539,264 cycles.
+``make mutants MUTANT_PARALLEL=2`` (two testbenches at a time) on the
+shared machine killed 29 rows and waived M24 in 10.8 CPU minutes. The six builds took 7.3 CPU minutes (the top-level model
+and its harness 4.4), the control runs 1.2 and the 30 rows 2.3. M02 is the
+longest row (51 CPU seconds), because ``test-top-capture_512`` fails only
+when it stops waiting for a record after 308,896 cycles.
 
 CI run time
 -----------
