@@ -365,12 +365,11 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - Hold WC / BC (ps)
      - Result
    * - ``make pnr-prs_ingress``
-     -
-     -
-     -
-     -
-     - not finished: global route done, detailed routing stopped twice for
-       the memory of the ``prs_axi`` router beside it
+     - 16,737
+     - 2,621
+     - +597.2 / +865.4
+     - +50.1 / +15.9
+     - clean: every net routed, 0 DRC violations, 41 % utilization
    * - ``make pnr-prs_safe_regs``
      - 13,770
      - 1,680
@@ -413,6 +412,15 @@ worst WC hold path inside the error log (``uncorr_first_q`` to
 WC. The detailed router needed seven passes (2,823 violations after the
 first, 0 after the last) and took 47 minutes on one thread at a peak of
 4.2 GB.
+
+The ``prs_ingress`` run has its worst WC setup path from the
+``regs_ing_enable`` input to the frame-start request register
+(``u_frame/ing_seq_start_frame``), and its worst BC hold path in the read
+pointer synchronizer of the FIFO (+15.9 ps). The data crossing of the FIFO
+(``set_max_delay``) has +1,457.8 ps at WC. The detailed router needed six
+passes (2,732 violations after the first, then 212, 94, 5, 5 and 0) and
+took 1 hour 50 minutes on one thread at a peak of 9.2 GB, beside two other
+layouts on a machine with a 16 GB swap file.
 
 The ``prs_axi`` run routed on two threads. Global routing took 9 minutes
 and detailed routing 1 hour 41 minutes at a peak of 18.2 GB, over eight
