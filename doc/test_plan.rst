@@ -9,6 +9,16 @@ reordering serves the master port, and an APB host programs the registers.
 Expected values come from the transaction-level reference model. Assertions
 live in bound checker modules and are on in every run.
 
+The shadow RAMs start from random values and keep their contents through
+reset, so the first image that the harness writes into a slot is written in
+full. The APB host keeps a copy of every shadow word written since power-up,
+and a later image write to the same slot writes word 0 and the words that
+differ. Word 0 is written every time, so that each image write still finds
+the slot taking writes. The copy is no longer used after the first
+``ECC_INJECT`` write that arms an injection, because an armed injection
+changes a later write without the host seeing it, and from then on every
+image is written in full.
+
 Tests
 -----
 

@@ -144,7 +144,14 @@ unsigned Host::enable(bool on) { return env_.apb.write(PRS_CTRL, on ? PRS_CTRL_E
 
 unsigned Host::write_image(unsigned slot, const prs::Image &image) {
   unsigned errors = 0;
-  for (unsigned w = 0; w < prs::kImageWords; ++w) errors += env_.apb.write(PRS_SHADOW(slot, w), w < image.size() ? image[w] : 0);
+  const ApbHost &apb = env_.apb;
+  for (unsigned w = 0; w < prs::kImageWords; ++w) {
+    const uint32_t value = w < image.size() ? image[w] : 0;
+    // Word 0 is always written, so that a reload still checks with one access that the slot takes writes.
+    const bool held = apb.shadow_tracked && apb.shadow_held[slot * prs::kImageWords + w] == int64_t(value);
+    if (held && w != 0 && !full_image) continue;
+    errors += env_.apb.write(PRS_SHADOW(slot, w), value);
+  }
   return errors;
 }
 

@@ -2,6 +2,7 @@
 
 #include "Vprs_top___024root.h"
 #include "prs_coverage.h"
+#include "prs_regs.h"
 
 #include <algorithm>
 #include <cstdio>
@@ -382,6 +383,14 @@ bool ApbHost::write(uint32_t addr, uint32_t data) {
   t->apb_penable = 0;
   t->apb_pwrite = 0;
   t->eval();
+
+  // shadow mirror
+  const uint32_t word_addr = addr & ~3u;
+  if (word_addr == PRS_ECC_INJECT && (data & PRS_ECC_ARM)) shadow_tracked = false;
+  if (word_addr >= PRS_SHADOW_BASE && word_addr < PRS_SHADOW(4, 0)) {
+    const size_t index = (word_addr - PRS_SHADOW_BASE) >> 2;
+    shadow_held[index] = (!err && strobe == 0xF) ? int64_t(data) : -1;
+  }
   return err;
 }
 

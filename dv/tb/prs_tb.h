@@ -195,6 +195,12 @@ class ApbHost {
   uint8_t strobe = 0xF;           // PSTRB of writes
   uint64_t last_wait = 0;         // wait states of the last access
 
+  // Shadow words as last written since power-up, -1 where unknown, so that a reload of a slot can skip the
+  // words it already holds. Reset leaves the shadow RAMs as they are. Tracking stops at the first ECC_INJECT
+  // arm, because an armed injection corrupts a later write that the host cannot see.
+  std::vector<int64_t> shadow_held = std::vector<int64_t>(4 * 2048, -1);
+  bool shadow_tracked = true;
+
  private:
   Env& env_;
 };
