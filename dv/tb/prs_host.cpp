@@ -149,7 +149,7 @@ unsigned Host::write_image(unsigned slot, const prs::Image &image) {
     const uint32_t value = w < image.size() ? image[w] : 0;
     // Word 0 is always written, so that a reload still checks with one access that the slot takes writes.
     const bool held = apb.shadow_tracked && apb.shadow_held[slot * prs::kImageWords + w] == int64_t(value);
-    if (held && w != 0 && !full_image) continue;
+    if (held && w != 0) continue;
     errors += env_.apb.write(PRS_SHADOW(slot, w), value);
   }
   return errors;

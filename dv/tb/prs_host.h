@@ -50,9 +50,8 @@ class Host {
   // registers; each returns the number of accesses answered with PSLVERR
   unsigned configure();
   unsigned enable(bool on);
-  // writes the words of the image that the slot does not hold already, or every word with full_image
+  // writes word 0 and the words of the image that the slot does not hold already
   unsigned write_image(unsigned slot, const prs::Image &image);
-  bool full_image = false;
   void place_steer(const SlotSetup &setup);
   bool commit(unsigned slot, uint32_t seal, bool at_frame = false, uint16_t frame = 0);
   // poll COMMIT_STATUS until it leaves busy or none; 0 on time-out
