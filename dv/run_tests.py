@@ -9,31 +9,42 @@ import sys
 import time
 
 
-# CPU seconds of the targets that take 25 or more in a coverage run, their own build included, which only set
-# the start order; a target left out counts as short
+# CPU seconds of the targets, which only set the start order within each group of main(); a target left out
+# counts as short. The unit targets' figures are from a coverage run and include their own builds. The
+# top-level, end-to-end and switching targets' figures are from runs of their binaries without coverage and
+# without the shared build, which is enough, because they are only compared among themselves.
 COST = {
-    "test-top-commit": 415, "test-dfft": 235, "test-top-ecc_dfft_delay_long": 135, "test-angle": 130,
-    "test-dfft-reduced": 120, "test-e2e-mimo_tdm12_fast": 95, "test-top-close_refused": 75, "test-top-fifo_queue": 75,
-    "test-top-ecc_fifo_queue": 75, "test-top-ecc_fifo_marker": 75, "test-top-safety_dfft_dly": 70, "test-rfft": 65,
-    "test-prim": 65, "test-switch-short": 60, "test-e2e-accuracy_mimo": 55, "test-top-sizes": 55,
-    "test-angle-reduced": 55, "test-cfar-modes_reduced": 50, "test-cfar-fifo_fail": 50,
-    "test-e2e-mimo_tdm8_padded": 50, "test-top-fullrate": 50, "test-top-ecc_same_cycle": 50,
-    "test-top-commit_frame_passed": 50, "test-top-ecc_fifo_detection": 50, "test-e2e-ring_full": 45,
-    "test-top-ecc_angle": 45, "test-top-ecc_fifo_frame": 45, "test-cfar-fifo_frame": 45, "test-top-abort_process": 45,
-    "test-top-inflight_worst": 40, "test-top-inflight_timing": 40, "test-rfft-reduced": 40, "test-top-ecc_multi": 40,
-    "test-seq-reduced": 40, "test-top-errpair": 40, "test-axi": 40, "test-seq": 40,
-    "test-top-ecc_dfft_delay_stage2": 40, "test-e2e-accuracy_detect": 40, "test-top-timing_rule": 35,
-    "test-top-safety_acc": 35, "test-top-framing": 35, "test-top-safety_abort_reason": 35,
-    "test-top-safety_rwin_dly": 35, "test-top-ecc_dfft_delay": 35, "test-top-ready_powerup": 35,
-    "test-top-ecc_dfft_delay_mid": 35, "test-e2e-mimo_ddm_to_tdm": 35, "test-top-close_stray_beat": 35,
-    "test-top-late_close_ring": 35, "test-top-abort_doppler": 30, "test-top-late_close_doppler": 30,
-    "test-top-late_close_gather": 30, "test-top-ecc_cfar_band_double": 30, "test-top-ring_tail_check": 30,
-    "test-top-ecc_angle_acc": 30, "test-top-ecc_cfar": 30, "test-e2e-mimo_ddm_arm_limit": 30,
-    "test-top-ecc_cfar_band": 30, "test-top-spec_table_iq_slots": 30, "test-top-spec_table_cal_slots": 30,
-    "test-top-errpair_sources": 30, "test-top-safety_vec": 30, "test-e2e-mimo_ddm12_k16": 30,
-    "test-e2e-axi_error": 30, "test-top-safety_band": 30, "test-e2e-ring_overlap": 30, "test-top-reset_edges": 30,
-    "test-top-abort_watchdog": 25, "test-top-ecc_cfar_fold": 25, "test-top-capture_512": 25, "test-top-watchdog": 25,
-    "test-top-safety_overrun_stall": 25, "test-dfe": 25
+    "test-dfft": 255, "test-angle": 125, "test-dfft-reduced": 120, "test-top-ecc_dfft_delay_long": 110,
+    "test-top-commit": 80, "test-cfar-fifo_fail": 80, "test-prim": 75, "test-rfft": 70,
+    "test-model-ddm_headroom": 65, "test-top-ecc_fifo_queue": 60, "test-e2e-mimo_tdm12_fast": 55,
+    "test-top-ecc_fifo_marker": 55, "test-top-safety_dfft_dly": 50, "test-cfar-modes_reduced": 50,
+    "test-top-fifo_queue": 45, "test-rfft-reduced": 45, "test-switch-short": 40, "test-angle-reduced": 40,
+    "test-e2e-accuracy_mimo": 40, "test-cfar-fifo_frame": 40, "test-top-sizes": 40, "test-axi": 40,
+    "test-top-ecc_angle": 35, "test-top-ecc_multi": 35, "test-top-ecc_same_cycle": 35, "test-top-ecc_fifo_frame": 35,
+    "test-top-fullrate": 35, "test-top-close_refused": 35, "test-top-ecc_fifo_detection": 35, "test-seq": 35,
+    "test-e2e-mimo_tdm8_padded": 35, "test-e2e-ring_full": 35, "test-seq-reduced": 35, "test-top-ring_poison": 30,
+    "test-e2e-accuracy_detect": 30, "test-top-abort_process": 30, "test-top-ecc_dfft_delay": 30,
+    "test-top-inflight_timing": 30, "test-top-timing_rule": 30, "test-top-framing": 30,
+    "test-top-ecc_dfft_delay_stage2": 30, "test-top-inflight_worst": 30, "test-top-commit_frame_passed": 30,
+    "test-top-safety_rwin_dly": 30, "test-top-ecc_dfft_delay_mid": 25, "test-top-close_stray_beat": 25,
+    "test-e2e-mimo_ddm_to_tdm": 25, "test-top-ecc_angle_acc": 25, "test-top-errpair": 25,
+    "test-top-safety_abort_reason": 25, "test-top-ecc_cfar_fold": 25, "test-top-ring_tail_check": 25,
+    "test-e2e-axi_error": 25, "test-top-errpair_sources": 20, "test-top-ecc_cfar_band_double": 20,
+    "test-e2e-ring_overlap": 20, "test-top-ecc_cfar": 20, "test-e2e-mimo_ddm_arm_limit": 20,
+    "test-top-abort_watchdog": 20, "test-top-ecc_cfar_band": 20, "test-top-late_close_gather": 20,
+    "test-e2e-mimo_ddm12_k16": 20, "test-top-reset_edges": 20, "test-top-late_close_ring": 20,
+    "test-top-late_close_doppler": 20, "test-top-capture_512": 20, "test-top-resets": 20, "test-top-watchdog": 20,
+    "test-top-abort_capture": 20, "test-top-inflight": 20, "test-e2e-mimo_tdm4_padded": 20,
+    "test-top-ecc_absent": 20, "test-top-ecc_front": 15, "test-top-abort_doppler": 15, "test-top-abort_overrun": 15,
+    "test-e2e-ring_sizes": 15, "test-e2e-steer_crc": 15, "test-top-watermark": 15, "test-top-ecc_front_buffers": 15,
+    "test-top-ecc_doppler": 15, "test-top-safety_overrun_stall": 15, "test-top-spec_table_cal_slots": 15,
+    "test-top-ecc_table_windows": 15, "test-top-ecc_shadow": 15, "test-top-ecc_table_cal": 15,
+    "test-top-ecc_doppler_buffers": 15, "test-top-spec_table_iq_slots": 15, "test-top-ecc_table_iq": 15,
+    "test-e2e-ring_lastbins": 15, "test-top-safety_acc": 15, "test-top-abort_pair": 15, "test-top-safety_vec": 10,
+    "test-top-capture_dec4": 10, "test-top-safety_steer_reo": 10, "test-e2e-mimo_ddm4_k8": 10,
+    "test-top-meet_axi_frame_errors": 10, "test-top-safety_band": 10, "test-top-abort_reason_late": 10,
+    "test-top-late_axi_error": 10, "test-top-regs_locks": 10, "test-top-ecc_wbuf_record": 10,
+    "test-top-ring_same_settings": 10
 }
 
 
