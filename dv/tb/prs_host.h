@@ -50,6 +50,7 @@ class Host {
   // registers; each returns the number of accesses answered with PSLVERR
   unsigned configure();
   unsigned enable(bool on);
+  // writes word 0 and the words of the image that the slot does not hold already
   unsigned write_image(unsigned slot, const prs::Image &image);
   void place_steer(const SlotSetup &setup);
   bool commit(unsigned slot, uint32_t seal, bool at_frame = false, uint16_t frame = 0);
