@@ -124,14 +124,13 @@ Targets missed or not measured
        control units as gate models (about 657,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 53.9 minutes of wall time on two cores, over the
-       50 minutes kept as the project's bound and the half hour that the
-       requirements aim at.
-     - The suite with coverage is 86.0 CPU minutes, and its largest cases
-       already run the smallest frames that reach their points. The run
-       was made on the shared machine beside two layouts, on commit
-       9730ae7. Shared build steps were made cheaper (about 2.5 CPU
-       minutes), less than the new cases added.
+     - ``.ci/run`` took 45.8 minutes of wall time on two cores, within
+       the 50 minutes kept as the project's bound but over the half hour
+       that the requirements aim at.
+     - The suite with coverage is 74.7 CPU minutes and the mutants 9.5.
+       Most cases now run the smallest frames and the fewest frames that
+       reach their points, with the rest in the long targets. The run was
+       made on the shared machine beside two layouts, on commit 6abd19f.
        A new case must be paid for by shortening another.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 6-core machine

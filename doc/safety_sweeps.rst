@@ -17,6 +17,50 @@ ecc_cfar_buffers"`` passed again with no failed check: the ``cfar`` group (845 c
 ``ecc_cfar`` with every site (811) and ``ecc_cfar_buffers`` (65).
 The other groups were not rerun on it.
 
+The ECC cases that CI runs shortened were run with every site on the
+current RTL and tests (commit 6abd19f) with ``make ecc-sweep
+ECC_SWEEP_GROUPS= ECC_FULL_CASES=...``, and none failed a check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Core cycles
+     - Checks passed
+   * - ``ecc_front``
+     - 569,420
+     - 518
+   * - ``ecc_doppler``
+     - 503,106
+     - 492
+   * - ``ecc_dfft_delay``
+     - 1,018,304
+     - 245
+   * - ``ecc_dfft_delay_mid``
+     - 583,913
+     - 70
+   * - ``ecc_dfft_delay_stage2``
+     - 577,513
+     - 95
+   * - ``ecc_dfft_delay_long``
+     - 755,844
+     - 35
+   * - ``ecc_cfar``
+     - 856,865
+     - 794
+   * - ``ecc_cfar_band``
+     - 254,961
+     - 189
+   * - ``ecc_angle``
+     - 506,373
+     - 220
+   * - ``ecc_angle_acc``
+     - 473,823
+     - 227
+   * - ``safety_dwin_ct``
+     - 1,049,899
+     - 486
+
 ECC injection
 -------------
 

@@ -384,11 +384,12 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - clean: every net routed, 0 DRC violations, 43 % utilization with
        15 macros
    * - ``make pnr-prs_cube_wr``
-     -
-     -
-     -
-     -
-     - not run on the current RTL and constraints
+     - 23,963
+     - 4,675
+     - +55.6 / +384.2
+     - +62.7 / +20.3
+     - clean: every net routed, 0 DRC violations, 42 % utilization with
+       five macros
    * - ``make pnr-prs_post``
      -
      -
@@ -421,6 +422,15 @@ pointer synchronizer of the FIFO (+15.9 ps). The data crossing of the FIFO
 passes (2,732 violations after the first, then 212, 94, 5, 5 and 0) and
 took 1 hour 50 minutes on one thread at a peak of 9.2 GB, beside two other
 layouts on a machine with a 16 GB swap file.
+
+The ``prs_cube_wr`` run has its worst WC setup path from the range FFT data
+input (``rfft_cube_data``) to the exponent address register
+(``exp_addr_q``), the path that was also the worst before placement, and
+its worst hold path at both corners from the buffer's ECC address to the
+ECC event output register (+20.3 ps at BC). The detailed router needed five
+passes (5,416 violations after the first, then 716, 420, 16 and 0) and took
+2 hours 12 minutes on one thread at a peak of 7.7 GB, beside two other
+layouts.
 
 The ``prs_axi`` run routed on two threads. Global routing took 9 minutes
 and detailed routing 1 hour 41 minutes at a peak of 18.2 GB, over eight
@@ -831,6 +841,10 @@ unknown. No delays are annotated, so the check is functional only.
        each asserted and released), none unknown. ``s_axis_tready`` was low
        at the end of each reset and high at the end of each release. 210 MB
        and 4 CPU seconds
+   * - ``prs_ingress``, routed (``6_final.v`` of ``make
+       pnr-prs_ingress``, with ``GATE_NETLIST`` naming it)
+     - passed, 3,368 output samples of 4 outputs in the six phases, none
+       unknown
    * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
      - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
        28 CPU seconds
@@ -853,6 +867,9 @@ unknown. No delays are annotated, so the check is functional only.
        GATE_TOP=prs_cube_wr``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 260 MB and
        6 CPU seconds
+   * - ``prs_cube_wr``, routed (``6_final.v`` of ``make
+       pnr-prs_cube_wr``, with ``GATE_NETLIST`` naming it)
+     - passed, 1,772 output samples of 4 outputs, none unknown
    * - ``prs_top``, the whole block
      - not run, no netlist
 
@@ -1215,6 +1232,11 @@ test`` and CI, and with the binds into the gate model left out as above.
      - passed, 542,366 checks, 197,712 core cycles
      - 39, 0.4 GB
      - ``prs_ingress_chk``
+   * - ``test-dfe-gate GATE_NETLIST_prs_ingress=<routed netlist>``
+     - ``prs_ingress``, routed (46,369 generic gates)
+     - passed, 542,366 checks, 197,712 core cycles
+     -
+     - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
      - passed, 255,890 checks, 74 batches
@@ -1231,9 +1253,9 @@ netlist's. A wrapper built with ``-GWBUF_DEPTH=64`` on ``prs_axi`` stopped
 at elaboration with the size message.
 
 The gate models are of the netlists before placement (``1_2_yosys.v``), so
-buffering, resizing and clock trees of the layout are not in them. A routed
-netlist can be named with ``GATE_NETLIST_prs_<unit>``, but none of the
-current RTL was run. Verilator simulates two states with random initial values, so the
+buffering, resizing and clock trees of the layout are not in them, except
+in the run of ``test-dfe-gate`` on the routed ``prs_ingress`` netlist
+named with ``GATE_NETLIST_prs_ingress``. Verilator simulates two states with random initial values, so the
 runs above check function from random initial values, not X
 propagation, which the Icarus check covers for the reset sequence. No
 delays are annotated, so neither check is a timing check.
@@ -1560,29 +1582,13 @@ CI run time
 ``make ci`` builds the top-level model with lint and elaboration beside it,
 starts the mutants as soon as the suite leaves a core idle and runs the
 proofs after the coverage report while the mutants run. The latest
-measurement, ``.ci/run`` of commit a14354c from a clean clone with an empty
+measurement, ``.ci/run`` of commit 6abd19f from a clean clone with an empty
 HOME on cores 0 and 1 of the shared machine (``taskset -c 0,1``), passed in
-49.9 minutes of wall time with 82.5 CPU minutes in the suite (148 passed,
-2 known failures), coverage of 98.3 % of lines and 97.7 % of branches with
+45.8 minutes of wall time with 74.7 CPU minutes in the suite (154 passed,
+2 known failures), coverage of 98.4 % of lines and 97.8 % of branches with
 89 of 89 cover points, formal 14 of 14 and mutants 29 killed with M24
-waived (13.3 CPU minutes). A layout ran on other cores of the machine
-during it.
-
-An earlier ``.ci/run`` from a clean clone of the release candidate, with an empty HOME and limited to
-cores 0 and 1 of the shared 8-core machine (``taskset -c 0,1``), passed in
-76.5 minutes of wall time and 151 CPU minutes: lint and elaboration beside
-the top-level model build, the suite with coverage (134 passed, 2 known
-failures, about 63 minutes), coverage (98.3 % of lines, 97.6 % of branches,
-89 of 89 cover points), formal (11 of 11) and mutants (29 killed, M24
-waived, 28.2 CPU minutes). The machine's load was high during that run,
-with two syntheses, a layout and the acceptance runs on the other six
-cores.
-
-The best 2-core run, 59.2 minutes and 117 CPU minutes, was on the tree
-before the ``spec_*``, ``late_close_*`` and ``close_stray_beat`` cases, the
-present ``abort_reason_late`` and the new groups of ``test-rfft``,
-``test-dfft`` and ``test-angle``. It ran under a lighter load, and the same
-tests ran about a sixth faster in it than in the run before it.
+waived (9.5 CPU minutes). Two layouts and the acceptance runs used the
+other six cores during it, and the machine was swapping.
 
 Two ideas were measured and dropped. With coverage, the top-level model
 built with ``OPT_FAST=-O2`` ran ``test-top-commit`` (628,124 core cycles)
@@ -1640,32 +1646,24 @@ built without coverage, and each closes with its figure.
        ``accuracy_detect``. ``dv/tests/e2e/accuracy_sum.py`` sums the
        targets of the seed logs.
 
-``make switching`` passed on the release candidate's RTL with the narrowed
-check, in which a frame recorded before a racing commit settled fails only
-if it was checked against a profile it did not take. Its 1,004 frames were
-169 at 128 points CA, 169 GO, 183 decimation 2 SO, 157 two-transmitter OS,
-38 at 1,024 points, 145 at 64 Doppler points and 143 DDM. Every frame
-matched the model for the profile armed at its start, none was lost or
-dropped, and every frame after the 41 injected aborts was exact. Of the
-commits timed around a frame start, 118 were ordered before it (the latest
-11 cycles after the frame was queued) and 229 after it (the earliest 8
-cycles after). The four seeds took 46,681,412 core cycles in all. The
-harness spaces frames with a Doppler write-back rate of 0.508 beats per
-cycle, faster than the frame-timing rule allows, so its frames come closer
-together than the rule requires. The longest processing time seen was 0.76
-of the harness's bound. The counts of frames, commits, rejections and
-aborts are the same as in the run on the tree before the last changes to
-``prs_rfft``, ``prs_angle``, ``prs_dfft`` and ``prs_seq``.
+``make switching`` passed on the current RTL. Its 1,004 frames matched the
+model for the profile armed at the start of each, none was lost or
+dropped, and every frame after the 41 injected aborts (14 framing, 27 ECC)
+was exact. A frame recorded before a racing commit settled fails only if it
+was checked against a profile it did not take. The four seeds took
+52,935,546 core cycles in all. The harness spaces frames with a Doppler
+write-back rate of 0.508 beats per cycle, faster than the frame-timing rule
+allows, so its frames come closer together than the rule requires. The
+longest processing time seen was 0.77 of the harness's bound.
 
 ``make latency`` and ``make fullrate`` passed on the release candidate's
 RTL, taking 2,977,309 core cycles (``latency``) and 4,850,283
-(``fullrate``). ``make accuracy`` was run in two parts,
-``ACCURACY_SEEDS="2 3 4"`` and ``ACCURACY_SEEDS="5 6 7"``, because four
-cores were shared with the other runs. Each part alone fails its own count
-of at least 500 targets, and the README figure is the sum of the six seed
-logs by the target's own summing script. Each seed took about 2.51 million
-core cycles and the single-transmitter run 531,977.
-``test-e2e-accuracy_sqnr`` was run on the same build.
+(``fullrate``).
+
+``make accuracy`` passed on the current RTL with ``ACCURACY_PARALLEL=2``.
+It matched 549 of 549 targets over the six seeds and 37 of 37 in the
+single-transmitter run. Each seed took about 2.51 million core cycles and
+the single-transmitter run 531,798.
 
 Safety sweeps
 -------------
@@ -1727,14 +1725,12 @@ lists them under CI and long versions.
 
 * ``make top-long`` runs the top-level cases of ``TOP_LONG_CASES`` whole
   with ``--opt all=1``, among them ``capture_1024``, whose frame CI runs
-  inside ``sizes``. It has not been run whole. Its cases
-  ``late_close_doppler``, ``late_close_gather``, ``late_close_ring`` and
-  ``close_stray_beat`` were each run alone with ``--opt all=1`` on seed 1
-  and passed. Some CI cases lost a leading good frame, which the long
+  inside ``sizes``. On commit 6abd19f its 27 cases were run on seed 1 in
+  two halves side by side (``TOP_LONG_CASES`` naming each half), and every
+  case passed. Some CI cases lost a leading good frame, which the long
   versions of ``ecc_multi``, ``errpair_sources``, ``safety_dwin_ct``,
   ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and the ECC
-  table, shadow and absent-RAM cases keep. Each of these was run alone with
-  ``--opt all=1`` on seed 1 after the cut and passed.
+  table, shadow and absent-RAM cases keep.
 * ``make dfft-full`` runs the whole case list of ``test-dfft`` at its
   original sizes. It has no recorded run on the release candidate.
 * ``make dfft-band-sweep`` injects a double-bit error into every

@@ -1211,9 +1211,9 @@ testbench. The reference model is compiled once into an archive that the
 harnesses and unit testbenches link, by the first target that needs it.
 Verilator's run-time library is compiled the same way for the unit
 testbenches, once for those built with ``--timing`` and once for the
-others. The table gives the times of ``.ci/run`` of commit 1102240 from a
+others. The table gives the times of ``.ci/run`` of commit 6abd19f from a
 clean clone on two cores (``taskset -c 0,1``) of the shared machine, with
-coverage, 144 targets and 4606 CPU seconds in all. The CPU time of one target
+coverage, 156 targets and 4,484 CPU seconds in all. The CPU time of one target
 varies by up to a factor of two with the load of the machine, so two runs
 are best compared on the core cycles that every top-level case prints.
 
@@ -1222,296 +1222,134 @@ are best compared on the core cycles that every top-level case prints.
 
    * - Target
      - CPU seconds
-   * - ``test-top-commit``
-     - 438
-   * - ``test-dfft``
-     - 233
-   * - ``test-angle``
-     - 131
    * - ``test-top-ecc_dfft_delay_long``
-     - 128
-   * - ``test-dfft-reduced``
-     - 104
+     - 427
+   * - ``test-dfft``
+     - 195
+   * - ``test-angle``
+     - 106
+   * - ``test-top-commit``
+     - 95
    * - ``test-e2e-mimo_tdm12_fast``
-     - 99
-   * - ``test-prim``
-     - 74
-   * - ``test-top-close_refused``
+     - 89
+   * - ``test-dfft-reduced``
+     - 75
+   * - ``test-top-ecc_fifo_marker``
      - 74
    * - ``test-top-safety_dfft_dly``
-     - 70
-   * - ``test-top-ecc_angle``
-     - 66
-   * - ``test-switch-short``
+     - 71
+   * - ``test-top-ecc_fifo_queue``
+     - 68
+   * - ``test-cfar-fifo_fail``
      - 64
-   * - ``test-rfft``
+   * - ``test-top-fifo_queue``
      - 59
-   * - ``test-e2e-accuracy_mimo``
-     - 56
+   * - ``test-switch-short``
+     - 58
    * - ``test-top-sizes``
-     - 56
-   * - ``test-angle-reduced``
      - 53
    * - ``test-top-ecc_same_cycle``
+     - 52
+   * - ``test-e2e-accuracy_mimo``
+     - 51
+   * - ``test-top-close_refused``
      - 50
-   * - ``test-e2e-ring_full``
-     - 49
-   * - ``test-e2e-mimo_tdm8_padded``
-     - 49
    * - ``test-top-fullrate``
-     - 48
-   * - ``test-top-commit_frame_passed``
+     - 50
+   * - ``test-e2e-mimo_tdm8_padded``
+     - 50
+   * - ``test-top-ecc_fifo_detection``
      - 46
-   * - ``test-rfft-reduced``
+   * - ``test-top-ecc_angle``
+     - 45
+   * - ``test-top-inflight_worst``
+     - 45
+   * - ``test-top-ring_poison``
      - 45
    * - ``test-top-abort_process``
+     - 45
+   * - ``test-rfft``
      - 44
-   * - ``test-top-ecc_fifo_frame``
-     - 43
    * - ``test-top-inflight_timing``
+     - 44
+   * - ``test-top-commit_frame_passed``
      - 43
    * - ``test-top-ecc_multi``
-     - 42
-   * - ``test-cfar-fifo_frame``
-     - 42
-   * - ``test-top-inflight_worst``
      - 41
-   * - ``test-seq-reduced``
-     - 39
-   * - ``test-top-safety_abort_reason``
-     - 39
-   * - ``test-seq``
-     - 39
-   * - ``test-axi``
-     - 39
-   * - ``test-top-errpair``
-     - 39
-   * - ``test-top-timing_rule``
-     - 36
-   * - ``test-top-framing``
-     - 36
-   * - ``test-top-ecc_dfft_delay``
-     - 36
-   * - ``test-e2e-accuracy_detect``
-     - 36
-   * - ``test-top-ecc_dfft_delay_stage2``
-     - 35
-   * - ``test-top-ecc_cfar_band``
-     - 34
-   * - ``test-top-safety_acc``
-     - 34
-   * - ``test-top-safety_rwin_dly``
-     - 34
-   * - ``test-top-ecc_dfft_delay_mid``
-     - 34
+   * - ``test-top-ecc_fifo_frame``
+     - 40
+   * - ``test-e2e-ring_full``
+     - 40
    * - ``test-top-close_stray_beat``
-     - 34
-   * - ``test-top-late_close_doppler``
-     - 34
-   * - ``test-top-late_close_gather``
-     - 34
-   * - ``test-top-ecc_cfar_band_double``
-     - 33
-   * - ``test-top-late_close_ring``
-     - 33
-   * - ``test-e2e-mimo_ddm_to_tdm``
-     - 32
-   * - ``test-top-abort_doppler``
-     - 32
-   * - ``test-top-spec_table_cal_slots``
-     - 32
+     - 39
+   * - ``test-top-safety_rwin_dly``
+     - 39
    * - ``test-top-ring_tail_check``
+     - 38
+   * - ``test-top-timing_rule``
+     - 38
+   * - ``test-e2e-mimo_ddm_to_tdm``
+     - 35
+   * - ``test-e2e-accuracy_detect``
+     - 35
+   * - ``test-top-ecc_cfar_band_double``
+     - 35
+   * - ``test-top-framing``
+     - 33
+   * - ``test-top-errpair``
      - 32
-   * - ``test-dfe``
+   * - ``test-e2e-ring_overlap``
      - 32
-   * - ``test-top-spec_table_iq_slots``
-     - 31
-   * - ``test-e2e-mimo_ddm12_k16``
-     - 31
-   * - ``test-top-safety_band``
-     - 30
-   * - ``test-top-ecc_angle_acc``
-     - 30
-   * - ``test-e2e-mimo_ddm_arm_limit``
-     - 30
-   * - ``test-top-ecc_cfar_fold``
-     - 30
-   * - ``test-top-safety_vec``
-     - 29
-   * - ``test-top-ready_powerup``
-     - 29
+   * - ``test-top-watchdog``
+     - 32
+   * - ``test-top-safety_abort_reason``
+     - 32
    * - ``test-e2e-axi_error``
+     - 31
+   * - ``test-top-abort_watchdog``
+     - 31
+   * - ``test-top-late_close_ring``
+     - 31
+   * - ``test-top-reset_edges``
+     - 30
+   * - ``test-top-errpair_sources``
+     - 30
+   * - ``test-top-resets``
+     - 30
+   * - ``test-top-late_close_gather``
+     - 30
+   * - ``test-top-late_close_doppler``
+     - 30
+   * - ``test-e2e-mimo_ddm12_k16``
      - 29
    * - ``test-top-ecc_cfar``
      - 29
-   * - ``test-top-abort_watchdog``
+   * - ``test-top-ecc_angle_acc``
      - 29
-   * - ``test-top-errpair_sources``
-     - 28
-   * - ``test-e2e-ring_overlap``
-     - 28
-   * - ``test-top-reset_edges``
-     - 28
-   * - ``test-top-resets``
-     - 27
-   * - ``test-top-watchdog``
-     - 27
-   * - ``test-top-safety_overrun_stall``
-     - 26
-   * - ``test-top-ecc_front_buffers``
-     - 25
+   * - ``test-e2e-mimo_ddm_arm_limit``
+     - 29
    * - ``test-top-capture_512``
-     - 25
-   * - ``test-e2e-mimo_tdm4_padded``
-     - 24
-   * - ``test-top-abort_overrun``
-     - 24
-   * - ``test-top-inflight`` (known failure)
-     - 24
-   * - ``test-top-ecc_front``
-     - 24
-   * - ``test-top-safety_dwin_ct``
-     - 23
-   * - ``test-top-ecc_absent``
-     - 23
+     - 29
    * - ``test-top-abort_capture``
-     - 23
-   * - ``test-top-ecc_doppler``
-     - 22
+     - 28
+   * - ``test-cfar-modes_reduced``
+     - 27
+   * - ``test-top-ecc_dfft_delay``
+     - 27
+   * - ``test-e2e-mimo_tdm4_padded``
+     - 27
+   * - ``test-top-inflight``
+     - 27
    * - ``test-e2e-ring_sizes``
-     - 22
-   * - ``test-top-ecc_shadow``
-     - 21
-   * - ``test-top-ecc_doppler_buffers``
-     - 21
-   * - ``test-top-watermark``
-     - 20
-   * - ``test-top-ecc_table_cal``
-     - 20
-   * - ``test-top-ecc_table_iq``
-     - 20
-   * - ``test-top-ecc_table_windows``
-     - 20
-   * - ``test-e2e-steer_crc``
-     - 19
-   * - ``test-top-meet_axi_frame_errors``
-     - 19
-   * - ``test-top-abort_pair``
-     - 17
-   * - ``test-top-abort_reason_late``
-     - 17
-   * - ``test-top-ring_same_settings``
-     - 17
-   * - ``test-e2e-ring_lastbins``
-     - 16
-   * - ``test-top-capture_dec4``
-     - 16
-   * - ``test-top-late_axi_error``
-     - 16
-   * - ``test-e2e-mimo_ddm4_k8``
-     - 16
-   * - ``test-top-safety_steer_reo``
-     - 16
-   * - ``test-top-regs_locks``
-     - 15
-   * - ``test-top-gap_midchirp``
-     - 14
-   * - ``test-top-abort_at_close``
-     - 14
-   * - ``test-top-chirp_timeout``
-     - 14
-   * - ``test-model``
-     - 14
-   * - ``test-top-cover_modes``
-     - 13
-   * - ``test-top-abort_beam``
-     - 12
-   * - ``test-e2e-ring_basic``
-     - 12
-   * - ``test-top-ecc_doppler_ct``
-     - 12
-   * - ``test-top-safety_rfft_pair``
-     - 12
-   * - ``test-top-ecc_cfar_lines``
-     - 12
-   * - ``test-top-watermark_short``
-     - 12
-   * - ``test-top-capture_128``
-     - 12
-   * - ``test-top-ecc_data_post``
-     - 12
-   * - ``test-e2e-ring_empty``
-     - 11
-   * - ``test-top-ecc_cfar_buffers``
-     - 11
-   * - ``test-top-ecc_data_cfar``
-     - 11
-   * - ``test-top-ecc_front_delay``
-     - 11
-   * - ``test-top-ecc_data_rfft``
-     - 11
-   * - ``test-top-ecc_data_angle``
-     - 11
-   * - ``test-top-ecc_data_cube``
-     - 11
-   * - ``test-top-spec_log_frames``
-     - 11
-   * - ``test-top-ecc_data_dfft``
-     - 11
-   * - ``test-top-pipeline``
-     - 11
-   * - ``test-top-meet_no_half_at_frame``
-     - 11
-   * - ``test-top-capture_dec2``
-     - 11
-   * - ``test-top-overrun``
-     - 11
-   * - ``test-top-spec_commit_capture``
-     - 10
-   * - ``test-e2e-accuracy_sqnr``
-     - 10
-   * - ``test-top-meet_port_limit``
-     - 10
-   * - ``test-model-scene``
-     - 10
-   * - ``test-top-meet_no_half``
-     - 10
-   * - ``test-top-meet_enable``
-     - 10
-   * - ``test-top-meet_commit_abort``
-     - 10
-   * - ``test-top-meet_axi_errors``
-     - 10
-   * - ``test-e2e-ring_single``
-     - 8
-   * - ``test-top-capture_blank``
-     - 8
-   * - ``test-top-ecc_double``
-     - 8
-   * - ``test-top-drain``
-     - 8
-   * - ``test-top-ecc``
-     - 8
-   * - ``test-top-meet_regs``
-     - 8
-   * - ``test-dfft-abort_next``
-     - 7
-   * - ``test-top-meet_abort_order``
-     - 5
-   * - ``test-top-spec_seq_bound``
-     - 5
-   * - ``test-top-meet_ring_tail``
-     - 4
-   * - ``test-top-spec_irq_head``
-     - 4
-   * - ``test-top-meet_irq_clears``
-     - 2
-   * - ``test-model-ddm_headroom`` (known failure)
-     - 2
-   * - ``test-top-apb``
-     - 1
-   * - all 144 targets
-     - 4,606
+     - 27
+   * - ``test-top-ecc_cfar_fold``
+     - 26
+   * - ``test-top-ecc_absent``
+     - 26
+   * - the other 94 targets
+     - 1,300
+   * - all 156 targets
+     - 4,484
 
 Coverage
 --------
