@@ -390,12 +390,13 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - +62.7 / +20.3
      - clean: every net routed, 0 DRC violations, 42 % utilization with
        five macros
-   * - ``make pnr-prs_post``
-     -
-     -
-     -
-     -
-     - not run on the current RTL and constraints
+   * - ``make pnr-prs_post PNR_ROUTE_CORES=2``
+     - 71,068
+     - 11,107
+     - **-13.7** / +337.2
+     - +66.0 / +22.6
+     - fails WC setup on one path (below). Every net routed, 0 DRC
+       violations, 57 % utilization with five macros
    * - ``make pnr-prs_seq``
      -
      -
@@ -421,7 +422,7 @@ pointer synchronizer of the FIFO (+15.9 ps). The data crossing of the FIFO
 (``set_max_delay``) has +1,457.8 ps at WC. The detailed router needed six
 passes (2,732 violations after the first, then 212, 94, 5, 5 and 0) and
 took 1 hour 50 minutes on one thread at a peak of 9.2 GB, beside two other
-layouts on a machine with a 16 GB swap file.
+layouts.
 
 The ``prs_cube_wr`` run has its worst WC setup path from the range FFT data
 input (``rfft_cube_data``) to the exponent address register
@@ -432,6 +433,20 @@ passes (5,416 violations after the first, then 716, 420, 16 and 0) and took
 2 hours 12 minutes on one thread at a peak of 7.7 GB, beside two other
 layouts.
 
+The ``prs_post`` run fails setup at WC by 13.7 ps on the path from the write
+response input (``axi_post_wrsp``) through the response check and the
+record-rewrite select to the SECDED encoder and the write data of a ring
+buffer macro (``u_ring/u_buf_ram``). The input delay takes 608.7 ps (35 %)
+after a register leaf of the unit's tree at 304.6 ps, while the macro's
+clock arrives at 270.3 ps, and the logic after the port takes 1,019.7 ps.
+The flow's repair steps left the path failing. A register on the response
+ahead of its check, or on the select ahead of the encoder, would cut the
+path. Either changes the RTL and needs a new layout, which was not made. The worst hold
+path at both corners runs from ``u_ring/read_tag_q`` to the ECC event
+output register. The detailed router needed five passes (12,302 violations
+after the first, then 971, 453, 2 and 0) and took 1 hour 57 minutes on two
+threads at a peak of 18.0 GB, beside two other layouts.
+
 The ``prs_axi`` run routed on two threads. Global routing took 9 minutes
 and detailed routing 1 hour 41 minutes at a peak of 18.2 GB, over eight
 passes (10,952 violations after the first, then 1,211, 673, 16, 7, 6, 6 and
@@ -441,11 +456,6 @@ entry ``u_rd/u_ar.entry_q``. The worst hold path at both corners runs from
 ``u_wr/read_tag_q`` to the write-buffer ECC event register, with +2.2 ps at
 BC.
 
-The earlier layouts of ``prs_cube_wr`` (28,037 cells) and ``prs_post``
-(71,200 cells) were clean at both corners, but on the RTL before the write
-strobes moved to the burst request and before poisoned record writes were
-written again, and with the earlier port delays (a 30 % minimum input
-delay with no far-side insertion). They do not describe the current units.
 
 Router memory
 ~~~~~~~~~~~~~
@@ -573,10 +583,14 @@ iterations need about two more hours.
 10.6 MB for ``prs_axi``, so a denser core saves less router memory than its
 die area suggests.
 
-Two layouts fit beside each other only while their dies together stay
-well below that of ``prs_axi`` (26,600 µm\ :sup:`2`), which holds for
-``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` but for none of the
-larger units.
+Two layouts fit in the machine's memory beside each other only while their
+dies together stay well below that of ``prs_axi`` (26,600 µm\ :sup:`2`),
+which holds for ``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` but
+for none of the larger units. With swap files of 32 GB on the machine, the
+``prs_post``, ``prs_cube_wr`` and ``prs_ingress`` routers ran side by side
+and each finished, with up to 10.4 GB swapped out at a time. The
+``prs_cube_wr`` router was stopped for about ten minutes of it, while the
+``prs_post`` router grew.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -861,8 +875,9 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_post``, synthesized (``make gate-xreset GATE_TOP=prs_post``)
      - passed, 2,215 output samples of 5 outputs, none unknown. 750 MB and
        20 CPU seconds
-   * - ``prs_post``, routed
-     - not run on the current RTL, which has no layout yet
+   * - ``prs_post``, routed (``6_final.v`` of ``make pnr-prs_post
+       PNR_ROUTE_CORES=2``, with ``GATE_NETLIST`` naming it)
+     - passed, 2,215 output samples of 5 outputs, none unknown
    * - ``prs_cube_wr``, synthesized (``make gate-xreset
        GATE_TOP=prs_cube_wr``)
      - passed, 1,772 output samples of 4 outputs, none unknown. 260 MB and
@@ -873,13 +888,12 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_top``, the whole block
      - not run, no netlist
 
-The routed ``prs_post`` netlist, written hierarchically by the flow, gave
-two cell instances the names of ports of their divider module, which Verilog
-forbids and which Icarus and Yosys refuse. ``syn/netlist_names.py`` writes a
-copy with those instances renamed, and the check is run on the copy. The
-routed netlist of the RTL before poisoned record writes were written again
-passed the check and, as a gate model, ``test-angle``. Neither was run on a
-routed netlist of the current RTL.
+The flow writes the routed netlists hierarchically, and it can give a cell
+instance the name of a port of its module (two instances of the divider in
+an earlier ``prs_post`` layout), which Verilog forbids and which Icarus and
+Yosys refuse. ``syn/netlist_names.py`` writes a copy with such instances
+renamed, and the routed checks run on the copy. The current routed
+netlists needed no renaming.
 
 ``prs_seq``, ``prs_post`` and ``prs_cube_wr`` have the core reset only, so
 the ingress phases do not apply to them either. ``post_angle_ready`` of
