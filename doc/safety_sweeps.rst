@@ -2,7 +2,7 @@ Safety sweeps
 =============
 
 The sweeps below run the long versions of the safety cases. Every run on
-this page used the RTL of commit 9c94015, which holds the detection FIFO
+this page that names no other commit used the RTL of commit 9c94015, which holds the detection FIFO
 frame queue of ``prs_cfar``, with seed 1 unless a seed is named, and the
 command of each target with one group, case or seed per process. The
 commits after it add the size parameters of the large units and of
@@ -338,7 +338,7 @@ Abort matrix
 ------------
 
 ``make abort-sweep`` runs the four abort cases with every cell of their
-matrices for seeds 2 to 9. Each cell aborts one frame from one source while
+matrices for seeds 2 to 9. The table is of commit 6abd19f. Each cell aborts one frame from one source while
 the previous frame is in a given state, and requires the victim's record
 with its reason, the drain of its bursts and an exact next frame.
 
@@ -352,7 +352,7 @@ with its reason, the drain of its bursts and an exact next frame.
 
    * - ``abort_capture``
      - 12
-     - 972,834 to 985,873
+     - 972,834 to 986,143
      - 96 of 96 cells pass
 
    * - ``abort_overrun``
@@ -362,12 +362,12 @@ with its reason, the drain of its bursts and an exact next frame.
 
    * - ``abort_process``
      - 8
-     - 507,580 to 510,595
+     - 465,341 to 468,280
      - 64 of 64 cells pass
 
    * - ``abort_watchdog``
      - 4
-     - 448,568 to 448,624
+     - 448,589 to 450,099
      - 32 of 32 cells pass
 
 Long cases
@@ -375,7 +375,7 @@ Long cases
 
 ``make top-long`` runs the cases whose CI runs take a sample of a sweep or
 leave out a leading frame, each whole (``--opt all=1``), and
-``capture_1024``.
+``capture_1024``. The table is of commit 6abd19f, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -386,8 +386,8 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - Result
 
    * - ``commit``
-     - 866,864
-     - 493
+     - 871,065
+     - 496
      - pass
 
    * - ``framing``
@@ -396,12 +396,12 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``errpair``
-     - 364,605
+     - 364,606
      - 196
      - pass
 
    * - ``commit_frame_passed``
-     - 1,132,025
+     - 996,923
      - 470
      - pass
 
@@ -416,7 +416,7 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``safety_vec``
-     - 258,463
+     - 258,722
      - 99
      - pass
 
@@ -426,17 +426,17 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``meet_axi_frame_errors``
-     - 122,742
+     - 122,713
      - 56
      - pass
 
    * - ``ecc_multi``
-     - 281,387
-     - 159
+     - 245,328
+     - 164
      - pass
 
    * - ``errpair_sources``
-     - 203,888
+     - 197,747
      - 116
      - pass
 
@@ -471,17 +471,54 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``close_stray_beat``
-     - 1,012,565
+     - 1,012,573
      - 456
      - pass
 
    * - ``close_refused``
-     - 1,137,757
+     - 1,137,776
      - 329
      - pass
 
-The ``safety_vec`` row was measured on commit 099d6d7 (``make
-test-top-safety_vec TOP_OPTS="--opt all=1"``).
+   * - ``fifo_queue``
+     - 432,788
+     - 116
+     - pass
+
+   * - ``inflight_worst``
+     - 249,354
+     - 126
+     - pass
+
+   * - ``inflight_timing``
+     - 249,073
+     - 126
+     - pass
+
+   * - ``ready_powerup``
+     - 0
+     - 5
+     - pass
+
+   * - ``safety_overrun_stall``
+     - 144,396
+     - 81
+     - pass
+
+   * - ``safety_abort_reason``
+     - 213,812
+     - 68
+     - pass
+
+   * - ``ring_poison``
+     - 300,106
+     - 99
+     - pass
+
+   * - ``safety_acc``
+     - 187,658
+     - 69
+     - pass
 
 ``make dfft-full`` ran the Doppler FFT unit testbench with every case at
 its full size: 36,115,847 checks, no failure.

@@ -1256,6 +1256,12 @@ test`` and CI, and with the binds into the gate model left out as above.
      - passed, 255,890 checks, 74 batches
      - 325, 1.4 GB
      - ``prs_post_chk``, ``prs_post_prop``
+   * - ``test-angle-gate GATE_NETLIST_prs_post=<routed netlist>``
+     - ``prs_post``, routed (166,409 generic gates, its buffers removed by
+       the conversion)
+     - passed, 255,890 checks, 74 batches
+     - 269, 1.2 GB
+     - ``prs_post_chk``, ``prs_post_prop``
 
 Each gate run printed exactly the lines of its RTL run (``make test-axi``,
 ``make test-dfe`` and ``make test-angle``). ``test-seq-gate`` was not run
@@ -1268,8 +1274,9 @@ at elaboration with the size message.
 
 The gate models are of the netlists before placement (``1_2_yosys.v``), so
 buffering, resizing and clock trees of the layout are not in them, except
-in the run of ``test-dfe-gate`` on the routed ``prs_ingress`` netlist
-named with ``GATE_NETLIST_prs_ingress``. Verilator simulates two states with random initial values, so the
+in the runs of ``test-dfe-gate`` and ``test-angle-gate`` on the routed
+``prs_ingress`` and ``prs_post`` netlists named with
+``GATE_NETLIST_prs_<unit>``. Verilator simulates two states with random initial values, so the
 runs above check function from random initial values, not X
 propagation, which the Icarus check covers for the reset sequence. No
 delays are annotated, so neither check is a timing check.
