@@ -482,6 +482,13 @@ Weaknesses of the verification
        ``ANGLE_VEC`` 27, ``ANGLE_ACC`` 21, ``DFFT_DLY`` 10 at 256 Doppler
        points).
      - Every instance is left to ``make ecc-sweep``, for CI time.
+   * - Frame after a Doppler delay-line victim in CI
+     - In the CI versions of the ``ecc_dfft_delay`` cases the frame after
+       the victim is the 32-point frame of slot 1, which uses none of the
+       delay lines of stages 0 to 3, so CI does not show the victim's line
+       working in the next frame.
+     - The long versions (``make ecc-sweep``) follow each victim with a
+       frame of its own size, for CI time.
    * - CI samples of switching
      - ``test-switch-short`` runs 9 frames and reaches three of the seven
        profiles, so switching into GO-CFAR, 1,024-point, 64-point Doppler

@@ -862,6 +862,9 @@ unknown. No delays are annotated, so the check is functional only.
    * - ``prs_axi``, synthesized (``make gate-xreset GATE_TOP=prs_axi``)
      - passed, 4,873 output samples of 11 outputs, none unknown. 660 MB and
        28 CPU seconds
+   * - ``prs_axi``, routed (``6_final.v`` of ``make pnr-prs_axi
+       PNR_ROUTE_CORES=2``, with ``GATE_NETLIST`` naming it)
+     - passed, 4,873 output samples of 11 outputs, none unknown
    * - ``prs_safe_regs``, synthesized (``make gate-xreset
        GATE_TOP=prs_safe_regs``)
      - passed, 4,430 output samples of 10 outputs, none unknown. The unit
@@ -1241,6 +1244,12 @@ test`` and CI, and with the binds into the gate model left out as above.
      - 87, 0.8 GB
      - ``prs_axi_chk``, ``prs_axi_ids_prop`` (two binds),
        ``prs_axi_arb_prop``
+   * - ``test-axi-gate GATE_NETLIST_prs_axi=<routed netlist>``
+     - ``prs_axi``, routed (150,913 generic gates)
+     - passed, 19 of 19 phases, 3,616,003 checks, 188,103 cycles
+     - 110, 0.8 GB
+     - ``prs_axi_chk``, ``prs_axi_ids_prop`` (two binds),
+       ``prs_axi_arb_prop``
    * - ``test-dfe-gate``
      - ``prs_ingress``
      - passed, 542,366 checks, 197,712 core cycles
@@ -1249,7 +1258,7 @@ test`` and CI, and with the binds into the gate model left out as above.
    * - ``test-dfe-gate GATE_NETLIST_prs_ingress=<routed netlist>``
      - ``prs_ingress``, routed (46,369 generic gates)
      - passed, 542,366 checks, 197,712 core cycles
-     -
+     - not recorded
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
@@ -1274,9 +1283,9 @@ at elaboration with the size message.
 
 The gate models are of the netlists before placement (``1_2_yosys.v``), so
 buffering, resizing and clock trees of the layout are not in them, except
-in the runs of ``test-dfe-gate`` and ``test-angle-gate`` on the routed
-``prs_ingress`` and ``prs_post`` netlists named with
-``GATE_NETLIST_prs_<unit>``. Verilator simulates two states with random initial values, so the
+in the runs of ``test-axi-gate``, ``test-dfe-gate`` and ``test-angle-gate``
+on the routed ``prs_axi``, ``prs_ingress`` and ``prs_post`` netlists named
+with ``GATE_NETLIST_prs_<unit>``. Verilator simulates two states with random initial values, so the
 runs above check function from random initial values, not X
 propagation, which the Icarus check covers for the reset sequence. No
 delays are annotated, so neither check is a timing check.
