@@ -71,10 +71,10 @@ set_load 4 [all_outputs]
 
 # clock domain crossing
 # the only paths between the clocks are the asynchronous FIFO in prs_ingress (gray pointers, the
-# storage it reads and the four handshake flags of its resets) and the core reset input that
-# closes s_axis_tready. The FIFO paths are bounded by one core_clk period, data path only, so a
-# gray pointer changes by one step at a time at the far synchronizer and the storage word is
-# settled before its pointer is seen.
+# storage it reads and the four handshake flags of its resets) and the core reset, which reaches
+# the ingress side only at the asynchronous clear of its reset synchronizer. Those paths are
+# bounded by one core_clk period, data path only, so a gray pointer changes by one step at a time
+# at the far synchronizer and the storage word is settled before its pointer is seen.
 if { $ing_domain } {
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks ing_clk] -to [get_clocks core_clk]
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks ing_clk]
@@ -83,11 +83,4 @@ if { $ing_domain } {
   # unrelated clocks means nothing for hold
   set_false_path -hold -from [get_clocks ing_clk] -to [get_clocks core_clk]
   set_false_path -hold -from [get_clocks core_clk] -to [get_clocks ing_clk]
-
-  # The core reset input closes s_axis_tready asynchronously. Its release cannot open the port,
-  # because the FIFO handshake keeps it closed for several cycles of both clocks after it.
-  set ready_port [get_ports -quiet s_axis_tready]
-  if { [llength $ready_port] > 0 } {
-    set_false_path -from [get_ports core_rst_n] -to $ready_port
-  }
 }

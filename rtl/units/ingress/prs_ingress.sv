@@ -38,9 +38,13 @@ module prs_ingress
   logic [BEAT_W-1:0] fifo_rd_data;
   logic              fifo_rd_side_ready;
 
+  // The ingress side is held in reset by either reset input. A core reset closes the write side of
+  // the FIFO at its assertion, and its release reaches this domain only through this synchronizer,
+  // two ing_clk edges after it. The write side then runs the handshake as after its own reset, so
+  // the port stays closed until the handshake has completed, however short the core reset was.
   prs_rst_sync u_ing_rst_sync (
       .clk      (ing_clk),
-      .rst_in_n (ing_rst_n),
+      .rst_in_n (ing_rst_n & core_rst_n),
       .rst_out_n(ing_rst_sync_n)
   );
 
@@ -58,11 +62,10 @@ module prs_ingress
 
   assign fifo_wr_valid = s_axis_tvalid & (~ing_discard_q | ing_frame_start);
 
-  // Both reset inputs close the port directly as well. The write side learns of a core reset only
-  // through its synchronizer, and in a two-state simulation a synchronizer output that powers up low
-  // never falls, so the flops behind it keep their power-up value until the first clock edge. A beat
-  // written in the cycles before the write side closes is cleared with its pointer.
-  assign s_axis_tready = fifo_wr_ready & ing_rst_n & core_rst_n;
+  // The ingress reset input also closes the port directly. In a two-state simulation a
+  // synchronizer output that powers up low never falls, so the flops behind it keep their power-up
+  // value until the first clock edge.
+  assign s_axis_tready = fifo_wr_ready & ing_rst_n;
 
   prs_async_fifo #(
       .DATA_W    (BEAT_W),

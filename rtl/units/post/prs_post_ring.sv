@@ -123,6 +123,24 @@ module prs_post_ring
   assign post_axi_wr.last_byte = '1;
   assign req_pop               = post_axi_wr_valid && axi_post_wr_ready;
 
+  // Write responses are registered on entry: the response check reaches the frame record data and
+  // so the buffer's ecc encoder, which leaves no room for the port budget. Every use below, the
+  // outstanding count included, sees the same registered response.
+  logic        wrsp_valid_q;
+  prs_wr_rsp_t wrsp_q;
+
+  always_ff @(posedge core_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      wrsp_valid_q <= 1'b0;
+      wrsp_q       <= '0;
+    end else begin
+      wrsp_valid_q <= axi_post_wrsp_valid;
+      if (axi_post_wrsp_valid) begin
+        wrsp_q <= axi_post_wrsp;
+      end
+    end
+  end
+
   // outstanding bursts
   logic [BURST_W+1:0] outstanding_q;
 
@@ -130,17 +148,17 @@ module prs_post_ring
     if (!core_rst_n) begin
       outstanding_q <= '0;
     end else begin
-      outstanding_q <= outstanding_q + (BURST_W + 2)'(req_pop) - (BURST_W + 2)'(axi_post_wrsp_valid);
+      outstanding_q <= outstanding_q + (BURST_W + 2)'(req_pop) - (BURST_W + 2)'(wrsp_valid_q);
     end
   end
 
-  assign ring_post_wr_err       = axi_post_wrsp_valid && axi_post_wrsp.err;
-  assign ring_post_wr_err_frame = axi_post_wrsp.tag.frame;
-  assign ring_post_wr_poison    = axi_post_wrsp_valid && axi_post_wrsp.poison;
+  assign ring_post_wr_err       = wrsp_valid_q && wrsp_q.err;
+  assign ring_post_wr_err_frame = wrsp_q.tag.frame;
+  assign ring_post_wr_poison    = wrsp_valid_q && wrsp_q.poison;
 
   // bursts are answered in count only, and their identity marks only the frame record
   logic unused_burst;
-  assign unused_burst = ^axi_post_wrsp.burst[BURST_ID_W-1:1];
+  assign unused_burst = ^wrsp_q.burst[BURST_ID_W-1:1];
 
   // data channel: beats read from the buffer in order into a small skid fifo
   // the data channel needs only the burst length, tag and record flag
@@ -250,8 +268,7 @@ module prs_post_ring
   end
 
   // a frame record read uncorrectable here, or answered poisoned, must not be published
-  assign ring_post_record_bad = (axi_post_wrsp_valid && axi_post_wrsp.poison
-                                 && axi_post_wrsp.burst[0]) || (read_q_valid && buf_uncorr
+  assign ring_post_record_bad = (wrsp_valid_q && wrsp_q.poison && wrsp_q.burst[0]) || (read_q_valid && buf_uncorr
                                  && read_record_q);
 
   always_ff @(posedge core_clk or negedge core_rst_n) begin
