@@ -20,7 +20,7 @@ $(INGRESS_BUILD)/Vingress_tb: $(INGRESS_SOURCES) $(COVERAGE_MODE) $(COVERAGE_CON
 	  --Mdir $(@D) --top-module ingress_tb -o Vingress_tb $(INGRESS_SOURCES) > $(@D)/build.log 2>&1 \
 	  || (tail -40 $(@D)/build.log; exit 1)
 
-# ingress resets on core_clk edges and core resets on ing_clk edges, with every synchronizer taking
-# a change one cycle late at random
+# ingress resets on core_clk edges, core resets on ing_clk edges and short core resets between the
+# edges of both clocks, with every synchronizer taking a change one cycle late at random
 test-ingress-resets: $(INGRESS_BUILD)/Vingress_tb
 	$< +verilator+rand+reset+2 +verilator+seed+$(INGRESS_SEED) $(COVERAGE_PLUSARGS)

@@ -10,10 +10,14 @@ module ingress_tb
   localparam int INSTANTS = 2 ** RANGE_LOG2;
   localparam int FRAME_BEATS = 2 * INSTANTS * CHIRPS;
   localparam int RESET_EVENTS = 400;
+  localparam int SHORT_RESET_EVERY = 5;
+  localparam int SHORT_RESET_MIN = RESET_EVENTS / SHORT_RESET_EVERY;
+  localparam int SHORT_EDGE_MIN = 10;
   localparam int HANDSHAKE_CORE_CYCLES = 400;
   localparam int WATCHDOG_CORE_CYCLES = 4000000;
 
   localparam time CORE_PERIOD_PS = CORE_LOW_PS + CORE_HIGH_PS;
+  localparam time SHORT_RESET_MAX_PS = 4 * CORE_PERIOD_PS;
 
   logic ing_clk;
   logic core_clk;
@@ -219,6 +223,7 @@ module ingress_tb
             if (await_first) begin
               expect_true(!ing_dfe_data.chan[0] && serial % FRAME_BEATS == 0,
                           "a frame opens on a frame-start beat");
+              frame_opened(serial);
               open_first = serial;
               current = serial;
               expect_high = 1'b1;
@@ -258,6 +263,84 @@ module ingress_tb
       end
     end
   end
+
+  // tready against the raw resets
+  bit tready_open;
+  int tready_checks;
+  int tready_drops;
+  int tready_in_reset;
+
+  always @(negedge raw_ing_rst_n_a or negedge raw_core_rst_n_a) tready_open = 1'b0;
+
+  always @(posedge s_axis_tready) tready_open = 1'b1;
+
+  always @(negedge s_axis_tready) begin
+    tready_checks++;
+    if (tready_open) tready_drops++;
+    expect_true(!tready_open, "s_axis_tready fell outside reset after it had risen");
+    tready_open = 1'b0;
+  end
+
+  always @(posedge ing_clk) begin
+    if (!raw_ing_rst_n_a || !raw_core_rst_n_a) begin
+      tready_checks++;
+      if (s_axis_tready) tready_in_reset++;
+      expect_true(!s_axis_tready, $sformatf(
+                  "s_axis_tready high at an ing_clk edge with raw_ing_rst_n %b raw_core_rst_n %b",
+                  raw_ing_rst_n_a, raw_core_rst_n_a));
+    end
+  end
+
+  // Frame starts accepted at the port, in order. A core reset drops those the core side has not
+  // opened yet. Those in flight at an ingress reset may or may not open.
+  typedef struct {
+    int unsigned serial;
+    time         accepted_at;
+    bit          in_flight_at_reset;
+  } frame_start_t;
+
+  frame_start_t accepted_starts[$];
+  int starts_accepted;
+  int starts_opened;
+  int starts_dropped_core;
+  int starts_dropped_ingress;
+  int starts_lost;
+
+  always @(posedge ing_clk) begin
+    if (s_axis_tvalid && s_axis_tready && s_axis_tuser[TUSER_FRAME_START]) begin
+      accepted_starts.push_back('{serial: s_axis_tdata[31:0], accepted_at: $time,
+                                  in_flight_at_reset: 1'b0});
+      starts_accepted++;
+    end
+  end
+
+  always @(negedge raw_core_rst_n_a) begin
+    starts_dropped_core += accepted_starts.size();
+    accepted_starts.delete();
+  end
+
+  always @(negedge raw_ing_rst_n_a) begin
+    foreach (accepted_starts[index]) accepted_starts[index].in_flight_at_reset = 1'b1;
+  end
+
+  function automatic void frame_opened(int unsigned serial);
+    while (accepted_starts.size() != 0 && accepted_starts[0].serial != serial) begin
+      if (accepted_starts[0].in_flight_at_reset) begin
+        starts_dropped_ingress++;
+      end else begin
+        starts_lost++;
+        expect_true(1'b0, $sformatf("frame start %0d accepted at %0t lost, frame %0d opened next",
+                                    accepted_starts[0].serial, accepted_starts[0].accepted_at, serial));
+      end
+      void'(accepted_starts.pop_front());
+    end
+    expect_true(accepted_starts.size() != 0, $sformatf(
+                "frame %0d opened without its start accepted since the last core reset", serial));
+    if (accepted_starts.size() != 0) begin
+      void'(accepted_starts.pop_front());
+      starts_opened++;
+    end
+  endfunction
 
   // watchdog
   always @(posedge core_clk) begin
@@ -454,6 +537,44 @@ module ingress_tb
     wait_frames(2);
   endtask
 
+  // Short core reset at a random phase of both clocks, from 1 ps to four core_clk periods, the
+  // same raw reset on both copies. Both of its edges are kept 4 ps or more from every clock edge,
+  // so no flop needs resolving.
+  int short_resets;
+  int short_across_edge;
+
+  function automatic bit near_clock_edge(time at);
+    time ing_phase;
+    time core_phase;
+    ing_phase = at % ING_HALF_PS;
+    core_phase = at % CORE_PERIOD_PS;
+    return ing_phase < 4 || ing_phase > ING_HALF_PS - 4 || core_phase < 4 ||
+        core_phase > CORE_PERIOD_PS - 4 || (core_phase > CORE_LOW_PS - 4 &&
+        core_phase < CORE_LOW_PS + 4);
+  endfunction
+
+  task automatic short_core_reset();
+    time start_at;
+    time hold;
+    time next_ing_edge;
+    #($urandom_range(200000, 1000));
+    do begin
+      start_at = $time + $urandom_range(2 * ING_HALF_PS, 1);
+      hold = $urandom_range(SHORT_RESET_MAX_PS, 1);
+    end while (near_clock_edge(start_at) || near_clock_edge(start_at + hold));
+    next_ing_edge = start_at + (2 * ING_HALF_PS - (start_at + ING_HALF_PS) % (2 * ING_HALF_PS));
+    #(start_at - $time);
+    raw_core_rst_n_a = 1'b0;
+    raw_core_rst_n_b = 1'b0;
+    short_resets++;
+    if (next_ing_edge < start_at + hold) short_across_edge++;
+    #(hold);
+    raw_core_rst_n_a = 1'b1;
+    raw_core_rst_n_b = 1'b1;
+    wait_open();
+    wait_frames(2);
+  endtask
+
   initial begin
     raw_ing_rst_n_a = 1'b1;
     raw_ing_rst_n_b = 1'b1;
@@ -474,6 +595,17 @@ module ingress_tb
     beats_again = 0;
     beat_index = 0;
     frame_base = 0;
+    tready_open = 1'b0;
+    tready_checks = 0;
+    tready_drops = 0;
+    tready_in_reset = 0;
+    starts_lost = 0;
+    starts_accepted = 0;
+    starts_opened = 0;
+    starts_dropped_core = 0;
+    starts_dropped_ingress = 0;
+    short_resets = 0;
+    short_across_edge = 0;
     #1;
     raw_ing_rst_n_a = 1'b0;
     raw_ing_rst_n_b = 1'b0;
@@ -487,7 +619,8 @@ module ingress_tb
     wait_open();
     wait_frames(2);
     for (int event_index = 0; event_index < RESET_EVENTS; event_index++) begin
-      if ($urandom_range(3) == 0) core_reset();
+      if (event_index % SHORT_RESET_EVERY == SHORT_RESET_EVERY - 1) short_core_reset();
+      else if ($urandom_range(3) == 0) core_reset();
       else ingress_reset();
     end
     wait_frames(3);
@@ -495,8 +628,19 @@ module ingress_tb
     expect_true(frames_other == 0, "no abort with another reason");
     expect_true(beats_again == 0, "no beat presented again");
     expect_true(ingress_resets > 200 && core_resets > 50 && frames_good > 600, "resets and frames exercised");
+    expect_true(short_resets >= SHORT_RESET_MIN && short_across_edge >= SHORT_EDGE_MIN &&
+                short_resets - short_across_edge >= SHORT_EDGE_MIN, "short core resets exercised");
+    expect_true(starts_opened > 600, "accepted frame starts followed to the core side");
     $display("ingress_resets: %0d ingress resets in mid-frame, %0d core resets", ingress_resets,
              core_resets);
+    $display("ingress_resets: %0d short core resets, %0d of them across an ing_clk edge",
+             short_resets, short_across_edge);
+    $display("ingress_resets: %0d tready checks, %0d high in reset, %0d falls outside reset",
+             tready_checks, tready_in_reset, tready_drops);
+    $display("ingress_resets: %0d frame starts accepted, %0d opened in order, %0d lost", starts_accepted,
+             starts_opened, starts_lost);
+    $display("ingress_resets: %0d frame starts dropped by a core reset, %0d %s", starts_dropped_core,
+             starts_dropped_ingress, "in flight at an ingress reset and never opened");
     $display("ingress_resets: %0d frames good, %0d aborted INGRESS_RESET, %0d closed otherwise",
              frames_good, frames_reset, frames_other);
     $display("ingress_resets: %0d beats presented again", beats_again);
