@@ -31,12 +31,16 @@ Clocks and resets
 Both resets are active low, asserted asynchronously and released
 synchronously inside the block. The two clocks are unrelated.
 
-The only data crossing is an asynchronous FIFO in ``prs_ingress``. A reset
-clears the logic of its own domain only. The other domain sees it through a
-two-flop synchronizer, two or three of its own clock cycles after the
-assertion, and then closes its side of the FIFO and clears its pointer. Each
-side holds its FIFO port closed until a handshake through the synchronizers
-has shown that both pointers are clear. The handshake completes within 24
+The only data crossing is an asynchronous FIFO in ``prs_ingress``. The
+ingress reset clears the logic of the ingress domain only. The core side sees
+it through a two-flop synchronizer, two or three ``core_clk`` cycles after the
+assertion, and then closes its side of the FIFO and clears its pointer. The
+core reset clears the core logic and also holds the write side of the FIFO in
+reset, through a reset synchronizer of ``ing_clk``. That side is cleared at the
+assertion and released on the second ``ing_clk`` edge after the release, so a
+core reset of any length is seen by both sides. Each side holds its FIFO port
+closed until a handshake through the synchronizers has shown that both
+pointers are clear. The handshake completes within 24
 cycles of each clock after the later release. ``s_axis_tready`` is low while
 either reset input is asserted and until the handshake has completed, so no
 beat is accepted while the logic behind the port is in reset, and no beat

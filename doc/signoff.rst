@@ -77,8 +77,8 @@ hold under these constraints.
      - Worst slack core_clk (ps)
      - Worst path
    * - ``prs_ingress``
-     - 16,749
-     - 2,586
+     - 16,751
+     - 2,584
      - +766.0 (ing_clk +1,566.7)
      - abort input to the abort reason register
    * - ``prs_dfe``
@@ -127,10 +127,10 @@ hold under these constraints.
        ``angle_cfar_ready`` output, 273 ps of logic between the two port
        budgets
    * - ``prs_post``
-     - 69,953
-     - 10,768
-     - +55.2
-     - ``axi_post_wrsp`` input to the write data of the record buffer macro
+     - 69,960
+     - 10,780
+     - +226.5 (+55.2 before the write response was registered on entry)
+     - ``angle_post_data`` input to the pending abort register
    * - ``prs_axi``
      - 47,133
      - 10,542
