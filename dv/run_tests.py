@@ -28,6 +28,7 @@ COST = {
     "test-top-ecc_dfft_delay_stage2": 30, "test-top-inflight_worst": 30, "test-top-commit_frame_passed": 30,
     "test-top-safety_rwin_dly": 30, "test-top-ecc_dfft_delay_mid": 25, "test-top-close_stray_beat": 25,
     "test-e2e-mimo_ddm_to_tdm": 25, "test-top-ecc_angle_acc": 25, "test-top-errpair": 25,
+    "test-top-core_reset_short": 25,
     "test-top-safety_abort_reason": 25, "test-top-ecc_cfar_fold": 25, "test-top-ring_tail_check": 25,
     "test-e2e-axi_error": 25, "test-top-errpair_sources": 20, "test-top-ecc_cfar_band_double": 20,
     "test-e2e-ring_overlap": 20, "test-top-ecc_cfar": 20, "test-e2e-mimo_ddm_arm_limit": 20,

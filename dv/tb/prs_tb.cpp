@@ -558,6 +558,7 @@ void Env::half_step() {
     ctx->time(time_ps);
     next_ing_ps_ += ING_PERIOD_PS / 2;
     if (!ing_level_) {
+      for (auto& hook : ing_hooks) hook();
       src.sample(top);
       top->ing_clk = 1;
       top->eval();

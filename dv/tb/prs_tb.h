@@ -225,6 +225,8 @@ class Env {
   std::string failure_note;
   // called once per core cycle after the rising edge
   std::vector<std::function<void()>> core_hooks;
+  // called before every rising edge of the ingress clock, where the stream source samples TREADY
+  std::vector<std::function<void()>> ing_hooks;
 
   void core_reset(bool assert_reset);
   void ing_reset(bool assert_reset);

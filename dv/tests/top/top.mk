@@ -28,6 +28,7 @@ TOP_CASES += close_refused
 TOP_CASES += ecc_fifo_frame
 TOP_CASES += ecc_fifo_marker ecc_fifo_detection fifo_queue ecc_fifo_queue
 TOP_CASES += ing_reset_phase
+TOP_CASES += core_reset_short
 TOP_CASES += ecc_wbuf_capture ecc_wbuf_doppler ecc_wbuf_record
 
 TOP_CPP := $(wildcard dv/tb/*.cpp) $(wildcard dv/tests/top/*.cpp) $(PRS_MODEL_SOURCES)
