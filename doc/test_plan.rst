@@ -34,7 +34,8 @@ Tests
    * - ``test-ingress-resets``
      - ``ingress_tb``
      - ``prs_ingress`` under ingress and core resets at random instants,
-       with synchronizers that take a change one cycle late at random
+       with synchronizers that take a change one cycle late at random, and
+       short core resets between clock edges
    * - ``test-dfe``
      - ``prs_dfe_tb``
      - ``prs_ingress`` and ``prs_dfe``: framing checks, decimation,
@@ -486,6 +487,22 @@ before the cut frame is a good one and is still processed, except at the
 last chirp-end beat and at the first reset in CI, which has none. At the
 last chirp-end beat it has been recorded first, because a cut frame that
 completes good holds a cube half and the next frame needs the other.
+
+Short core resets
+~~~~~~~~~~~~~~~~~
+
+``core_reset_short`` runs frames of the smallest profile with a beat offered
+in every ingress cycle and asserts ``core_rst_n`` eight times, at a random
+beat and a random phase of both clocks, for one to four ``core_clk`` edges.
+At every ``ing_clk`` edge it checks that ``s_axis_tready`` is low while the
+reset is asserted and at the first edge after the assertion, that it is high
+within 25 edges of the release, that it never falls after it has risen and
+that no beat is taken before the rise. After each reset the registers are
+read back at their reset values and the host configures the block again.
+The frame after the last reset is compared with the model. The unit
+testbench of ``test-ingress-resets`` adds 80 such resets, of 1 ps to four
+core periods with both edges away from every clock edge, and watches
+``s_axis_tready`` over the whole run against the raw reset inputs.
 
 .. list-table::
    :header-rows: 1
