@@ -61,11 +61,11 @@ void close_refused_case(Bench &b) {
   // the memory model presents a pinned response in its due cycle, and the handshake can take a few more
   const uint64_t answer_margin = 16;
 
-  // CI runs offsets 0 and 1 on either side of the crossing, 4, where the abort reaches prs_post while it waits
-  // for the answer to its ask, and 6, where the abort comes before the response to the good frame record, which
+  // CI runs offsets -1 and 0 on either side of the crossing, 3, where the abort reaches prs_post while it waits
+  // for the answer to its ask, and 5, where the abort comes before the response to the good frame record, which
   // is then written again. --opt all=1 runs every offset of a wider window.
   const bool all = case_option("all", 0) != 0;
-  std::vector<int> offsets = {0, 1, 4, 6};
+  std::vector<int> offsets = {-1, 0, 3, 5};
   if (all || case_option("offsets", 0) || case_option("first_offset", 0)) {
     const int first = int(case_option("first_offset", all ? 92 : 100)) - 100;
     const int count = int(case_option("offsets", all ? 21 : 7));
