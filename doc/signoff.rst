@@ -365,10 +365,10 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - Hold WC / BC (ps)
      - Result
    * - ``make pnr-prs_ingress``
-     - 16,737
+     - 16,734
      - 2,621
-     - +597.2 / +865.4
-     - +50.1 / +15.9
+     - +617.3 / +886.4
+     - +50.1 / +17.5
      - clean: every net routed, 0 DRC violations, 41 % utilization
    * - ``make pnr-prs_safe_regs``
      - 13,770
@@ -416,13 +416,15 @@ first, 0 after the last) and took 47 minutes on one thread at a peak of
 4.2 GB.
 
 The ``prs_ingress`` run has its worst WC setup path from the
-``regs_ing_enable`` input to the frame-start request register
-(``u_frame/ing_seq_start_frame``), and its worst BC hold path in the read
-pointer synchronizer of the FIFO (+15.9 ps). The data crossing of the FIFO
-(``set_max_delay``) has +1,457.8 ps at WC. The detailed router needed six
-passes (2,732 violations after the first, then 212, 94, 5, 5 and 0) and
-took 1 hour 50 minutes on one thread at a peak of 9.2 GB, beside two other
-layouts.
+``regs_ing_enable`` input to the chirp count register (``u_frame/chirps_q``),
+and its worst BC hold path in the write pointer synchronizer of the FIFO
+(+17.5 ps). The core reset input has +730.0 ps of recovery slack at WC to
+the frame logic. Its path through the reset AND to the two flops of the
+ingress reset synchronizer (``u_ing_rst_sync``) is reported unconstrained,
+which suits a synchronizer whose release is taken in on ``ing_clk``. The
+detailed router needed six passes
+(2,673 violations after the first, then 247, 96, 1, 1 and 0) and took 42
+minutes on one thread at a peak of 6.2 GB, beside the ``prs_post`` layout.
 
 The ``prs_cube_wr`` run has its worst WC setup path from the range FFT data
 input (``rfft_cube_data``) to the exponent address register
@@ -1252,12 +1254,13 @@ test`` and CI, and with the binds into the gate model left out as above.
        ``prs_axi_arb_prop``
    * - ``test-dfe-gate``
      - ``prs_ingress``
-     - passed, 542,366 checks, 197,712 core cycles
+     - passed, 542,366 checks, 197,712 core cycles, before the core reset
+       held the write side of the FIFO in reset
      - 39, 0.4 GB
      - ``prs_ingress_chk``
    * - ``test-dfe-gate GATE_NETLIST_prs_ingress=<routed netlist>``
-     - ``prs_ingress``, routed (46,369 generic gates)
-     - passed, 542,366 checks, 197,712 core cycles
+     - ``prs_ingress``, routed
+     - passed, 542,377 checks, 197,719 core cycles
      - not recorded
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
