@@ -1146,6 +1146,17 @@ and the RTL CPU seconds include about 0.7 seconds of the up-to-date check of
 the lines of the RTL runs of that seed (``abort_capture`` took 150,689 core
 cycles and ``meet_commit_abort`` 48,595, the other four as with seed 1).
 
+The table predates two RTL changes: the write response registered at the
+entry of ``prs_post_ring`` and the core reset holding the write side of the
+ingress FIFO in reset. After them, ``prs_ingress`` and ``prs_post`` were
+synthesized again and run as the only gate models with ``make test-top-gate
+TOP_GATE_UNITS="prs_ingress prs_post"``. The cases ``apb``,
+``capture_128``, ``resets``, ``ing_reset_phase``, ``ring_poison``,
+``ecc_wbuf_record``, ``ecc_data_post``, ``core_reset_short`` and
+``ready_powerup`` passed with seed 1, and each printed the same lines as its
+RTL case, core cycles included (``core_reset_short`` 138 checks and 196,147
+core cycles).
+
 The harness presets the reset synchronizers of ``prs_top`` and
 ``prs_ingress`` to their reset-released value, because a synchronizer
 output that starts low passes no edge to the asynchronous resets behind it
