@@ -960,9 +960,9 @@ reduced sizes.
      - 4 ``fakeram7_2048x39``, 5 ``fakeregfile_128x64``
      - 29, 1.5 GB
    * - ``prs_post``
-     - 69,953
-     - 166,409
-     - 10,767
+     - 69,960
+     - 166,603
+     - 10,787
      - 5 ``fakeregfile_64x64``
      - 30, 1.3 GB
    * - ``prs_axi``
@@ -978,8 +978,8 @@ reduced sizes.
      - none
      - 5, 0.2 GB
    * - ``prs_ingress``
-     - 16,749
-     - 46,369
+     - 16,751
+     - 46,376
      - 3,049
      - none
      - 8, 0.4 GB
