@@ -555,7 +555,8 @@ built. Each was fixed and has its test.
        clears its pointer before the handshake lets it open. The read side
        holds the far write pointer one cycle longer than the write side's
        open flag, so it closes before it can compare a pointer cleared by a
-       write reset. ``s_axis_tready`` is gated by both reset inputs.
+       write reset. ``s_axis_tready`` is gated by the ingress reset input,
+       and the core reset closes it through the write side (row 55).
      - ``prs_async_fifo/prove`` (synchronizers that take a change one edge
        late), ``test-ingress-resets``, ``test-prim-fifo``,
        ``test-top-resets``, ``test-top-reset_edges``
@@ -575,3 +576,20 @@ built. Each was fixed and has its test.
        five kinds of frame and of start markers of three, 23 cases),
        ``prs_cfar_fifo_place/prove``, and the assertion ``a_out_outcome``
        of the ``prs_cfar`` checker in every simulation with it
+   * - 55
+     - ``s_axis_tready`` was closed by the core reset input directly, while
+       the write side of the ingress FIFO learned of a core reset only
+       through its peer synchronizer. A core reset of one to four core
+       cycles was over before the write side closed, so the port opened at
+       the core release, took a beat and closed again for about nine ingress
+       cycles, and that beat was cleared with the write pointer.
+     - serious
+     - The core reset enters the ingress domain through the reset
+       synchronizer of the write side, so that side is cleared at the
+       assertion and runs the handshake after the release as after its own
+       reset. The direct term of the core reset on ``s_axis_tready`` and its
+       timing exception are removed.
+     - ``test-top-core_reset_short`` (eight core resets of one to four core
+       cycles at random phases), ``test-ingress-resets`` (80 short core
+       resets between clock edges and a watch on ``s_axis_tready`` over the
+       whole run)
