@@ -133,13 +133,13 @@ Targets missed or not measured
        control units as gate models (about 657,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 45.8 minutes of wall time on two cores, within
+     - ``.ci/run`` took 39.1 minutes of wall time on two cores, within
        the 50 minutes kept as the project's bound but over the half hour
        that the requirements aim at.
-     - The suite with coverage is 74.7 CPU minutes and the mutants 9.5.
+     - The suite with coverage is 64.7 CPU minutes and the mutants 7.6.
        Most cases now run the smallest frames and the fewest frames that
        reach their points, with the rest in the long targets. The run was
-       made on the shared machine beside two layouts, on commit 6abd19f.
+       made on the shared machine beside a layout, on commit b1af6d8.
        A new case must be paid for by shortening another.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 6-core machine

@@ -1228,9 +1228,9 @@ testbench. The reference model is compiled once into an archive that the
 harnesses and unit testbenches link, by the first target that needs it.
 Verilator's run-time library is compiled the same way for the unit
 testbenches, once for those built with ``--timing`` and once for the
-others. The table gives the times of ``.ci/run`` of commit 6abd19f from a
+others. The table gives the times of ``.ci/run`` of commit b1af6d8 from a
 clean clone on two cores (``taskset -c 0,1``) of the shared machine, with
-coverage, 156 targets and 4,484 CPU seconds in all. The CPU time of one target
+coverage, 157 targets and 3,881 CPU seconds in all. The CPU time of one target
 varies by up to a factor of two with the load of the machine, so two runs
 are best compared on the core cycles that every top-level case prints.
 
@@ -1240,133 +1240,134 @@ are best compared on the core cycles that every top-level case prints.
    * - Target
      - CPU seconds
    * - ``test-top-ecc_dfft_delay_long``
-     - 427
+     - 346
    * - ``test-dfft``
-     - 195
-   * - ``test-angle``
-     - 106
+     - 139
    * - ``test-top-commit``
-     - 95
+     - 90
    * - ``test-e2e-mimo_tdm12_fast``
-     - 89
-   * - ``test-dfft-reduced``
+     - 81
+   * - ``test-angle``
      - 75
-   * - ``test-top-ecc_fifo_marker``
-     - 74
-   * - ``test-top-safety_dfft_dly``
-     - 71
-   * - ``test-top-ecc_fifo_queue``
-     - 68
    * - ``test-cfar-fifo_fail``
+     - 69
+   * - ``test-dfft-reduced``
+     - 68
+   * - ``test-top-ecc_fifo_marker``
      - 64
-   * - ``test-top-fifo_queue``
-     - 59
+   * - ``test-top-ecc_fifo_queue``
+     - 63
+   * - ``test-top-safety_dfft_dly``
+     - 61
    * - ``test-switch-short``
-     - 58
-   * - ``test-top-sizes``
+     - 56
+   * - ``test-top-fifo_queue``
      - 53
-   * - ``test-top-ecc_same_cycle``
+   * - ``test-top-sizes``
      - 52
    * - ``test-e2e-accuracy_mimo``
-     - 51
-   * - ``test-top-close_refused``
-     - 50
-   * - ``test-top-fullrate``
-     - 50
+     - 52
    * - ``test-e2e-mimo_tdm8_padded``
-     - 50
-   * - ``test-top-ecc_fifo_detection``
-     - 46
-   * - ``test-top-ecc_angle``
      - 45
-   * - ``test-top-inflight_worst``
-     - 45
-   * - ``test-top-ring_poison``
-     - 45
-   * - ``test-top-abort_process``
-     - 45
-   * - ``test-rfft``
-     - 44
-   * - ``test-top-inflight_timing``
-     - 44
-   * - ``test-top-commit_frame_passed``
+   * - ``test-top-fullrate``
      - 43
-   * - ``test-top-ecc_multi``
-     - 41
-   * - ``test-top-ecc_fifo_frame``
+   * - ``test-top-ecc_same_cycle``
+     - 42
+   * - ``test-top-close_refused``
      - 40
    * - ``test-e2e-ring_full``
      - 40
-   * - ``test-top-close_stray_beat``
+   * - ``test-rfft``
      - 39
-   * - ``test-top-safety_rwin_dly``
+   * - ``test-top-ecc_fifo_detection``
      - 39
-   * - ``test-top-ring_tail_check``
-     - 38
-   * - ``test-top-timing_rule``
-     - 38
-   * - ``test-e2e-mimo_ddm_to_tdm``
+   * - ``test-top-ring_poison``
+     - 37
+   * - ``test-top-ecc_angle``
+     - 36
+   * - ``test-top-ecc_fifo_frame``
      - 35
-   * - ``test-e2e-accuracy_detect``
-     - 35
-   * - ``test-top-ecc_cfar_band_double``
-     - 35
-   * - ``test-top-framing``
+   * - ``test-top-commit_frame_passed``
+     - 34
+   * - ``test-top-abort_process``
      - 33
-   * - ``test-top-errpair``
-     - 32
-   * - ``test-e2e-ring_overlap``
-     - 32
-   * - ``test-top-watchdog``
-     - 32
-   * - ``test-top-safety_abort_reason``
-     - 32
-   * - ``test-e2e-axi_error``
+   * - ``test-top-inflight_timing``
+     - 33
+   * - ``test-top-inflight_worst``
+     - 33
+   * - ``test-top-ecc_multi``
+     - 33
+   * - ``test-top-safety_rwin_dly``
      - 31
-   * - ``test-top-abort_watchdog``
+   * - ``test-top-core_reset_short``
      - 31
-   * - ``test-top-late_close_ring``
+   * - ``test-top-timing_rule``
      - 31
-   * - ``test-top-reset_edges``
+   * - ``test-e2e-mimo_ddm_to_tdm``
+     - 31
+   * - ``test-e2e-accuracy_detect``
      - 30
-   * - ``test-top-errpair_sources``
+   * - ``test-top-close_stray_beat``
      - 30
-   * - ``test-top-resets``
+   * - ``test-top-ecc_cfar_band_double``
      - 30
-   * - ``test-top-late_close_gather``
-     - 30
-   * - ``test-top-late_close_doppler``
-     - 30
-   * - ``test-e2e-mimo_ddm12_k16``
-     - 29
-   * - ``test-top-ecc_cfar``
-     - 29
-   * - ``test-top-ecc_angle_acc``
-     - 29
-   * - ``test-e2e-mimo_ddm_arm_limit``
-     - 29
-   * - ``test-top-capture_512``
-     - 29
-   * - ``test-top-abort_capture``
+   * - ``test-top-framing``
      - 28
-   * - ``test-cfar-modes_reduced``
+   * - ``test-top-errpair``
      - 27
-   * - ``test-top-ecc_dfft_delay``
+   * - ``test-top-ring_tail_check``
      - 27
+   * - ``test-top-safety_abort_reason``
+     - 27
+   * - ``test-e2e-axi_error``
+     - 27
+   * - ``test-e2e-ring_overlap``
+     - 27
+   * - ``test-top-errpair_sources``
+     - 26
+   * - ``test-e2e-mimo_ddm12_k16``
+     - 26
+   * - ``test-top-late_close_ring``
+     - 26
+   * - ``test-top-abort_watchdog``
+     - 26
+   * - ``test-top-late_close_doppler``
+     - 26
+   * - ``test-e2e-mimo_ddm_arm_limit``
+     - 25
+   * - ``test-top-reset_edges``
+     - 25
    * - ``test-e2e-mimo_tdm4_padded``
-     - 27
-   * - ``test-top-inflight``
-     - 27
+     - 25
+   * - ``test-top-late_close_gather``
+     - 25
+   * - ``test-cfar-modes_reduced``
+     - 24
+   * - ``test-top-ecc_angle_acc``
+     - 24
+   * - ``test-top-capture_512``
+     - 24
+   * - ``test-top-resets``
+     - 24
+   * - ``test-top-ecc_cfar``
+     - 24
+   * - ``test-top-abort_overrun``
+     - 24
+   * - ``test-top-watchdog``
+     - 24
+   * - ``test-top-ecc_front_buffers``
+     - 24
+   * - ``test-top-abort_doppler``
+     - 24
+   * - ``test-prim``
+     - 23
    * - ``test-e2e-ring_sizes``
-     - 27
-   * - ``test-top-ecc_cfar_fold``
-     - 26
-   * - ``test-top-ecc_absent``
-     - 26
-   * - the other 94 targets
-     - 1,300
-   * - all 156 targets
-     - 4,484
+     - 23
+   * - the other 95 targets
+     - 1,177
+   * - all 157 targets
+     - 3,881
+
 
 Coverage
 --------
