@@ -69,20 +69,9 @@ Targets missed or not measured
        available.
    * - Layout (``make pnr``)
      - On the current RTL and port delays ``prs_ingress``,
-       ``prs_safe_regs``, ``prs_cube_wr`` and ``prs_axi`` are laid out
-       clean. ``prs_seq`` did not finish (row below).
+       ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi`` and ``prs_post`` are
+       laid out clean. ``prs_seq`` did not finish (row below).
      - The larger units have no layout (row below).
-   * - Setup of ``prs_post`` at WC
-     - ``make pnr-prs_post PNR_ROUTE_CORES=2`` routes every net with no
-       DRC violation and meets hold at both corners and setup at BC
-       (+337.2 ps), but misses setup at WC by 13.7 ps. The path runs from
-       the write response input ``axi_post_wrsp`` through the response
-       check and the record-rewrite select to the SECDED encoder and the
-       write data of a ``u_ring/u_buf_ram`` macro, with 1,019.7 ps of logic
-       after the 35 % input budget.
-     - A register on the response or on the select would cut the path.
-       That changes the RTL of ``prs_post`` and needs a new layout
-       (about 2.5 hours), which was not made.
    * - Layout memory
      - Detailed routing needs about 0.43 GB per 1,000 um\ :sup:`2` of die
        in its first pass (17.9 GB peak for ``prs_axi``, 163 um die), and

@@ -391,12 +391,12 @@ each corner. Before clock-tree synthesis the reference arrival is zero.
      - clean: every net routed, 0 DRC violations, 42 % utilization with
        five macros
    * - ``make pnr-prs_post PNR_ROUTE_CORES=2``
-     - 71,068
-     - 11,107
-     - **-13.7** / +337.2
-     - +66.0 / +22.6
-     - fails WC setup on one path (below). Every net routed, 0 DRC
-       violations, 57 % utilization with five macros
+     - 71,015
+     - 11,104
+     - +203.0 / +907.2
+     - +56.2 / +17.5
+     - clean: every net routed, 0 DRC violations, 57 % utilization with
+       five macros
    * - ``make pnr-prs_seq``
      -
      -
@@ -435,19 +435,16 @@ passes (5,416 violations after the first, then 716, 420, 16 and 0) and took
 2 hours 12 minutes on one thread at a peak of 7.7 GB, beside two other
 layouts.
 
-The ``prs_post`` run fails setup at WC by 13.7 ps on the path from the write
-response input (``axi_post_wrsp``) through the response check and the
-record-rewrite select to the SECDED encoder and the write data of a ring
-buffer macro (``u_ring/u_buf_ram``). The input delay takes 608.7 ps (35 %)
-after a register leaf of the unit's tree at 304.6 ps, while the macro's
-clock arrives at 270.3 ps, and the logic after the port takes 1,019.7 ps.
-The flow's repair steps left the path failing. A register on the response
-ahead of its check, or on the select ahead of the encoder, would cut the
-path. Either changes the RTL and needs a new layout, which was not made. The worst hold
-path at both corners runs from ``u_ring/read_tag_q`` to the ECC event
-output register. The detailed router needed five passes (12,302 violations
-after the first, then 971, 453, 2 and 0) and took 1 hour 57 minutes on two
-threads at a peak of 18.0 GB, beside two other layouts.
+The ``prs_post`` run has its worst WC setup path from the drop count
+register (``ring_drops_q``) through the frame record and the SECDED encoder
+to the write data of a ring buffer macro (``u_ring/u_buf_ram``). The write
+response is registered on entry to ``prs_post_ring``, so no input reaches
+that encoder in the cycle it arrives. The worst hold path at both corners
+runs inside the side register of the angle data (``side_q``, +17.5 ps at
+BC). Global routing took 11 minutes and the detailed router five passes
+(12,034 violations after the first, then 942, 498, 16 and 0) in 1 hour
+11 minutes on two threads at a peak of 18.7 GB, beside the ``prs_ingress``
+layout and simulation runs.
 
 The ``prs_axi`` run routed on two threads. Global routing took 9 minutes
 and detailed routing 1 hour 41 minutes at a peak of 18.2 GB, over eight
@@ -1276,14 +1273,15 @@ test`` and CI, and with the binds into the gate model left out as above.
      - ``prs_ingress_chk``
    * - ``test-angle-gate``
      - ``prs_post``
-     - passed, 255,890 checks, 74 batches
+     - passed, 255,890 checks, 74 batches, before the write response was
+       registered on entry to ``prs_post_ring``
      - 325, 1.4 GB
      - ``prs_post_chk``, ``prs_post_prop``
    * - ``test-angle-gate GATE_NETLIST_prs_post=<routed netlist>``
-     - ``prs_post``, routed (166,409 generic gates, its buffers removed by
+     - ``prs_post``, routed (166,603 generic gates, its buffers removed by
        the conversion)
-     - passed, 255,890 checks, 74 batches
-     - 269, 1.2 GB
+     - passed, 255,109 checks, 74 batches
+     - 226, 1.2 GB
      - ``prs_post_chk``, ``prs_post_prop``
 
 Each gate run printed exactly the lines of its RTL run (``make test-axi``,
