@@ -17,9 +17,11 @@ ecc_cfar_buffers"`` passed again with no failed check: the ``cfar`` group (845 c
 ``ecc_cfar`` with every site (811) and ``ecc_cfar_buffers`` (65).
 The other groups were not rerun on it.
 
-The ECC cases that CI runs shortened were run with every site on the
-current RTL and tests (commit 6abd19f) with ``make ecc-sweep
-ECC_SWEEP_GROUPS= ECC_FULL_CASES=...``, and none failed a check.
+The ECC cases that CI runs shortened were run with every site on commit
+6abd19f with ``make ecc-sweep ECC_SWEEP_GROUPS= ECC_FULL_CASES=...``, and
+none failed a check. They were not run again after the write response of
+``prs_post_ring`` was registered and the core reset held the ingress write
+side in reset.
 
 .. list-table::
    :header-rows: 1
@@ -338,7 +340,7 @@ Abort matrix
 ------------
 
 ``make abort-sweep`` runs the four abort cases with every cell of their
-matrices for seeds 2 to 9. The table is of commit 6abd19f. Each cell aborts one frame from one source while
+matrices for seeds 2 to 9. The table is of commit bcb6203. Each cell aborts one frame from one source while
 the previous frame is in a given state, and requires the victim's record
 with its reason, the drain of its bursts and an exact next frame.
 
@@ -375,7 +377,7 @@ Long cases
 
 ``make top-long`` runs the cases whose CI runs take a sample of a sweep or
 leave out a leading frame, each whole (``--opt all=1``), and
-``capture_1024``. The table is of commit 6abd19f, seed 1.
+``capture_1024``. The table is of commit bcb6203, seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -456,28 +458,28 @@ leave out a leading frame, each whole (``--opt all=1``), and
      - pass
 
    * - ``late_close_doppler``
-     - 980,599
-     - 131
+     - 1,015,287
+     - 135
      - pass
 
    * - ``late_close_gather``
-     - 980,599
-     - 131
+     - 1,015,287
+     - 135
      - pass
 
    * - ``late_close_ring``
-     - 980,599
-     - 132
+     - 1,015,287
+     - 136
      - pass
 
    * - ``close_stray_beat``
-     - 1,012,573
-     - 456
+     - 1,048,444
+     - 472
      - pass
 
    * - ``close_refused``
-     - 1,137,776
-     - 329
+     - 1,137,794
+     - 314
      - pass
 
    * - ``fifo_queue``

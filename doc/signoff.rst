@@ -1739,22 +1739,21 @@ came 30 cycles after that response in both runs.
 last gather read or the first ring write of a frame with SLVERR, placed
 against the frame record response and ``irq_frame`` of a reference frame.
 Every frame was recorded aborted with ``AXI_RESP``. The frame record
-followed the error response by 61 cycles (Doppler write-back) and 129
-cycles (gather) at every offset, in CI and in the 27 offsets of each with
-``--opt all=1`` (980,599 core cycles each, seed 1), so those bursts hold the
+followed the error response by 62 cycles (Doppler write-back) and 129
+cycles (gather) at every offset, in CI and in the 28 offsets of each with
+``--opt all=1`` (1,015,287 core cycles each, seed 1), so those bursts hold the
 record itself and cross the close only as the reference frame places it.
 Only the ring write was answered after the frame record response, and there
 the grant waited for it. With ``--opt all=1`` its error response was placed
-in every cycle from 8 before to 18 after the frame record response, the
-last 8 of them after the reference frame's ``irq_frame``, and all 27 frames
-were recorded aborted (980,599 core cycles, seed 1).
+in every cycle from 8 before to 19 after the frame record response, and all
+28 frames were recorded aborted (1,015,287 core cycles, seed 1).
 
 ``test-top-abort_at_close`` places the frame watchdog in the cycle of a
 close grant. ``test-top-close_stray_beat`` places a ``CHIRP_COUNT`` report
 around the close. With ``--opt all=1`` the report fell between 8 cycles
 before and 20 cycles after the frame record response, in steps of about
-four cycles set by the ingress clock, and all 27 frames stayed good as
-specified (1,012,417 core cycles, seed 1). ``test-top-spec_irq_head`` reads
+four cycles set by the ingress clock, and all 28 frames stayed good as
+specified (1,048,444 core cycles, seed 1). ``test-top-spec_irq_head`` reads
 RING_HEAD at each offset from a pinned write response. In its 37 trials the
 head showed 5 cycles after the response and ``irq_frame`` rose at the same
 offset every time.
@@ -1767,9 +1766,8 @@ lists them under CI and long versions.
 
 * ``make top-long`` runs the top-level cases of ``TOP_LONG_CASES`` whole
   with ``--opt all=1``, among them ``capture_1024``, whose frame CI runs
-  inside ``sizes``. On commit 6abd19f its 27 cases were run on seed 1 in
-  two halves side by side (``TOP_LONG_CASES`` naming each half), and every
-  case passed. Some CI cases lost a leading good frame, which the long
+  inside ``sizes``. On commit bcb6203 its 27 cases were run on seed 1,
+  and every case passed. Some CI cases lost a leading good frame, which the long
   versions of ``ecc_multi``, ``errpair_sources``, ``safety_dwin_ct``,
   ``safety_steer_reo``, ``safety_rfft_pair``, ``safety_band`` and the ECC
   table, shadow and absent-RAM cases keep.
