@@ -318,7 +318,7 @@ commit request that is accepted shows busy in COMMIT_STATUS but does
 not set PROFILE.
 
 For a frame record written as aborted or dropped, RING_HEAD shows the new
-head in the fifth cycle after the cycle in which the port takes the last
+head in the sixth cycle after the cycle in which the port takes the last
 ``BRESP`` of the frame's ring writes. With *H* that cycle, IRQ_STATUS.FRAME
 and the FRAMES_* step read from *H* + 1, ``irq_frame`` rises at *H* + 2,
 IRQ_STATUS.RING reads 1 from *H* + 3 and ``irq_ring`` rises at *H* + 4 when

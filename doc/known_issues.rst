@@ -404,7 +404,7 @@ Weaknesses of the verification
        the rise of ``irq_ring``.
    * - RING_HEAD delay of a good record
      - ``spec_irq_head`` measures the delay from write response to RING_HEAD
-       (5 cycles in 37 trials) for dropped frames only.
+       (6 cycles in 37 trials) for dropped frames only.
      - The delay of a good record waits for the close grant and is not
        given by the specification.
    * - Specified cycles not measured

@@ -419,10 +419,15 @@ The ``prs_ingress`` run has its worst WC setup path from the
 ``regs_ing_enable`` input to the chirp count register (``u_frame/chirps_q``),
 and its worst BC hold path in the write pointer synchronizer of the FIFO
 (+17.5 ps). The core reset input has +730.0 ps of recovery slack at WC to
-the frame logic. Its path through the reset AND to the two flops of the
-ingress reset synchronizer (``u_ing_rst_sync``) is reported unconstrained,
-which suits a synchronizer whose release is taken in on ``ing_clk``. The
-detailed router needed six passes
+the frame logic. Its path through the reset AND to the clear of the two
+flops of the ingress reset synchronizer (``u_ing_rst_sync``) is timed at
+setup only: the crossing's maximum delay of one ``core_clk`` period bounds
+its recovery check, and the crossing's hold false path leaves its removal
+check unconstrained, which suits a synchronizer whose release is taken in on
+``ing_clk``. OpenSTA, with its default recovery and removal checks, reports
+the path so on the netlist of ``make synth-prs_ingress``. The routed report
+of that one path was not kept.
+The detailed router needed six passes
 (2,673 violations after the first, then 247, 96, 1, 1 and 0) and took 42
 minutes on one thread at a peak of 6.2 GB, beside the ``prs_post`` layout.
 
@@ -1755,7 +1760,7 @@ before and 20 cycles after the frame record response, in steps of about
 four cycles set by the ingress clock, and all 28 frames stayed good as
 specified (1,048,444 core cycles, seed 1). ``test-top-spec_irq_head`` reads
 RING_HEAD at each offset from a pinned write response. In its 37 trials the
-head showed 5 cycles after the response and ``irq_frame`` rose at the same
+head showed 6 cycles after the response and ``irq_frame`` rose at the same
 offset every time.
 
 Long versions of CI cases

@@ -72,9 +72,12 @@ set_load 4 [all_outputs]
 # clock domain crossing
 # the only paths between the clocks are the asynchronous FIFO in prs_ingress (gray pointers, the
 # storage it reads and the four handshake flags of its resets) and the core reset, which reaches
-# the ingress side only at the asynchronous clear of its reset synchronizer. Those paths are
-# bounded by one core_clk period, data path only, so a gray pointer changes by one step at a time
-# at the far synchronizer and the storage word is settled before its pointer is seen.
+# the ingress side only at the asynchronous clear of its reset synchronizer (u_ing_rst_sync). The
+# max delays bound the FIFO paths by one core_clk period, data path only, so a gray pointer
+# changes by one step at a time at the far synchronizer and the storage word is settled before
+# its pointer is seen. For the core reset they bound the recovery check of that clear by the same
+# period. Its removal check is cut with the other hold checks of the crossing below: a release
+# near an ing_clk edge reaches the synchronizer's output one ing_clk cycle later at most.
 if { $ing_domain } {
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks ing_clk] -to [get_clocks core_clk]
   set_max_delay -ignore_clock_latency $core_period -from [get_clocks core_clk] -to [get_clocks ing_clk]
