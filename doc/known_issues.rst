@@ -122,13 +122,15 @@ Targets missed or not measured
        control units as gate models (about 657,000 generic gates) took
        3.9 GB to Verilate.
    * - CI time on a 2-core machine
-     - ``.ci/run`` took 39.1 minutes of wall time on two cores, within
-       the 50 minutes kept as the project's bound but over the half hour
-       that the requirements aim at.
-     - The suite with coverage is 64.7 CPU minutes and the mutants 7.6.
-       Most cases now run the smallest frames and the fewest frames that
-       reach their points, with the rest in the long targets. The run was
-       made on the shared machine beside a layout, on commit b1af6d8.
+     - ``.ci/run`` of commit c7be249 took 67.4 minutes of wall time on
+       two cores, over the 50 minutes kept as the project's bound and over
+       the half hour that the requirements aim at. The same RTL and tests
+       took 39.1 minutes on two cores of another machine (commit b1af6d8).
+     - The suite with coverage is 107.6 CPU minutes and the mutants 14.3
+       on the slower machine, 64.7 and 7.6 on the other; each target took
+       about 1.7 times as long (``test-top-commit`` 152.4 CPU seconds
+       against 90). Most cases run the smallest frames and the fewest
+       frames that reach their points, with the rest in the long targets.
        A new case must be paid for by shortening another.
    * - Formal run time on 2 cores
      - ``make formal`` alone was timed only on the shared 6-core machine

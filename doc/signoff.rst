@@ -1629,13 +1629,16 @@ CI run time
 ``make ci`` builds the top-level model with lint and elaboration beside it,
 starts the mutants as soon as the suite leaves a core idle and runs the
 proofs after the coverage report while the mutants run. The latest
-measurement, ``.ci/run`` of commit b1af6d8 from a clean clone with an empty
-HOME on cores 0 and 1 of the shared machine (``taskset -c 0,1``), passed in
-39.1 minutes of wall time with 64.7 CPU minutes in the suite (155 passed,
-2 known failures), coverage of 98.4 % of lines and 97.8 % of branches with
-89 of 89 cover points, formal 14 of 14 and mutants 29 killed with M24
-waived (7.6 CPU minutes). A layout, gate-level runs and the long runs
-used the other six cores during it.
+measurement, ``.ci/run`` of commit c7be249 from a clean clone with an empty
+HOME on cores 0 and 1 (``taskset -c 0,1``) of a machine with no other
+project run beside it, passed in 67.4 minutes of wall time with 107.6 CPU
+minutes in the suite (155 passed, 2 known failures), coverage of 98.4 % of
+lines and 97.8 % of branches with 89 of 89 cover points, formal 14 of 14
+and mutants 29 killed with M24 waived (14.3 CPU minutes). The run before it, of commit
+b1af6d8 on two cores of another machine beside a layout and long runs, took
+39.1 minutes with 64.7 CPU minutes in the suite and 7.6 in the mutants. The
+RTL and tests of the two commits are the same; each target took about 1.7
+times the CPU time on the later machine.
 
 Two ideas were measured and dropped. With coverage, the top-level model
 built with ``OPT_FAST=-O2`` ran ``test-top-commit`` (628,124 core cycles)
