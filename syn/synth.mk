@@ -3,6 +3,9 @@ SYNTH_CORES ?= 3
 SYNTH_UNITS = prs_ingress prs_dfe prs_rfft prs_cube_wr prs_dfft prs_cfar prs_angle prs_post prs_axi \
   prs_seq prs_safe_regs
 SYNTH_RUNS ?= $(SYNTH_UNITS)
+# the units of over 300,000 cells, whose runs take 3 to 7 GB each, longest first
+SYNTH_LARGE = prs_angle prs_dfft prs_cfar prs_rfft prs_dfe
+SYNTH_LARGE_JOBS ?= 2
 # the flow runs serially, because its two-target synthesis rule would run twice at once under -j
 SYNTH_FLOW = TMPDIR=/tmp $(MAKE) -j 1 --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(abspath $(SYNTH_WORK)) NUM_CORES=1
@@ -12,19 +15,30 @@ STA ?= sta
 
 # designs timed by OpenSTA alone on the netlist, because the flow's timing step needs more
 # memory than the machine has for them
-SYNTH_LEAN ?= prs_top
+SYNTH_LEAN ?= prs_top prs_dfft prs_cfar prs_angle
 # address-space cap in GB on each step, so that a run which outgrows the machine is the one stopped
 SYNTH_MEMORY ?= 16
 SYNTH_LIMIT = prlimit --as=$$(($(SYNTH_MEMORY) * 1024 * 1024 * 1024)) env
 
 .PHONY: synth synth-flow-home $(addprefix synth-,$(SYNTH_UNITS) prs_top)
 
-# every unit alone as top, side by side, then one summary. The whole block (synth-prs_top) is
-# left out, because it takes about 90 minutes and most of the memory of a 24 GB machine.
+# prs_rfft is synthesized in parts (synth-prs_rfft-parts), because Yosys outgrows the machine on
+# the whole unit
+synth_target = $(if $(filter prs_rfft,$(1)),synth-prs_rfft-parts,synth-$(1))
+synth_reports = $(if $(filter prs_rfft,$(1)),$(RFFT_REPORTS) $(RFFT_RESULTS)/parts,$(SYNTH_REPORTS)/$(1)/base \
+  $(SYNTH_RESULTS)/$(1)/base)
+
+# every unit alone as top, the large ones first and two at a time, then the paths between units on
+# the units' netlists (synth-prs_top-stitched) and one summary, which fails on negative slack. A
+# whole-block synthesis (synth-prs_top) is left out, because it needs more memory than 24 GB.
 synth: synth-flow-home
-	$(MAKE) --no-print-directory -j $(SYNTH_CORES) $(addprefix synth-,$(SYNTH_RUNS))
-	$(PYTHON) syn/synth_summary.py $(foreach run,$(SYNTH_RUNS),$(SYNTH_REPORTS)/$(run)/base \
-	  $(SYNTH_RESULTS)/$(run)/base)
+	$(MAKE) --no-print-directory -j $(SYNTH_LARGE_JOBS) \
+	  $(foreach unit,$(filter $(SYNTH_RUNS),$(SYNTH_LARGE)),$(call synth_target,$(unit)))
+	$(MAKE) --no-print-directory -j $(SYNTH_CORES) \
+	  $(foreach unit,$(filter-out $(SYNTH_LARGE),$(SYNTH_RUNS)),$(call synth_target,$(unit)))
+	$(if $(filter-out $(SYNTH_RUNS),$(SYNTH_UNITS)),,$(MAKE) --no-print-directory synth-prs_top-stitched)
+	$(PYTHON) syn/synth_summary.py $(foreach run,$(SYNTH_RUNS),$(call synth_reports,$(run))) \
+	  $(if $(filter-out $(SYNTH_RUNS),$(SYNTH_UNITS)),,--stitched $(STITCH_WORK)/synth_timing.rpt)
 
 synth-flow-home:
 	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME must name the OpenROAD flow scripts"; exit 1; }
@@ -50,7 +64,7 @@ SYNTH_LEAN_TIMING = $(SYNTH_LIMIT) DESIGN_NAME=$* SDC_FILE=$(abspath syn/constra
   syn/sta_block.tcl
 
 # lean designs whose high-fanout nets are buffered by OpenROAD's repair_design before timing
-SYNTH_BUFFERED ?=
+SYNTH_BUFFERED ?= prs_dfft prs_cfar prs_angle
 OPENROAD ?= openroad
 SYNTH_BUFFERED_TOOL = BUFFERED=1 LEF_FILES="$$(for name in TECH_LEF SC_LEF ADDITIONAL_LEFS; do \
   $(SYNTH_FLOW) PRS_UNIT=$(or $*,prs_top) print-$$name | sed -n "s/^$$name: //p"; done)" $(OPENROAD) -threads 1
@@ -76,6 +90,10 @@ synth-prs_rfft-parts: synth-flow-home
 	  > $(SYNTH_WORK)/logs/prs_rfft-shell.log 2>&1 || { tail -20 $(SYNTH_WORK)/logs/prs_rfft-shell.log; exit 1; }
 	perl -0pe 's/ #\(\n(?:    \..*\n)*  \) / /g' $(RFFT_RESULTS)/shell/1_2_yosys.v \
 	  | cat - $(RFFT_RESULTS)/sdf/1_2_yosys.v > $(RFFT_NETLIST)
+	cat $(SYNTH_REPORTS)/prs_rfft/shell/synth_stat.txt $(SYNTH_REPORTS)/prs_rfft/sdf/synth_stat.txt \
+	  > $(RFFT_REPORTS)/synth_stat.txt
+	$(PYTHON) syn/synth_join.py $(RFFT_RESULTS)/shell/mem.json $(RFFT_RESULTS)/sdf/mem.json \
+	  $(RFFT_RESULTS)/parts/mem.json
 	$(SYNTH_LIMIT) DESIGN_NAME=prs_rfft SDC_FILE=$(abspath syn/constraints.sdc) CROSSINGS=1 \
 	  NETLIST=$(RFFT_NETLIST) REPORTS_DIR=$(RFFT_REPORTS) LIB_FILES="$(STITCH_LIBS)" \
 	  $(SYNTH_BUFFERED_TOOL) -no_init -no_splash -exit syn/sta_block.tcl \

@@ -168,15 +168,60 @@ def read_run(reports, results):
     return design, run
 
 
+def read_stitched(timing):
+    """The whole-block timing on the units' own netlists: clocks, paths and crossings."""
+    if not timing.is_file():
+        fail(f"missing report {timing}")
+    run = {"sections": [], "clocks": {}, "paths": {}, "crossings": []}
+    for line in timing.read_text().splitlines():
+        kind = line.split(" ", 1)[0]
+        match = LINE_FORMS.get(kind, re.compile("$^")).match(line)
+        if not match:
+            fail(f"unparsed line in {timing}: {line!r}")
+        if kind == "section":
+            run["sections"].append(match.group(1))
+        elif kind == "clock":
+            run["clocks"][match.group(1)] = (float(match.group(2)), float(match.group(3)),
+                                             int(match.group(4)), float(match.group(5)))
+        elif kind == "crossing" and match.group(2) is not None:
+            run["crossings"].append((float(match.group(4)), match.group(2), match.group(3),
+                                     match.group(5), match.group(6)))
+        elif kind == "path" and match.group(2) is not None:
+            run["paths"].setdefault(match.group(1), []).append(float(match.group(2)))
+    for section in ("units", "clocks", "paths", "crossings", "end"):
+        if section not in run["sections"]:
+            fail(f"section {section} missing from {timing}")
+    for clock in CLOCKS:
+        if clock not in run["clocks"]:
+            fail(f"no slack for {clock} in the whole block")
+    for unit in UNITS:
+        if unit not in run["paths"]:
+            fail(f"no timed path ends in {unit} of the whole block")
+    if not run["crossings"]:
+        fail("no timed path between units")
+    return run
+
+
 def main():
-    if len(sys.argv) < 3 or len(sys.argv) % 2 != 1:
-        fail("usage: synth_summary.py REPORTS RESULTS [REPORTS RESULTS ...]")
+    arguments = sys.argv[1:]
+    stitched = None
+    if "--stitched" in arguments:
+        place = arguments.index("--stitched")
+        if place + 1 >= len(arguments):
+            fail("--stitched needs a timing report")
+        stitched = read_stitched(Path(arguments[place + 1]))
+        del arguments[place:place + 2]
+    if len(arguments) < 2 or len(arguments) % 2:
+        fail("usage: synth_summary.py REPORTS RESULTS [REPORTS RESULTS ...] [--stitched TIMING]")
     runs = [read_run(Path(reports), Path(results))
-            for reports, results in zip(sys.argv[1::2], sys.argv[2::2])]
+            for reports, results in zip(arguments[0::2], arguments[1::2])]
+    clocks = [(design, run["clocks"]) for design, run in runs]
+    if stitched:
+        clocks.append(("whole block", stitched["clocks"]))
 
     print("design         clock       WNS ps      TNS ps  failing  reg2reg WNS ps (slow corner)")
-    for design, run in runs:
-        for clock, (wns, tns, failing, internal) in sorted(run["clocks"].items()):
+    for design, design_clocks in clocks:
+        for clock, (wns, tns, failing, internal) in sorted(design_clocks.items()):
             print(f"{design:<14} {clock:<10} {wns:8.1f} {tns:11.1f}  {failing:7d}  {internal:8.1f}")
     print()
     print("design         level                 module                  cells      area um2  "
@@ -209,12 +254,19 @@ def main():
                 print(f"{design:<14} {slack:8.1f}  {start} -> {end}")
         print()
     crossings = [(design, path) for design, run in runs for path in run["crossings"]]
+    if stitched:
+        crossings += [("whole block", path) for path in stitched["crossings"]]
     if crossings:
         print("worst paths between units, by the unit they enter (ps)")
         for design, (slack, source, unit, start, end) in sorted(crossings, key=lambda item: item[1][0]):
             print(f"{design:<14} {slack:8.1f}  {source} -> {unit}  {start} -> {end}")
         print()
     print("full paths: synth_paths.rpt beside each timing report")
+
+    failing = [f"{design} {clock} {wns:.1f} ps" for design, design_clocks in clocks
+               for clock, (wns, _, _, _) in sorted(design_clocks.items()) if wns < 0]
+    if failing:
+        fail("negative slack: " + ", ".join(failing))
 
 
 if __name__ == "__main__":
