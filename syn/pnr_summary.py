@@ -16,9 +16,12 @@ CORNERS = ["WC", "BC"]
 
 
 def read_run(report_dir):
-    unit = report_dir.parent.name
+    unit = report_dir.parent.name + (" reduced" if "pnr-reduced" in str(report_dir) else "")
     check = report_dir / "pnr_check.rpt"
+    stop = report_dir / "pnr_stop.rpt"
     route = Path(str(report_dir).replace("/reports/", "/logs/")) / "5_2_route.json"
+    if not check.exists() and stop.exists():
+        return unit, None, "not laid out, " + stop.read_text().strip()
     if not check.exists():
         return unit, None, f"{check} missing, the run did not finish"
     if not route.exists():
@@ -54,18 +57,18 @@ def read_run(report_dir):
 
 def main():
     failed = False
-    print("%-14s %9s %11s %6s %5s %9s %9s %9s %9s  %s" % (
+    print("%-22s %9s %11s %6s %5s %9s %9s %9s %9s  %s" % (
         "unit", "cells", "area_um2", "unrtd", "drc", "WC_setup", "WC_hold", "BC_setup", "BC_hold", "result"))
     for arg in sys.argv[1:]:
         unit, figures, error = read_run(Path(arg))
         if error:
-            print(f"{unit:14s} FAIL {error}")
+            print(f"{unit:22s} FAIL {error}")
             failed = True
             continue
         slacks = [figures["corners"][c][i] for c in CORNERS for i in (0, 1)]
         clean = figures["unrouted"] == 0 and figures["drc"] == 0 and min(slacks) >= 0
         failed |= not clean
-        print("%-14s %9d %11.1f %6d %5d %9.1f %9.1f %9.1f %9.1f  %s" % (
+        print("%-22s %9d %11.1f %6d %5d %9.1f %9.1f %9.1f %9.1f  %s" % (
             unit, figures["cells"], figures["area"], figures["unrouted"], figures["drc"], *slacks,
             "clean" if clean else "FAIL"))
     if len(sys.argv) < 2:
