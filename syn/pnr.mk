@@ -36,7 +36,7 @@ pnr: synth-flow-home
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%: synth-flow-home
 	mkdir -p $(PNR_WORK)/logs
 	rm -f $(PNR_REPORTS)/pnr_check.rpt $(PNR_REPORTS)/pnr_stop.rpt
-	$(PNR_FLOW) NUM_CORES=$(PNR_CORES) PRS_UNIT=$* synth > $(PNR_LOG) 2>&1 || $(PNR_FAIL)
+	$(SYNTH_LIMIT) $(PNR_FLOW) NUM_CORES=$(PNR_CORES) PRS_UNIT=$* synth > $(PNR_LOG) 2>&1 || $(PNR_FAIL)
 	@area=$$(sed -n 's/^ *Chip area for \(top \)\?module .*: *\([0-9.]*\)$$/\2/p' $(PNR_REPORTS)/synth_stat.txt | tail -1); \
 	utilization=$$($(PNR_FLOW) PRS_UNIT=$* print-CORE_UTILIZATION | sed -n 's/^CORE_UTILIZATION: //p'); \
 	memory=$$(awk '/^MemTotal:/ { print $$2 / 1048576 }' /proc/meminfo); \

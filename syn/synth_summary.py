@@ -115,9 +115,10 @@ def read_run(reports, results):
             run["clocks"][match.group(1)] = (float(match.group(2)), float(match.group(3)),
                                              int(match.group(4)), float(match.group(5)))
         elif kind == "unit":
-            run["units"][match.group(1)] = (match.group(2), int(match.group(3)),
-                                            float(match.group(4)), int(match.group(5)),
-                                            int(match.group(6)))
+            # OpenSTA escapes the brackets of generate names, and the design before mapping does not
+            unit = match.group(1).replace("\\", "")
+            run["units"][unit] = (match.group(2), int(match.group(3)), float(match.group(4)),
+                                  int(match.group(5)), int(match.group(6)))
         elif kind == "total":
             run["total"] = (int(match.group(1)), float(match.group(2)))
         elif kind == "repair":
