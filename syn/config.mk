@@ -52,7 +52,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # 27 MB per tile of 16 um2, so its memory follows the die area rather than the cell count. A unit
 # whose area is mostly macros gets a denser core, so its die stays near that of prs_axi, and
 # prs_post, larger than prs_axi in cells, is packed tighter to keep its die below that of prs_axi.
-PNR_UTILIZATION_prs_seq = 65
+# prs_seq is set by its four 166.6 um high macros, which take two thirds of its area, so its core
+# is packed to just above their height and its cells to 0.72 of the space left to them.
+PNR_UTILIZATION_prs_seq = 75
+PNR_DENSITY_prs_seq = 0.72
 PNR_UTILIZATION_prs_post = 55
 PNR_DENSITY_prs_post = 0.65
 export CORE_UTILIZATION = $(or $(PNR_UTILIZATION_$(PRS_UNIT)),40)
