@@ -48,61 +48,70 @@ Targets missed or not measured
      - ``prs_rfft`` is timed only as a joined netlist of separate runs, so
        no logic is optimized across the ports of its pipelines.
      - Yosys ran out of the address-space cap in technology mapping of the
-       whole unit at 9, 14 and 17 GB. ``make synth-prs_rfft-parts``
-       synthesizes one pipeline (206,348 cells) and the rest of the unit
-       apart and times the joined netlist of 897,399 cells at +282.4 ps
-       buffered.
+       whole unit at 9, 14 and 17 GB. ``make synth`` therefore synthesizes
+       one pipeline (206,348 cells) and the rest of the unit apart
+       (``synth-prs_rfft-parts``) and times the joined netlist of 897,399
+       cells at +282.4 ps buffered.
    * - 575 and 160 MHz, whole block
      - The whole block is not synthesized as one design. Its paths between
        units are timed on the units' own netlists cut to their interface
        logic, with ideal clocks and setup only.
      - A whole-block synthesis needs more memory than the machine has.
-       ``make synth-prs_top-stitched`` found no failing path (worst
-       +151.5 ps) with every unit, ``prs_rfft`` from its parts. That run
-       predates the last RTL changes of seven units and was not repeated
-       (sign-off, Whole block).
+       ``make synth`` found no failing path between units (worst +105.5 ps,
+       ``prs_cube_wr`` to ``prs_axi``) on the current netlist of every unit,
+       ``prs_rfft`` from its parts.
    * - Timing before placement
-     - The buffered timing of ``prs_rfft``, ``prs_dfft`` and ``prs_angle``
-       has no wire delay and no timing repair, so its slack is not a placed
-       result.
-     - The flow's own timing step did not finish on these units in the time
-       available.
+     - The buffered timing of ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
+       ``prs_angle`` has no wire delay and no timing repair, so its slack is
+       not a placed result.
+     - The flow's own timing step needs more memory than the machine has on
+       these units, and no layout of them exists.
    * - Layout (``make pnr``)
-     - On the current RTL and port delays ``prs_ingress``,
-       ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi`` and ``prs_post`` are
-       laid out clean. ``prs_seq`` did not finish (row below).
-     - The larger units have no layout (row below).
+     - ``make pnr`` cannot pass, because its runs of the five large units
+       stop. On the current RTL and port delays
+       ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``,
+       and ``prs_post`` are laid out clean, ``prs_seq`` has not finished
+       (row below), and the five large units are not laid out (row below).
+     - The large units need more router memory than a 24 GB machine has.
    * - Layout memory
-     - Detailed routing needs about 0.43 GB per 1,000 um\ :sup:`2` of die
-       in its first pass (17.9 GB peak for ``prs_axi``, 163 um die), and
-       more in a denser core (18.9 GB for ``prs_post``, 142.1 um die at
-       55 %), so one layout of that size takes most of a 24 GB machine.
-     - The router keeps the design-rule data of a quarter of the die's
-       tiles at once, with no setting to limit it (see
+     - Detailed routing needs about 27 MB per routing tile (4 µm square) of
+       the batch it holds at once in its first iteration, a quarter of the
+       die's tiles and at most 1,024, so about 0.43 GB per 1,000
+       µm\ :sup:`2` of die up to 27 GB, and later iterations add about a
+       third (18.2 GB peak for ``prs_axi``, 163 µm die). A denser core needs
+       more (18.9 GB for ``prs_post``, 142.1 µm die at 55 %). One layout of
+       that size takes most of a 24 GB machine, and the memory check of
+       ``make pnr``, which uses the first-iteration rate, can pass a run
+       that later runs out of memory.
+     - The router keeps the design-rule data of every tile of a batch until
+       the batch ends, with no setting to limit it (see
        ``doc/signoff.rst``). Die area and density, not cell count, set the
        memory.
    * - Layout of ``prs_seq``
-     - Not finished after two attempts. At 40 % utilization (241 um die)
-       detailed routing grew past 13 GB within minutes and was stopped. At
-       65 % (189.5 um die, one routing thread) global routing had no
-       overflow and WC setup +7.12 ps on estimated wires, and the first
-       detailed-routing pass reached 17.7 GB with 9,945 violations at 90 %
-       after an hour, when the run was stopped with the shell that started
-       it. At one thread the remaining passes need about two more hours.
-     - Its four 2,048-word macros fix the die at about 171 um or more, and
-       one routing thread doubles the routing time.
+     - Not finished after three attempts. The third, at 75 % utilization
+       (core 174.5 µm square), passed global routing with no overflow and
+       WC setup +12.0 ps and hold +0.7 ps on estimated wires.
+     - Its four 2,048-word macros fix the die at about 171 µm or more, and
+       detailed routing on one thread takes hours.
    * - Layout of the larger units
-     - ``prs_dfe``, ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
-       ``prs_angle`` have no layout. At the reduced sizes they synthesize
-       to about 436,000 (``prs_rfft``, from partial runs), 759,824
-       (``prs_dfft``), 565,363 (``prs_cfar``) and 541,006 (``prs_angle``)
-       cells, against about 40,000 for a layout run on this machine.
-       ``prs_dfe`` (324,377) has no size parameter.
+     - ``prs_dfe`` (whole), ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
+       ``prs_angle`` (reduced sizes) are not laid out. ``make pnr`` stops
+       ``prs_dfe`` (324,377 cells, die 108,883 µm\ :sup:`2`), ``prs_dfft``
+       (759,802, 554,239 µm\ :sup:`2`), ``prs_cfar`` (565,839,
+       188,579 µm\ :sup:`2`) and ``prs_angle`` (541,006,
+       175,731 µm\ :sup:`2`) after synthesis, because each would route the
+       full batch of 1,024 tiles, estimated at 27.0 GB, against 23.5 GB. The reduced
+       ``prs_rfft`` stopped in Yosys at the address-space cap of
+       ``SYNTH_MEMORY=5``. Under the default cap of 16 GB it held 11.9 GB
+       after 10 minutes, ahead of technology mapping by its log, and was
+       stopped unfinished to leave the memory to the ``prs_seq`` router.
      - The lane count (``NUM_LANES``) is a stream format between units and
-       stays 4. One range FFT pipeline is 95,242 cells, the 20 Doppler
-       rotators 565,700, ``prs_angle_land`` 410,051 and the ``prs_cfar``
-       line RAMs about 300,000 once they fall below the macro limit of the
-       RAM wrapper. A layout unit by unit (sub-blocks as hard macros) is
+       stays 4, so the reduced sizes stay far above the 40,000 cells of a
+       layout run. One range FFT pipeline is 95,242 cells at the reduced
+       size, the 20 Doppler rotators 565,700, ``prs_angle_land`` 410,051
+       and the ``prs_cfar`` line RAMs about 300,000 once they fall below
+       the macro limit of the RAM wrapper, against 71,015 cells in the
+       largest layout made (``prs_post``). A layout unit by unit (sub-blocks as hard macros) is
        not built (row below).
    * - Layout port delays
      - The far side's insertion delay is taken from one flip-flop of the

@@ -15,30 +15,36 @@ Synthesis
 
 ``make synth`` synthesizes every unit alone as top with the same port
 constraints (35 % of the period for inputs and outputs), runs slow-corner
-timing on data pins before placement, and prints one summary with each
-unit's cells by kind (multipliers, adders, flops, flop memories, constant
-tables, macros). ``make synth-prs_<unit>`` runs one unit. Hold is not
-checked before placement.
+timing on data pins before placement, then times the paths between units
+on the units' own netlists (see Whole block), and prints one summary with
+each unit's cells by kind (multipliers, adders, flops, flop memories,
+constant tables, macros). It fails on a missing report, section or line
+and on negative slack in any unit or in the whole block. The five large
+units run first, two at a time (``SYNTH_LARGE_JOBS``), because each takes
+several GB (Yosys up to 4.9 GB, buffered timing up to 6.7 GB), and the others then run three at a time (``SYNTH_CORES``).
+``prs_rfft`` is synthesized in parts (see below). ``make synth-prs_<unit>``
+runs one unit. Hold is not checked before placement.
 
-A unit is timed by the flow's OpenROAD step, after ``repair_design
--pre_placement`` has buffered its high-fanout nets.
+A control unit and ``prs_dfe`` are timed by the flow's OpenROAD step, after
+``repair_design -pre_placement`` has buffered their high-fanout nets.
 
 Lean timing
 ~~~~~~~~~~~
 
-The designs named in ``SYNTH_LEAN`` (the whole block by default) are timed
-instead by OpenSTA alone on the netlist (``syn/sta_block.tcl``), because
-the flow's timing step needs more memory than the machine has for them.
-The script reads the slow-corner and macro libraries, the netlist and
-``syn/constraints.sdc``, repairs nothing, and reports slack and TNS per
-clock, the worst paths ending in each unit and the worst path into each
-unit from a register or macro of another. Its nets keep their synthesized
-fanout, so its slack is not directly comparable with that of a flow run.
+The designs named in ``SYNTH_LEAN`` (``prs_dfft``, ``prs_cfar``,
+``prs_angle`` and the whole block by default) are timed instead by OpenSTA
+alone on the netlist (``syn/sta_block.tcl``), because the flow's timing
+step needs more memory than the machine has for them. The script reads the
+slow-corner and macro libraries, the netlist and ``syn/constraints.sdc``,
+repairs nothing unless the design is buffered (below), and reports slack
+and TNS per clock, the worst paths ending in each unit and the worst path
+into each unit from a register or macro of another.
 
 Buffered timing
 ~~~~~~~~~~~~~~~
 
-A lean design that is also named in ``SYNTH_BUFFERED`` is timed by the same
+A lean design that is also named in ``SYNTH_BUFFERED`` (by default
+``prs_dfft``, ``prs_cfar`` and ``prs_angle``) is timed by the same
 script under OpenROAD, which reads the cell views as well, links the
 netlist with its hierarchy and runs ``repair_design -pre_placement`` once
 the cells are counted. That step inserts buffers and sizes drivers until
@@ -57,16 +63,13 @@ default), so that a run which outgrows the machine is the one stopped.
 Results by unit
 ~~~~~~~~~~~~~~~
 
-The table gives each unit's figures from ``make synth-prs_<unit>`` on the
-current RTL, except ``prs_rfft``, which comes from ``make
-synth-prs_rfft-parts`` (see below). ``prs_ingress``, ``prs_cube_wr``,
-``prs_post``, ``prs_axi``, ``prs_seq``, ``prs_safe_regs``, ``prs_cfar`` and
-``prs_dfft`` were run with the present ``syn/constraints.sdc``, and with
-each of their netlists every port delay of the written constraints names a
-flip-flop clock pin of the unit as its reference. The clocks are ideal before
-placement, so the reference arrival is zero and the minimum delays are not
-timed. The figures of the other units, which were not run again, therefore
-hold under these constraints.
+The table gives each unit's figures from one run of ``make synth`` on the
+current RTL and the present ``syn/constraints.sdc``, ``prs_rfft`` from its
+parts (see below). It took 2 hours on the shared 8-core machine. Every
+port delay of the written constraints names a flip-flop clock pin of the
+unit as its reference. The clocks are ideal before placement, so the
+reference arrival is zero and the minimum delays are not timed. The
+figures in parentheses are those of earlier trees.
 
 .. list-table::
    :header-rows: 1
@@ -89,7 +92,7 @@ hold under these constraints.
    * - ``prs_rfft``
      - 897,399 (934,278 after ``repair_design``), in parts
      - 215,286
-     - +282.4 buffered, with ``make synth-prs_rfft-parts SYNTH_MEMORY=9``
+     - +282.4 buffered
        (+80.2 on the earlier tree, whole)
      - row select of the reorder RAM (``read_row_q``) through its SECDED
        decoder into ``ram_corr_q``, 45 cells deep
@@ -101,8 +104,8 @@ hold under these constraints.
    * - ``prs_dfft``
      - 1,413,154 (1,435,987 after ``repair_design``)
      - 298,919
-     - +189.3 buffered, with ``SYNTH_LEAN=prs_dfft SYNTH_BUFFERED=prs_dfft
-       SYNTH_MEMORY=9`` (-213.0 before the RAM read reports were registered
+     - +189.3 buffered
+       (-213.0 before the RAM read reports were registered
        ahead of ``u_ecc_hold``)
      - read data of the write-buffer macro (218 ps) through its SECDED
        decoder (about 920 ps) and the OR of the 124 read flags into the
@@ -110,8 +113,8 @@ hold under these constraints.
    * - ``prs_cfar``
      - 349,756 (371,078 after ``repair_design``)
      - 88,416
-     - +76.7 buffered, with ``SYNTH_LEAN=prs_cfar SYNTH_BUFFERED=prs_cfar
-       SYNTH_MEMORY=9`` (+111.4 on the same path before failed detection
+     - +76.7 buffered
+       (+111.4 on the same path before failed detection
        FIFO entries were rebuilt from the frame queue, +177.0 before the
        frame queue, +10.2 before the input register slice), worst path in
        ``u_fifo`` +394.0
@@ -120,8 +123,8 @@ hold under these constraints.
    * - ``prs_angle``
      - 1,475,639 (1,519,567 after ``repair_design``)
      - 230,746
-     - +208.8 buffered, with ``SYNTH_LEAN=prs_angle SYNTH_BUFFERED=prs_angle
-       SYNTH_MEMORY=9`` (+13.5 before the calibration gains were registered
+     - +208.8 buffered
+       (+13.5 before the calibration gains were registered
        ahead of the product), register to register +325.3
      - ``cfar_angle_data`` input through the input ready logic to the
        ``angle_cfar_ready`` output, 273 ps of logic between the two port
@@ -154,13 +157,15 @@ mapping at the address-space cap three times on the current RTL: at 9 GB
 (8.9 GB peak), at ``SYNTH_MEMORY=14`` (14.0 GB peak after 12 minutes) and
 at ``SYNTH_MEMORY=17`` (17.2 GB peak after 6 minutes). ``make
 synth-prs_rfft-parts`` therefore synthesizes the unit in two runs with the
-flow settings of the unit runs. One range pipeline (``prs_rfft_sdf``, the
+flow settings of the unit runs, and ``make synth`` runs it in place of
+``make synth-prs_rfft``. One range pipeline (``prs_rfft_sdf``, the
 same module in all four lanes) is synthesized alone, and the rest of the
 unit is synthesized flat with the four pipelines as black boxes. The two
 netlists are joined into one hierarchical netlist of the whole unit
 (``prs_rfft/parts/1_2_yosys.v`` under the synthesis results), which is
-timed as a buffered lean design with the paths between its parts. Only the
-mapping is split, so every path of the unit is timed, the paths between
+timed as a buffered lean design with the paths between its parts. For the
+summary, ``syn/synth_join.py`` joins the two designs before mapping in the
+same way. Only the mapping is split, so every path of the unit is timed, the paths between
 the pipelines and the rest included. No logic is optimized across the
 ports of a pipeline, which a run of the whole unit could do.
 
@@ -192,7 +197,7 @@ information were registered ahead of the merge, the unit failed by 30.4 ps
 its SECDED decoder into the stage 1 counts of ``u_ecc_merge``. That path now
 has a register of its own at its end, and the worst path into
 ``u_ecc_merge`` has +1,010.3 ps. With no net buffered (``make
-synth-prs_angle SYNTH_LEAN=prs_angle SYNTH_MEMORY=9``) the current RTL
+synth-prs_angle SYNTH_BUFFERED= SYNTH_MEMORY=9``) the current RTL
 fails by 4,744.0 ps, as the earlier tree did, on the missing buffer tree of
 a vector RAM read-address bit (``vec_raddr_e1``) with 192 loads. Its
 netlist has the 1,475,639 cells of the table.
@@ -220,73 +225,54 @@ the slow corner with ``syn/constraints.sdc``. Clocks are ideal, resets are
 untimed, and only setup is checked. ``STITCH_UNITS`` leaves units out,
 and ``STITCH_CUT=0`` times the whole netlists.
 
-The table below gives the netlist of each unit in the last run. The run
-was not repeated after the RTL changes that the table names, so the figures
-of those units are those of their earlier netlists. A netlist made before a
-size-parameter commit of its unit (``MAX_DOP_LOG2``, ``MAC_LANES`` and
-``MAX_BEAMS``, the built-size parameters of ``prs_seq``) stands for the RTL
-after that commit, because those commits left the Verilator model of the
-product unchanged. Netlists of other builds of the same RTL were named by
-``STITCH_NETLIST_<unit>``. The glue was synthesized from ``prs_top`` before
-the write strobes moved to the request. The later netlists of ``prs_cfar``
-and ``prs_dfft`` in the unit table were not stitched, so every figure of
-this section is still of the netlists below.
+``make synth`` runs it last, on the netlists of its own unit runs, so every
+unit in the table below is of the current RTL. The glue keeps the units as
+black boxes.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Netlist
      - Cells
      - Kept by the cut
+   * - ``prs_ingress``
+     - 16,751
+     - 13,620
    * - ``prs_dfe``
-     - ``make synth-prs_dfe`` of the current RTL
      - 324,377
      - 50,596
-   * - ``prs_ingress``, ``prs_cube_wr``, ``prs_axi``
-     - ``make synth-prs_<unit>`` before the write strobes moved to the
-       request and each reset cleared only its own side of the ingress FIFO
-     - 16,729, 26,516, 45,432
-     - 13,579, 24,347, 35,587
-   * - ``prs_cfar``
-     - ``make synth-prs_cfar`` with failed detection FIFO entries rebuilt
-       from the frame queue, before the queue kept the status and reason of
-       each marker
-     - 348,489
-     - 151,458
-   * - ``prs_post``
-     - ``make synth-prs_post`` before poisoned record writes were written
-       again
-     - 70,158
-     - 20,510
-   * - ``prs_safe_regs``
-     - ``make synth-prs_safe_regs`` of the current RTL
-     - 11,258
-     - 10,648
-   * - ``prs_seq``
-     - ``make synth-prs_seq`` before its built-size parameters and before
-       the write strobes moved to the request
-     - 63,620
-     - 43,333
-   * - ``prs_dfft``
-     - ``make synth-prs_dfft`` before ``MAX_DOP_LOG2`` and before the write
-       strobes moved to the request
-     - 1,413,181
-     - 239,930
-   * - ``prs_angle``
-     - ``make synth-prs_angle`` before ``MAC_LANES`` and ``MAX_BEAMS``
-     - 1,475,639
-     - 283,558
-   * - ``prs_rfft``
-     - ``make synth-prs_rfft-parts`` of the current RTL
+   * - ``prs_rfft`` (from its parts)
      - 897,399
      - 66,475
+   * - ``prs_cube_wr``
+     - 21,870
+     - 20,186
+   * - ``prs_dfft``
+     - 1,413,154
+     - 239,930
+   * - ``prs_cfar``
+     - 349,756
+     - 152,767
+   * - ``prs_angle``
+     - 1,475,639
+     - 283,558
+   * - ``prs_post``
+     - 69,960
+     - 18,344
+   * - ``prs_axi``
+     - 47,133
+     - 37,061
+   * - ``prs_seq``
+     - 63,620
+     - 43,333
+   * - ``prs_safe_regs``
+     - 11,258
+     - 10,648
 
-The run cut 4,692,798 cells to 940,021, and ``repair_design`` added 71,636
-buffers (22 minutes, 5.9 GB peak). No path fails. The worst path of the
-block is the crossing from ``prs_cube_wr`` to ``prs_axi`` (+151.5 ps), and
-the worst port-to-port path runs from ``apb_psel`` to ``apb_pready``
-(+151.7 ps).
+The run cut the 4,690,917 cells of the units to 936,787 with the glue, and
+``repair_design`` added 71,114 buffers. No path fails. The worst path of the block is the crossing from
+``prs_cube_wr`` to ``prs_axi`` (+105.5 ps), and the worst port-to-port
+path runs from ``apb_psel`` to ``apb_pready`` (+151.7 ps).
 
 .. list-table::
    :header-rows: 1
@@ -295,20 +281,20 @@ the worst port-to-port path runs from ``apb_psel`` to ``apb_pready``
      - Slack (ps)
    * - ``prs_cube_wr`` to ``prs_axi`` (``burst_req_q`` to the in-flight
        offer match)
-     - +151.5
+     - +105.5
    * - ``prs_angle`` to ``prs_post``
-     - +416.6
+     - +428.6
    * - ``prs_cfar`` to ``prs_angle`` (detection FIFO output stage to
-       ``prs_angle_land``)
-     - +486.5
+       ``prs_angle_emit``)
+     - +457.2
    * - ``prs_seq`` to ``prs_safe_regs``
      - +598.4
+   * - ``prs_angle`` to ``prs_cfar``
+     - +619.8
    * - ``prs_ingress`` to ``prs_seq``
      - +626.9
    * - ``prs_rfft`` to ``prs_cube_wr`` (reorder buffer output)
-     - +643.1
-   * - ``prs_angle`` to ``prs_cfar``
-     - +662.3
+     - +659.0
    * - ``prs_axi`` to ``prs_dfft``
      - +926.7
    * - ``prs_safe_regs`` to ``prs_rfft`` (ECC injection to the reorder
@@ -317,7 +303,7 @@ the worst port-to-port path runs from ``apb_psel`` to ``apb_pready``
    * - ``prs_ingress`` to ``prs_dfe``
      - +1,033.7
    * - ``prs_safe_regs`` to ``prs_ingress``
-     - +1,234.5
+     - +1,239.4
 
 The cut with two levels of side fan-in gave the same crossing slacks as the
 whole fan-in and as no cut on ``prs_ingress``, ``prs_cube_wr`` and
@@ -334,18 +320,31 @@ bits. It took about a minute on the current tree.
 Layout
 ------
 
-``make pnr`` takes each unit that fits the machine whole (``prs_ingress``,
-``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``, ``prs_seq``, ``prs_post``)
-through the stock OpenROAD flow on ASAP7, to detailed route, and checks the
-final database with ``syn/pnr_check.tcl``: every signal net routed, no
-router DRC violation, and no negative setup or hold slack at the WC and BC
-corners. The check times the database with the parasitics that the flow's
+``make pnr`` takes every unit through the stock OpenROAD flow on ASAP7, to
+detailed route, and checks the final database with ``syn/pnr_check.tcl``:
+every signal net routed, no router DRC violation, and no negative setup or
+hold slack at the WC and BC corners. The control units and ``prs_dfe``,
+which has no size parameter, are laid out whole, and ``prs_rfft``,
+``prs_dfft``, ``prs_cfar`` and ``prs_angle`` at their reduced sizes (see
+below). The check times the database with the parasitics that the flow's
 final report step extracted from the detailed route (``6_final.spef``), and
 fails when they are missing. It writes the worst setup and hold path of
 each corner to ``pnr_paths.rpt`` beside its report. ``syn/pnr_summary.py``
-prints one line per unit and fails on a missing report, an unparsed line or
-a violation. ``make pnr-<unit>`` lays out one unit. The larger units are
-laid out at reduced sizes (see below).
+prints one line per run and fails on a missing report, an unparsed line or
+a violation. ``make pnr-<unit>`` and ``make pnr-<unit>-reduced`` lay out
+one unit.
+
+``prs_ingress``, ``prs_safe_regs`` and ``prs_cube_wr`` run side by side,
+because their routers together stay within 24 GB, and every other run
+follows alone. After synthesis each run estimates the memory of its
+detailed routing from the synthesized area and the core utilization:
+27 MB per routing tile of 4 µm square in the batch that the router holds at
+once, a quarter of the die's tiles and at most 1,024 (see Router memory).
+The rate is that of the first iteration of ``prs_axi``, so the estimate is
+low for later iterations and for denser cores.
+A run whose estimate exceeds the machine's memory stops there with the
+figures in ``pnr_stop.rpt``, which the summary prints, instead of failing
+hours later in detailed routing.
 
 Port delays are 35 % of the period at most on every port. The minimum is
 10 % on inputs and -10 ps on outputs. The far side of a port launches and
@@ -471,8 +470,10 @@ each direction as one batch, so a quarter of the die at a time. Each tile
 keeps its design-rule data, taken over the tile and a margin around it,
 until the whole batch is done (the persistent DRC worker of each tile in
 the OpenROAD of the flow). The memory therefore climbs through a batch
-and is reused, not returned, by the next one. OpenROAD has no setting for
-the batch or the margin.
+and is reused, not returned, by the next one. The OpenROAD source splits a
+batch of more than 1,024 tiles (its ``BATCHSIZE``), so a die of more than
+4,096 tiles needs the memory of 1,024 tiles, about 27 GB at the rate of
+``prs_axi``. OpenROAD has no setting for the batch or the margin.
 
 .. list-table::
    :header-rows: 1
@@ -570,9 +571,11 @@ access is not the peak either (1.0 GB for ``prs_axi``, 1.3 GB for
 ``prs_seq``). Two settings follow. Detailed routing runs on one thread
 (``PNR_ROUTE_CORES``, 1 by default), while the other steps keep
 ``PNR_CORES`` (2). A unit whose area is mostly macros gets a denser core
-(``PNR_UTILIZATION_<unit>`` in ``syn/config.mk``, 65 % for ``prs_seq``,
-whose die becomes 189.5 µm square instead of 241 µm). The macro halos
-(2 µm) do not enter the die size, which the utilization sets.
+(``PNR_UTILIZATION_<unit>`` in ``syn/config.mk``). ``prs_seq`` was run at
+65 %, whose die is 189.5 µm square instead of 241 µm, and is now set to
+75 % with a placement density of 0.72, a core of 174.5 µm square just
+above its macros. The macro halos (2 µm) do not enter the die size, which
+the utilization sets.
 
 The ``prs_seq`` run at 65 % passed global routing with no overflow at
 21.6 % usage (M2 41 %, M3 43 %) and a WC setup slack of +7.1 ps on
@@ -639,9 +642,59 @@ of the full size, and the netlist passed ``make gate-xreset-reduced
 GATE_TOP=prs_axi``.
 
 The reduced units were synthesized with the unit rules and
-``VERILOG_TOP_PARAMS`` set by hand, before these targets existed. None
-comes near the 40,000 cells of a layout run, so no reduced layout and no
-reduced whole-block netlist were made.
+``VERILOG_TOP_PARAMS`` set by hand, before these targets existed, for the
+slack column of the table below. None comes near the 40,000 cells of a
+layout run. ``make pnr-prs_dfe`` and ``make pnr-<unit>-reduced`` of the
+other four were then run on the current tree with ``SYNTH_MEMORY=5
+PNR_CORES=1``, one at a time beside other runs, for the layout columns.
+Each stopped at the memory check after synthesis, ``prs_rfft`` in
+synthesis, so no reduced layout and no reduced whole-block netlist were
+made.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells after synthesis
+     - Area (µm\ :sup:`2`)
+     - Die at 40 % (µm\ :sup:`2`)
+     - Router estimate
+     - Synthesis time, peak memory
+   * - ``make pnr-prs_dfe``
+     - 324,377
+     - 43,553
+     - 108,883
+     - 27.0 GB (full batch)
+     - 7 minutes, 0.8 GB
+   * - ``make pnr-prs_rfft-reduced``
+     - none: Yosys aborted at the 5 GB cap after 1 minute 46 seconds
+       (4.7 GB peak). Run again under the default cap of 16 GB, it held
+       11.9 GB after 10 minutes, ahead of technology mapping by its log,
+       and was stopped unfinished for the memory of the ``prs_seq`` router
+     -
+     -
+     -
+     -
+   * - ``make pnr-prs_dfft-reduced``
+     - 759,802
+     - 221,696
+     - 554,239
+     - 27.0 GB (full batch)
+     - 17 minutes, 1.7 GB
+   * - ``make pnr-prs_cfar-reduced``
+     - 565,839
+     - 75,432
+     - 188,579
+     - 27.0 GB (full batch)
+     - 11 minutes, 1.7 GB
+   * - ``make pnr-prs_angle-reduced``
+     - 541,006
+     - 70,292
+     - 175,731
+     - 27.0 GB (full batch)
+     - 9 minutes, 2.5 GB
+
+The earlier figures by unit follow.
 
 .. list-table::
    :header-rows: 1
