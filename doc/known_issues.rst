@@ -67,12 +67,12 @@ Targets missed or not measured
      - The flow's own timing step needs more memory than the machine has on
        these units, and no layout of them exists.
    * - Layout (``make pnr``)
-     - ``make pnr`` cannot pass, because its runs of the five large units
-       stop. On the current RTL and port delays
-       ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi``,
-       and ``prs_post`` are laid out clean, ``prs_seq`` has not finished
-       (row below), and the five large units are not laid out (row below).
-     - The large units need more router memory than a 24 GB machine has.
+     - ``make pnr`` cannot pass. On the current RTL and port delays
+       ``prs_ingress``, ``prs_safe_regs``, ``prs_cube_wr``, ``prs_axi`` and
+       ``prs_post`` are laid out clean, ``prs_seq`` has not finished, and
+       the runs of the five large units stop before layout (rows below).
+     - The large units need more router memory than a 24 GB machine has,
+       and ``prs_seq`` more routing time than was given to it.
    * - Layout memory
      - Detailed routing needs about 27 MB per routing tile (4 µm square) of
        the batch it holds at once in its first iteration, a quarter of the
@@ -90,9 +90,13 @@ Targets missed or not measured
    * - Layout of ``prs_seq``
      - Not finished after three attempts. The third, at 75 % utilization
        (core 174.5 µm square), passed global routing with no overflow and
-       WC setup +12.0 ps and hold +0.7 ps on estimated wires.
+       WC setup +12.0 ps and hold +0.7 ps on estimated wires. Its detailed
+       routing ended the first iteration with 20,272 violations after 2
+       hours 7 minutes on one thread at 16.6 GB, and was 20 % into the
+       second iteration 20 minutes later, when it was stopped unfinished.
      - Its four 2,048-word macros fix the die at about 171 µm or more, and
-       detailed routing on one thread takes hours.
+       detailed routing on one thread takes hours. Two threads would need
+       more memory than the machine has (see Layout memory).
    * - Layout of the larger units
      - ``prs_dfe`` (whole), ``prs_rfft``, ``prs_dfft``, ``prs_cfar`` and
        ``prs_angle`` (reduced sizes) are not laid out. ``make pnr`` stops

@@ -508,6 +508,13 @@ batch of more than 1,024 tiles (its ``BATCHSIZE``), so a die of more than
      - 2.1 GB before the first iteration, 2.8 GB at 10 % of it, 9.6 GB at
        20 %, 13.7 GB at 30 % and 40 %, 15.3 GB at 50 % to 70 %, 17.7 GB at
        80 % and 90 %
+   * - ``make pnr-prs_seq PNR_CORES=3``, core utilization 75 %
+     - about 176.5 µm square
+     - about 1,950
+     - 1
+     - 1.0 GB in pin access, 6.7 GB at 10 % of the first iteration, 10.8 GB
+       at 20 %, 12.3 GB at 40 %, 13.6 GB at 60 %, 16.1 GB at 80 % and
+       16.6 GB at its end
    * - ``make pnr-prs_post PNR_ROUTE_CORES=2``, core utilization 55 %
      - 142.1 µm square
      - 1,296
@@ -585,6 +592,18 @@ thread. The run reached 90 % of the first detailed-routing iteration
 (9,945 violations, 1 hour of routing) and was then stopped with the shell
 that had started it, so it has no result. At one thread the remaining
 iterations need about two more hours.
+
+The third run (``make pnr-prs_seq PNR_CORES=3``, with the 75 % and 0.72 now
+in ``syn/config.mk`` given on the command line to the earlier
+``make pnr`` rule, which had no memory check) placed the cells in a core of
+30,441 µm\ :sup:`2` (174.5 µm square). Global routing ended with no
+overflow at 23.8 % usage (M2 42 %, M3 44 %), WC setup +12.0 ps and hold
++0.7 ps on estimated wires, against +0.7 ps and +1.2 ps for the same
+flow at 65 %, which was run beside it as far as global routing. The
+detailed router took about half an hour for pin access and 2 hours 7 minutes for
+its first iteration on one thread (20,272 violations, 16.6 GB peak), and
+was at 20 % of the second iteration after 20 more minutes, when it was
+stopped unfinished. It has no result.
 
 ``prs_post`` peaked at about 14.6 MB per tile on two threads, against about
 10.6 MB for ``prs_axi``, so a denser core saves less router memory than its
